@@ -1,0 +1,1178 @@
+Register interface
+==================
+
+The register block ``pmc_reg`` is the APB4 slave of the controller. It holds
+every configuration register in flops and drives the configuration of the
+units from them, reads the status that the units report, keeps the leakage
+and budget table shadows, forwards the other table accesses to their units
+over the internal table bus, runs the commit handshakes and collects the
+interrupts.
+
+The registers are 32 bits wide at word-aligned byte addresses, and
+``paddr_i[1:0]`` is ignored. Software sees them through the C header
+``include/pmc_regs.h``, and the RTL through ``pmc_reg_pkg``. Fields not
+listed read as zero and ignore writes, so a write stores only the bits of the
+listed fields. "Lock" marks a register covered by the lock bit (section
+`Access rules`_). Reset values are hexadecimal when written with 0x and
+decimal otherwise, and a register without a reset value is write-only.
+
+Access types
+------------
+
+The access types are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RW
+     - read and write
+   * - RO
+     - read only, a write is an error
+   * - W1C
+     - writing 1 clears a bit, writing 0 has no effect
+   * - W1S
+     - writing 1 sets a bit, writing 0 has no effect
+   * - WO
+     - write only, a write of 1 to bit 0 gives a one-cycle pulse to the
+       owning unit, a read returns 0 without error
+
+Global registers
+----------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     -
+     - 0x504D4301
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - yes
+     - 0
+     - [0] ENABLE (RW), [1] LOCK (W1S, cleared by reset only)
+   * - 0x008
+     - INT_STATUS
+     - W1C
+     -
+     - 0
+     - interrupt status, bits in section `Interrupts`_
+   * - 0x00C
+     - INT_ENABLE
+     - RW
+     -
+     - 0
+     - interrupt enables, same bit positions
+   * - 0x010
+     - PST_COMMIT
+     - W1S
+     - yes
+     - 0
+     - [8:0] P-state commit request per domain, reads pending
+   * - 0x014
+     - PST_DONE
+     - W1C
+     -
+     - 0
+     - [8:0] P-state commit done per domain
+   * - 0x018
+     - PST_REFUSED
+     - W1C
+     -
+     - 0
+     - [8:0] P-state commit refused per domain
+   * - 0x01C
+     - PST_FAILED
+     - W1C
+     -
+     - 0
+     - [8:0] P-state commit failed per domain
+   * - 0x020
+     - COEF_COMMIT
+     - W1S
+     - yes
+     - 0
+     - [7:0] coefficient commit request per cluster, reads pending
+   * - 0x024
+     - COEF_DONE
+     - W1C
+     -
+     - 0
+     - [7:0] coefficient commit done per cluster
+   * - 0x028
+     - TBL_COMMIT
+     - W1S
+     - yes
+     - 0
+     - [0] leakage table, [1] budget table, reads pending
+   * - 0x02C
+     - TBL_DONE
+     - W1C
+     -
+     - 0
+     - [0] leakage, [1] budget commit done
+   * - 0x030
+     - TBL_REFUSED
+     - W1C
+     -
+     - 0
+     - [1] budget commit refused
+   * - 0x034
+     - SNAPSHOT
+     - WO
+     -
+     -
+     - [0] copy every accounting counter into its snapshot
+   * - 0x038
+     - TABLE_VALID
+     - RO
+     -
+     - 0
+     - [8:0] P-state table committed once per domain, [16:9] coefficients
+       per cluster, [17] leakage, [18] budget
+
+Telemetry registers
+-------------------
+
+The telemetry counters are 32 bits, saturate at their maximum and are cleared
+by EVT_CLEAR. Every register of this group except EVT_CLEAR reads the status
+reported by pmc_evt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x100
+     - EVT_STATUS
+     - RO
+     -
+     - 0
+     - [7:0] number of the interval being collected
+   * - 0x104
+     - EVT_ACCEPTED
+     - RO
+     -
+     - 0
+     - records accepted
+   * - 0x108
+     - EVT_DUPLICATE
+     - RO
+     -
+     - 0
+     - records dropped as duplicates
+   * - 0x10C
+     - EVT_LATE
+     - RO
+     -
+     - 0
+     - records dropped as late
+   * - 0x110
+     - EVT_GAP
+     - RO
+     -
+     - 0
+     - interval gaps counted
+   * - 0x114
+     - EVT_MALFORMED
+     - RO
+     -
+     - 0
+     - records dropped as malformed
+   * - 0x118
+     - EVT_STALE_LO
+     - RO
+     -
+     - 0
+     - stale flags of cores 31 to 0
+   * - 0x11C
+     - EVT_STALE_HI
+     - RO
+     -
+     - 0
+     - stale flags of cores 63 to 32
+   * - 0x120
+     - EVT_CLEAR
+     - WO
+     -
+     -
+     - [0] clear the counters
+
+Estimator registers
+-------------------
+
+Writes to PWE_INTERVAL, PWE_TICK and PWE_THERMAL are clamped into their
+ranges. The whole 32-bit write data is taken as an unsigned number, a value
+below the minimum is stored as the minimum and a value above the maximum as
+the maximum (a write of ``0x0002_0000`` to PWE_INTERVAL stores 65,536), and
+the register reads back the stored value. A domain power is read as two
+words, LO with bits [31:0] and HI with the remaining bits. The two words are
+read by two accesses, so software that needs a consistent pair reads HI, LO
+and HI again, or reads between interval boundaries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x200
+     - PWE_INTERVAL
+     - RW
+     - yes
+     - 400
+     - [16:0] interval length N in cycles, 256 to 65,536
+   * - 0x204
+     - PWE_TICK
+     - RW
+     - yes
+     - 1
+     - [8:0] control tick T in intervals, 1 to 256
+   * - 0x208
+     - PWE_THERMAL
+     - RW
+     - yes
+     - 1
+     - [8:0] thermal period H in intervals, 1 to 256
+   * - 0x20C
+     - PWE_UNCORE_DYN
+     - RW
+     - yes
+     - 0
+     - [23:0] uncore dynamic energy per cycle at V squared of one, LSB
+       2^-40 J
+   * - 0x210
+     - PWE_LEAK_AXIS
+     - RW
+     - yes
+     - 0
+     - [11:0] temperature of point 0, [15:12] temperature spacing as a
+       power of two in temperature LSBs, [23:16] VID of point 0, [26:24]
+       VID spacing as a power of two
+   * - 0x214
+     - PWE_STATUS
+     - RO
+     -
+     - 0
+     - [7:0] number of the last interval summed, [24:8] N in force
+   * - 0x220 + 4d
+     - PWE_LEAK_SCALE[d]
+     - RW
+     - yes
+     - 0x1000
+     - [15:0] leakage scale of domain d, U4.12, d = 0 to 8
+   * - 0x280 + 8d
+     - PWE_POWER_LO[d]
+     - RO
+     -
+     - 0
+     - power of domain d, bits [31:0]
+   * - 0x284 + 8d
+     - PWE_POWER_HI[d]
+     - RO
+     -
+     - 0
+     - power of domain d, bits [51:32]
+   * - 0x2C8
+     - PWE_PACKAGE_LO
+     - RO
+     -
+     - 0
+     - package power, bits [31:0]
+   * - 0x2CC
+     - PWE_PACKAGE_HI
+     - RO
+     -
+     - 0
+     - package power, bits [55:32]
+
+Thermal registers
+-----------------
+
+The thermal thresholds and temperatures are 12-bit S9.3 fields. A
+temperature field reads as its 12 bits, and the register bits above it read
+zero (no sign extension).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x300
+     - TSN_HOT_SET
+     - RW
+     - yes
+     - 0x320
+     - [11:0] hot set threshold (100 degC)
+   * - 0x304
+     - TSN_HOT_CLEAR
+     - RW
+     - yes
+     - 0x2F8
+     - [11:0] hot clear threshold (95 degC)
+   * - 0x308
+     - TSN_CRITICAL
+     - RW
+     - yes
+     - 0x3C0
+     - [11:0] critical trip threshold (120 degC)
+   * - 0x30C
+     - TSN_SLOPE
+     - RW
+     - yes
+     - 0
+     - [15:0] slope gain U0.16, [19:16] slope shift
+   * - 0x310
+     - TSN_STATUS
+     - RO
+     -
+     - 0
+     - [8:0] hot set, bit d for domain d, [16] critical trip
+   * - 0x314
+     - TSN_BAD_INDEX
+     - RO
+     -
+     - 0
+     - records dropped for an index of 144 or more, saturating
+   * - 0x318
+     - TSN_CLEAR
+     - WO
+     -
+     -
+     - [0] clear TSN_BAD_INDEX
+   * - 0x320 + 4d
+     - TSN_DOMAIN_TEMP[d]
+     - RO
+     -
+     - 0
+     - [11:0] hottest filtered temperature, [27:16] predicted temperature
+
+Limiter registers
+-----------------
+
+Limit registers are written directly and take effect at the next use. The
+averaging weights and loop gains share one layout, [15:0] fraction U0.16 and
+[20:16] shift, with value = fraction / 2^16 / 2^shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x400
+     - LIM_PL1
+     - RW
+     - yes
+     - 0xFA00
+     - [15:0] long-window limit, U9.7 W
+   * - 0x404
+     - LIM_PL2
+     - RW
+     - yes
+     - 0xFA00
+     - [15:0] short-window limit, U9.7 W
+   * - 0x408
+     - LIM_CURRENT
+     - RW
+     - yes
+     - 0xFA00
+     - [15:0] current limit, U10.6 A
+   * - 0x40C
+     - LIM_TEMP
+     - RW
+     - yes
+     - 0x348
+     - [11:0] thermal limit (105 degC)
+   * - 0x410
+     - LIM_ALERT_LEVEL
+     - RW
+     - yes
+     - 0x280
+     - [15:0] budget while the alert is active, U9.7 W
+   * - 0x414
+     - LIM_MIN_BUDGET
+     - RW
+     - yes
+     - 0x280
+     - [15:0] minimum package budget (5 W)
+   * - 0x418
+     - LIM_MAX_BUDGET
+     - RW
+     - yes
+     - 0xFA00
+     - [15:0] maximum package budget (500 W)
+   * - 0x41C
+     - LIM_PL1_ALPHA
+     - RW
+     - yes
+     - 0x8000
+     - [15:0] PL1 average weight fraction, [20:16] shift
+   * - 0x420
+     - LIM_PL2_ALPHA
+     - RW
+     - yes
+     - 0x8000
+     - [15:0] PL2 average weight fraction, [20:16] shift
+   * - 0x424
+     - LIM_PL1_KP
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x428
+     - LIM_PL1_KI
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x42C
+     - LIM_PL2_KP
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x430
+     - LIM_PL2_KI
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x434
+     - LIM_CURRENT_KP
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x438
+     - LIM_CURRENT_KI
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x43C
+     - LIM_THERMAL_KP
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x440
+     - LIM_THERMAL_KI
+     - RW
+     - yes
+     - 0
+     - [15:0] fraction, [20:16] shift
+   * - 0x444
+     - LIM_STATUS
+     - RO
+     -
+     - 0
+     - [2:0] reason code, [3] floors bind, [4] alert active
+   * - 0x448
+     - LIM_BUDGET
+     - RO
+     -
+     - 0
+     - [15:0] package budget from the last pass
+   * - 0x44C
+     - LIM_PL1_AVERAGE
+     - RO
+     -
+     - 0
+     - [15:0] PL1 average, U9.7 W
+   * - 0x450
+     - LIM_PL2_AVERAGE
+     - RO
+     -
+     - 0
+     - [15:0] PL2 average, U9.7 W
+   * - 0x454
+     - LIM_CURRENT_NOW
+     - RO
+     -
+     - 0
+     - [15:0] current of the last interval, U10.6 A
+
+The reason codes are 0 none, 1 PL1, 2 PL2, 3 current, 4 thermal, 5 alert and
+6 floors. LIM_BUDGET and the fields of LIM_STATUS read the status reported by
+pmc_lim, and BUD_BUDGET and BUD_GRANT read the budget and grants that
+pmc_bud publishes.
+
+Allocator registers
+-------------------
+
+The budget table holds one weight, cap and floor per domain. It is a shadow
+in flops inside the register block, which the allocator copies into its own
+active table only at a budget commit (TBL_COMMIT bit 1). The word at
+``0x50C + 16d`` is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x500 + 16d
+     - BUD_WEIGHT[d]
+     - RW
+     - yes
+     - 0
+     - [15:0] weight of domain d, U0.16
+   * - 0x504 + 16d
+     - BUD_CAP[d]
+     - RW
+     - yes
+     - 0
+     - [15:0] cap of domain d, U9.7 W
+   * - 0x508 + 16d
+     - BUD_FLOOR[d]
+     - RW
+     - yes
+     - 0
+     - [15:0] floor of domain d, U9.7 W
+   * - 0x590
+     - BUD_STATUS
+     - RO
+     -
+     - 0
+     - [0] pass running
+   * - 0x594
+     - BUD_FLOOR_SUM
+     - RO
+     -
+     - 0
+     - [19:0] sum of committed floors, U13.7 W
+   * - 0x598
+     - BUD_BUDGET
+     - RO
+     -
+     - 0
+     - [15:0] published package budget
+   * - 0x5A0 + 4d
+     - BUD_GRANT[d]
+     - RO
+     -
+     - 0
+     - [15:0] published grant of domain d
+
+Sequencer registers
+-------------------
+
+SEQ_REQUEST is the operating system's P-state request and is not locked.
+The SEQ_ERROR bits are held in pmc_seq. A write to SEQ_ERROR sends its data
+bits [26:0] to pmc_seq as a one-cycle clear vector, and pmc_seq clears every
+bit that is 1 in the vector unless the same error is detected again in that
+cycle, in which case the bit stays set. The clear is visible to the next APB
+access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x600 + 4d
+     - SEQ_REQUEST[d]
+     - RW
+     -
+     - 0
+     - [4:0] highest entry the operating system allows for domain d
+   * - 0x630
+     - SEQ_ACK_TIMEOUT
+     - RW
+     - yes
+     - 0xFFFF
+     - [23:0] regulator acknowledge timeout in cycles
+   * - 0x634
+     - SEQ_READY_TIMEOUT
+     - RW
+     - yes
+     - 0xFFFF
+     - [23:0] regulator ready timeout in cycles
+   * - 0x638
+     - SEQ_DIV_TIMEOUT
+     - RW
+     - yes
+     - 0xFFFF
+     - [23:0] divider acknowledge timeout in cycles
+   * - 0x63C
+     - SEQ_ERROR
+     - W1C
+     -
+     - 0
+     - [8:0] acknowledge timeout, [17:9] ready timeout, [26:18] divider
+       timeout, one bit per domain
+   * - 0x640
+     - SEQ_BAD_ACK
+     - RO
+     -
+     - 0
+     - acknowledges dropped, saturating
+   * - 0x644
+     - SEQ_CLEAR
+     - WO
+     -
+     -
+     - [0] clear SEQ_BAD_ACK
+   * - 0x650 + 4d
+     - SEQ_STATE[d]
+     - RO
+     -
+     - 0
+     - [4:0] applied entry, [9:5] target entry, [10] busy, [11] operating
+       point known, [23:16] lowest possible VID, [31:24] highest possible
+       VID
+
+Accounting registers
+--------------------
+
+The accounting registers read the snapshot copies, which change only when
+SNAPSHOT is written. A snapshot write is visible to the next APB access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x700 + 8d
+     - ACC_ENERGY_LO[d]
+     - RO
+     -
+     - 0
+     - energy of domain d, bits [31:0], U32.32 J
+   * - 0x704 + 8d
+     - ACC_ENERGY_HI[d]
+     - RO
+     -
+     - 0
+     - energy of domain d, bits [63:32]
+   * - 0x780 + 8r
+     - ACC_RESIDENCY_LO[r]
+     - RO
+     -
+     - 0
+     - cycles with reason r, bits [31:0]
+   * - 0x784 + 8r
+     - ACC_RESIDENCY_HI[r]
+     - RO
+     -
+     - 0
+     - cycles with reason r, bits [63:32]
+
+The residency reasons r are 0 PL1, 1 PL2, 2 current, 3 thermal, 4 alert, 5
+droop, 6 thermal withdrawal and 7 floors bind.
+
+Monitor registers
+-----------------
+
+The monitor thresholds are set per cluster, c = 0 to 7, and the minima are
+read per cluster and per core, k = 0 to 63.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x800 + 4c
+     - CPM_THRESHOLD[c]
+     - RW
+     - yes
+     - 0
+     - [7:0] warning threshold, [15:8] emergency threshold of cluster c
+   * - 0x820
+     - CPM_MIN_CLEAR
+     - WO
+     -
+     -
+     - [0] restart every lowest-since-cleared minimum
+   * - 0x840 + 4c
+     - CPM_CLUSTER_MIN[c]
+     - RO
+     -
+     - 0
+     - [7:0] live minimum, [15:8] lowest since cleared, cluster c
+   * - 0xA00 + 4k
+     - CPM_CORE_MIN[k]
+     - RO
+     -
+     - 0
+     - [7:0] live minimum, [15:8] lowest since cleared, core k
+
+Droop response registers
+------------------------
+
+The droop response settings apply to every cluster. DRP_THROTTLE resets to
+an emergency level of 4 and a warning level of 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x900
+     - DRP_LEVEL
+     - RW
+     - yes
+     - 8
+     - [3:0] skip ratio set on an emergency
+   * - 0x904
+     - DRP_HOLD
+     - RW
+     - yes
+     - 64
+     - [15:0] hold time in cycles
+   * - 0x908
+     - DRP_RELEASE
+     - RW
+     - yes
+     - 1
+     - [3:0] release step
+   * - 0x90C
+     - DRP_DWELL
+     - RW
+     - yes
+     - 16
+     - [15:0] dwell time per release step in cycles
+   * - 0x910
+     - DRP_ESCALATE
+     - RW
+     - yes
+     - 2
+     - [3:0] escalation step
+   * - 0x914
+     - DRP_THROTTLE
+     - RW
+     - yes
+     - 0x24
+     - [2:0] throttle level in emergency, [6:4] throttle level on warning
+   * - 0x918
+     - DRP_FALLBACK
+     - RW
+     - yes
+     - 4
+     - [3:0] skip ratio of a cluster whose divider handshake failed
+   * - 0x920
+     - DRP_STATUS
+     - RO
+     -
+     - 0
+     - [2c+1:2c] state of cluster c (0 idle, 1 hold, 2 release)
+   * - 0x940 + 4c
+     - DRP_SKIP[c]
+     - RO
+     -
+     - 0
+     - [3:0] skip ratio of cluster c
+
+Tables
+------
+
+The leakage and budget tables are flop shadows inside the register block and
+are accessed without wait states. The other tables live in their units and
+are reached over the internal table bus (section `Table bus`_), so their
+accesses take wait states. The table words are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 10 8 52
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Layout
+   * - 0x1000 + 4i
+     - LEAK[i]
+     - RW
+     - yes
+     - [15:0] leakage at temperature point i / 8 and VID point i mod 8,
+       i = 0 to 63, shadow, reset 0
+   * - 0x1400 + 4m
+     - MON_OFFSET[m]
+     - RW
+     - yes
+     - [7:0] signed offset of monitor m, m = 0 to 127, reset 0, takes effect
+       at once
+   * - 0x1800 + 4s
+     - SENSOR_CAL[s]
+     - RW
+     - yes
+     - [15:0] gain U4.12, [27:16] offset S9.3, sensor s = 0 to 143, reset
+       0x00001000, takes effect on the next record
+   * - 0x2000 + 4(16k + e)
+     - COEF[k][e]
+     - RW
+     - yes
+     - [15:0] coefficient of event e for core k, shadow of cluster k / 8
+   * - 0x4000 + 256d + 8e
+     - PST[d][e] word 0
+     - RW
+     - yes
+     - [7:0] VID, [15:8] divider, [31:16] nominal power U9.7 W, shadow
+   * - 0x4004 + 256d + 8e
+     - PST[d][e] word 1
+     - RW
+     - yes
+     - [15:0] V squared U1.15, [31:16] 1/V U2.14, shadow
+
+A shadow reads back what was last written to it or, after a commit, the
+committed table. RAM shadows have no reset value, and software must write
+every entry before its first commit. The flop shadows (leakage and budget)
+reset to zero.
+
+The mapped table ranges are 0x1000 to 0x10FC, 0x1400 to 0x15FC, 0x1800 to
+0x1A3C, 0x2000 to 0x2FFC and 0x4000 to 0x48FC. Every other address above
+0x0FFF is unmapped, including the P-state space of domains 9 and above.
+
+Access rules
+------------
+
+A mapped address is one that names a register or table word in the tables
+above. Every other address is unmapped, including the gaps inside a group
+(for example 0x03C, 0x124, 0x218 and 0x50C). An access completes with
+``pslverr_o`` high and changes nothing in these cases:
+
+* the address is unmapped (read or write);
+* a write to an RO register;
+* a write to a register or table marked Lock while CTRL.LOCK is set;
+* a write to a shadow whose commit is pending (a P-state domain with its
+  PST_COMMIT bit set, a coefficient word of a cluster with its COEF_COMMIT
+  bit set, the leakage or budget table with its TBL_COMMIT bit set);
+* a write with ``pstrb_i`` other than ``4'b1111``.
+
+``pstrb_i`` is ignored on reads. Reads of shadows with a commit pending are
+allowed, and no read of a mapped address is an error. A read of a WO
+register returns zero with no error. The read data of a write, and of an
+access that ends with an error, is zero.
+
+CTRL.LOCK is set by writing 1 and cleared only by reset. Once locked, writes
+to CTRL are errors, so ENABLE cannot change. A write that sets LOCK also
+writes ENABLE from bit 0 in the same access. The registers without a Lock
+mark stay writable, so status clears, error clears, interrupt enables,
+snapshots, operating system requests and counter clears keep working while
+locked.
+
+Lock and pending state are checked in the setup cycle of the access (section
+`APB timing`_). Neither can become set between the setup cycle and the end
+of the access, because only an APB write sets them. A commit that completes
+in the setup cycle or later still counts as pending for that access.
+
+APB timing
+----------
+
+The slave captures an access in the first cycle in which ``psel_i`` is high
+and no access is in progress. This is the setup cycle S of a normal
+transfer. In that cycle it decodes ``paddr_i``, decides the error from the
+rules above, and samples ``pwrite_i``, ``pwdata_i``, ``pstrb_i`` and, for a
+register read, the read data. The access phase starts in cycle A = S + 1.
+If ``psel_i`` and ``penable_i`` are both high in the first cycle after reset,
+that cycle is taken as the capture cycle, so an access left over from reset
+completes one cycle later.
+
+The completion of each kind of access is given below. ``pready_o``,
+``prdata_o`` and ``pslverr_o`` are driven from flops and are valid together
+in the completion cycle. ``pready_o`` is low in every other cycle and while
+reset is asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 20 44
+
+   * - Access
+     - Completion cycle
+     - Read data
+   * - register, leakage or budget table word, or any access with an error
+     - A (no wait state)
+     - value in cycle S (zero for a write or an error)
+   * - table word over the table bus
+     - R + 1
+     - ``read_data`` of the unit in cycle R (zero for a write)
+
+R is the cycle in which the unit answers with ``ready`` (section
+`Table bus`_). A register read therefore returns the value that the register
+or the unit's status held in the setup cycle.
+
+A write takes effect at the rising edge that ends its completion cycle. A
+configuration output of the register block changes in the cycle after the
+completion cycle, which is cycle A + 1 for a register write, and the unit
+sees the new value from that cycle on. The pulse of a WO register and the
+SEQ_ERROR clear vector are high for exactly the completion cycle A, so the
+unit acts at the same edge as a register write. In either case the next APB
+access reads the updated value, even when it follows back to back.
+
+Table bus
+---------
+
+The coefficient, P-state, sensor calibration and monitor offset tables are
+reached over one table bus per unit. The register block raises ``valid`` in
+cycle A of the access, with ``write``, ``address`` and ``write_data``, and
+holds all four stable up to and including cycle R, in which the unit pulses
+``ready`` for one cycle. For a read, ``read_data`` is valid in cycle R.
+``valid`` is low from cycle R + 1, and the APB access completes in cycle
+R + 1. At most one table request is in flight at a time. An access with an
+error never reaches the table bus.
+
+The address is the word index within the table, (``paddr_i`` - base) >> 2,
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Table
+     - Base
+     - Words
+     - Unit and address
+   * - coefficients
+     - 0x2000
+     - 1024
+     - pmc_pwe, address 16k + e
+   * - P-state
+     - 0x4000
+     - 576
+     - pmc_seq, address 64d + 2e + word, so domain = address[9:6], entry =
+       address[5:1], word = address[0], address[11:10] zero
+   * - sensor calibration
+     - 0x1800
+     - 144
+     - pmc_tsn, address s
+   * - monitor offsets
+     - 0x1400
+     - 128
+     - pmc_cpm, address m
+
+A unit answers at most 95 cycles after ``valid`` rises (R <= A + 95), so a
+table access completes within ``TableWaitMax`` = 96 cycles of cycle A. The
+register block has no time-out of its own, and an assertion checks the bound
+in simulation.
+
+Tables and commits
+------------------
+
+The P-state, coefficient, leakage and budget tables have a shadow, which
+software writes and reads, and an active copy, which the datapath uses.
+Writing 1 to a commit bit makes the commit pending. A write of 1 to a bit
+that is already pending has no effect and is not an error. The owning unit
+applies the commit when the domain is idle, and then answers with exactly one
+of done, refused or failed. The register block takes an answer only while
+its bit is pending.
+
+Each pending bit goes to its unit as a level, and the unit answers with a
+one-cycle pulse on one of the ``done``, ``refused`` and ``failed`` flags of
+its commit answer. The timing is as follows, for a commit write completing in
+cycle A and an answer in cycle C:
+
+* the pending level (PST_COMMIT, COEF_COMMIT, TBL_COMMIT read the same
+  levels) is high from cycle A + 1;
+* the unit may answer in any cycle C >= A + 1 in which the level is high;
+* in cycle C + 1 the pending bit is clear, and the matching bit of
+  PST_DONE, PST_REFUSED, PST_FAILED, COEF_DONE, TBL_DONE or TBL_REFUSED is
+  set, along with the INT_STATUS bit of the same kind and, for done, the
+  TABLE_VALID bit of the table;
+* a new commit of the same bit can be written from the access after that.
+
+The answers without a status register are taken as follows. A refused or
+failed answer of a coefficient commit, and a refused or failed answer of a
+leakage commit, clear the pending bit and set no status, interrupt or valid
+bit. A failed answer of a budget commit does the same. The units are not
+expected to give these answers.
+
+The first done answer of each table sets its TABLE_VALID bit, which only
+reset clears. Until ENABLE is set and a domain's P-state table is valid, the
+domain makes no transition. A cluster's estimate is zero until its
+coefficient table is valid, and leakage is zero until the leakage table is
+valid. The allocator grants nothing above the floors until the budget table
+is valid. Per-monitor offsets and sensor calibration take effect without a
+commit.
+
+The point at which each unit applies a commit is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Table
+     - Unit
+     - Commit point
+   * - P-state, per domain
+     - pmc_seq
+     - when the domain has no transition in flight (section of pmc_seq)
+   * - Coefficients, per cluster
+     - pmc_pwe
+     - at an interval boundary
+   * - Leakage
+     - pmc_pwe
+     - at an interval boundary
+   * - Budget
+     - pmc_bud
+     - at a control tick boundary, before the limiter reads the floor sum
+
+Interrupts
+----------
+
+INT_STATUS bits are set by hardware events and cleared by writing 1. An
+event in cycle C sets its bit in cycle C + 1. If a hardware set and a clear
+of the same bit fall in the same cycle, the bit stays set. ``irq_o`` is high
+while any bit of INT_STATUS AND INT_ENABLE is set and is driven from a flop,
+one cycle after the status and enable it reflects. A write to INT_ENABLE in
+cycle A therefore changes ``irq_o`` in cycle A + 2, and an event in cycle C
+raises ``irq_o`` in cycle C + 2.
+
+The interrupt bits and their sources are listed below. Bits 0 to 5 are set
+by commit answers of any domain, cluster or table, and the other bits by
+one-cycle event pulses from the units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - PST_DONE
+     - a P-state commit done
+   * - 1
+     - PST_REFUSED
+     - a P-state commit refused
+   * - 2
+     - PST_FAILED
+     - a P-state commit failed
+   * - 3
+     - COEF_DONE
+     - a coefficient commit done
+   * - 4
+     - TBL_DONE
+     - a leakage or budget commit done
+   * - 5
+     - TBL_REFUSED
+     - a budget commit refused
+   * - 6
+     - TLM_ERROR
+     - a telemetry record dropped (duplicate, late or malformed)
+   * - 7
+     - TLM_GAP
+     - an interval gap
+   * - 8
+     - TLM_STALE
+     - a core marked stale
+   * - 9
+     - SENSOR_ERROR
+     - a sensor record with an index out of range
+   * - 10
+     - VR_TIMEOUT
+     - a regulator acknowledge or ready timeout
+   * - 11
+     - VR_BAD_ACK
+     - a regulator or divider acknowledge dropped
+   * - 12
+     - DIV_TIMEOUT
+     - a divider acknowledge timeout
+   * - 13
+     - CRIT_TRIP
+     - the critical trip set
+   * - 14
+     - HOT_CHANGE
+     - the hot set changed at a thermal period boundary
+   * - 15
+     - DROOP
+     - a cluster left idle for hold
+   * - 16
+     - ALERT
+     - a rising edge of the synchronized regulator alert
+   * - 17
+     - FLOOR_BIND
+     - the floors started to bind the budget
+
+Requests that meet
+------------------
+
+APB accesses are serial, so two APB writes never meet. The outcome wherever
+an APB access meets a hardware request on one register in the same cycle is
+given below. Cycle A is the completion cycle of the access and S its setup
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - W1C clear of a status bit (INT_STATUS or a commit status register)
+       and a hardware set of it in cycle A
+     - the bit stays set
+   * - commit write of a bit and the unit's answer for that bit in cycle A
+     - the write is ignored, because the bit was pending, and the answer
+       completes the commit
+   * - commit write of a bit that is pending and not answered in cycle A
+     - no effect, the commit stays pending
+   * - shadow write and the answer of its pending commit in cycle S or A
+     - the write is refused with PSLVERR, because the bit was pending in
+       cycle S
+   * - register read and a hardware change of the register in cycle S
+     - the read returns the value before the change
+   * - answers of several domains, clusters or tables in one cycle
+     - every answer is taken, and each INT_STATUS bit is set once
+   * - a unit answering two of done, refused and failed in one cycle
+     - a protocol error of the unit, caught by an assertion, and every
+       flag given sets its own bit
+   * - SEQ_ERROR clear and a new error of the same bit in cycle A
+     - the bit stays set (held in pmc_seq)
+   * - a WO clear or SNAPSHOT pulse and a unit's own update in cycle A
+     - given in the unit's section

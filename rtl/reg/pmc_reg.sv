@@ -1,0 +1,452 @@
+// =============================================================================
+// pmc_reg.sv : APB4 register block, table bus and commits
+// =============================================================================
+
+`include "pmc_assert.svh"
+
+module pmc_reg
+  import pmc_pkg::*;
+  import pmc_reg_map_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic [pmc_reg_pkg::AddrW-1:0] paddr_i,
+    input  logic                          pwrite_i,
+    input  logic [                  31:0] pwdata_i,
+    input  logic [                   3:0] pstrb_i,
+    input  logic [                   2:0] pprot_i,
+    output logic                          pready_o,
+    output logic [                  31:0] prdata_o,
+    output logic                          pslverr_o,
+    output logic                          irq_o,
+
+    // configuration
+    output logic     enable_o,
+    output cfg_pwe_t cfg_pwe_o,
+    output cfg_tsn_t cfg_tsn_o,
+    output cfg_lim_t cfg_lim_o,
+    output cfg_seq_t cfg_seq_o,
+    output cfg_cpm_t cfg_cpm_o,
+    output cfg_drp_t cfg_drp_o,
+
+    // flop tables and commits
+    output leak_table_t                     leak_table_o,
+    output logic                            leak_commit_o,
+    input  commit_rsp_t                     leak_commit_i,
+    output budget_table_t                   budget_table_o,
+    output logic                            budget_commit_o,
+    input  commit_rsp_t                     budget_commit_i,
+    output logic          [ NumDomains-1:0] pst_commit_o,
+    input  commit_rsp_t   [ NumDomains-1:0] pst_commit_i,
+    output logic          [NumClusters-1:0] coef_commit_o,
+    input  commit_rsp_t   [NumClusters-1:0] coef_commit_i,
+
+    // table bus
+    output table_req_t coef_table_o,
+    input  table_rsp_t coef_table_i,
+    output table_req_t pst_table_o,
+    input  table_rsp_t pst_table_i,
+    output table_req_t cal_table_o,
+    input  table_rsp_t cal_table_i,
+    output table_req_t offset_table_o,
+    input  table_rsp_t offset_table_i,
+
+    // clear pulses
+    output logic                    evt_clear_o,
+    output logic                    tsn_clear_o,
+    output logic                    seq_clear_o,
+    output logic [3*NumDomains-1:0] seq_error_clear_o,
+    output logic                    cpm_min_clear_o,
+    output logic                    snapshot_o,
+
+    // unit status
+    input evt_status_t evt_status_i,
+    input pwe_status_t pwe_status_i,
+    input estimate_t   estimate_i,
+    input thermal_t    thermal_i,
+    input tsn_status_t tsn_status_i,
+    input lim_status_t lim_status_i,
+    input bud_status_t bud_status_i,
+    input grants_t     grants_i,
+    input seq_status_t seq_status_i,
+    input acc_status_t acc_status_i,
+    input cpm_status_t cpm_status_i,
+    input drp_status_t drp_status_i
+);
+
+  localparam logic [3:0] FullStrobe = 4'b1111;
+  localparam int unsigned WaitW = 7;
+  localparam int unsigned BlockSelectW = $clog2(NumLocalBlocks);
+
+  // write-only and clear words
+  localparam local_index_t SnapshotWord = 6'd13;
+  localparam local_index_t EvtClearWord = 6'd8;
+  localparam local_index_t TsnClearWord = 6'd6;
+  localparam local_index_t SeqErrorWord = 6'd15;
+  localparam local_index_t SeqClearWord = 6'd17;
+  localparam local_index_t CpmClearWord = 6'd8;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  decode_t decode;
+  logic    lock;
+  group_t  pending;
+
+  pmc_reg_decode u_decode (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .paddr_i (paddr_i),
+      .decode_o(decode)
+  );
+
+  logic access_error;
+  logic capture;
+  logic busy_q;
+
+  assign capture = psel_i && !busy_q;
+
+  // Lock and pending are sampled here, in the capture cycle. Only an APB
+  // write can set either, so they cannot rise before this access ends.
+  assign access_error = !decode.mapped ||
+                        (pwrite_i && (decode.read_only ||
+                                      pstrb_i != FullStrobe ||
+                                      (decode.lockable && lock) ||
+                                      |(decode.group & pending)));
+
+  // ===========================================================================
+  // Read mux, second level
+  // ===========================================================================
+
+  block_data_t cfg_read;
+  block_data_t status_read;
+  data_t       global_read;
+  block_data_t block_read;
+  data_t       local_read;
+
+  always_comb begin
+    block_read              = cfg_read | status_read;
+    block_read[BlockGlobal] = block_read[BlockGlobal] | global_read;
+    local_read              = '0;
+    if (decode.block < block_e'(NumLocalBlocks)) begin
+      local_read = block_read[decode.block[BlockSelectW-1:0]];
+    end
+  end
+
+  // ===========================================================================
+  // Access state
+  // ===========================================================================
+
+  logic                          pready_q;
+  logic                          pslverr_q;
+  data_t                         prdata_q;
+  logic                          write_q;
+  logic                          local_q;
+  block_e                        block_q;
+  local_index_t                  index_q;
+  data_t                         wdata_q;
+
+  logic                          table_valid_q;
+  logic         [TableAddrW-1:0] table_address_q;
+
+  logic                          table_ready;
+  data_t                         table_read_data;
+
+  always_comb begin
+    table_ready     = 1'b0;
+    table_read_data = '0;
+    unique case (block_q)
+      BlockCoef: begin
+        table_ready     = coef_table_i.ready;
+        table_read_data = coef_table_i.read_data;
+      end
+      BlockPst: begin
+        table_ready     = pst_table_i.ready;
+        table_read_data = pst_table_i.read_data;
+      end
+      BlockCal: begin
+        table_ready     = cal_table_i.ready;
+        table_read_data = cal_table_i.read_data;
+      end
+      BlockOffset: begin
+        table_ready     = offset_table_i.ready;
+        table_read_data = offset_table_i.read_data;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q          <= 1'b0;
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      prdata_q        <= '0;
+      write_q         <= 1'b0;
+      local_q         <= 1'b0;
+      block_q         <= BlockNone;
+      index_q         <= '0;
+      wdata_q         <= '0;
+      table_valid_q   <= 1'b0;
+      table_address_q <= '0;
+    end else begin
+      if (capture) begin
+        busy_q          <= 1'b1;
+        write_q         <= pwrite_i;
+        block_q         <= decode.block;
+        index_q         <= decode.local_index;
+        wdata_q         <= pwdata_i;
+        table_address_q <= decode.table_index;
+        if (access_error || !decode.table_access) begin
+          local_q   <= !access_error;
+          pready_q  <= 1'b1;
+          pslverr_q <= access_error;
+          prdata_q  <= access_error || pwrite_i ? '0 : local_read;
+        end else begin
+          local_q       <= 1'b0;
+          table_valid_q <= 1'b1;
+        end
+      end
+
+      // table answer, completes one cycle later
+      if (table_valid_q && table_ready) begin
+        table_valid_q <= 1'b0;
+        pready_q      <= 1'b1;
+        prdata_q      <= write_q ? '0 : table_read_data;
+      end
+
+      if (pready_q) begin
+        busy_q    <= 1'b0;
+        pready_q  <= 1'b0;
+        pslverr_q <= 1'b0;
+        prdata_q  <= '0;
+        local_q   <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+
+  // ===========================================================================
+  // Table bus
+  // ===========================================================================
+
+  table_req_t table_req;
+
+  assign table_req.valid      = 1'b0;
+  assign table_req.write      = write_q;
+  assign table_req.address    = table_address_q;
+  assign table_req.write_data = wdata_q;
+
+  always_comb begin
+    coef_table_o         = table_req;
+    pst_table_o          = table_req;
+    cal_table_o          = table_req;
+    offset_table_o       = table_req;
+    coef_table_o.valid   = table_valid_q && block_q == BlockCoef;
+    pst_table_o.valid    = table_valid_q && block_q == BlockPst;
+    cal_table_o.valid    = table_valid_q && block_q == BlockCal;
+    offset_table_o.valid = table_valid_q && block_q == BlockOffset;
+  end
+
+  // ===========================================================================
+  // Local writes
+  // ===========================================================================
+
+  reg_write_t reg_write;
+
+  assign reg_write.valid = pready_q && write_q && local_q;
+  assign reg_write.block = block_q;
+  assign reg_write.index = index_q;
+  assign reg_write.data  = wdata_q;
+
+  // ===========================================================================
+  // Clear pulses
+  // ===========================================================================
+
+  // Registered at capture so that each pulse is high in the completion
+  // cycle, the same edge at which register writes land.
+  logic                    write_ok;
+  logic                    pulse_bit;
+
+  logic                    evt_clear_q;
+  logic                    tsn_clear_q;
+  logic                    seq_clear_q;
+  logic [3*NumDomains-1:0] seq_error_clear_q;
+  logic                    cpm_min_clear_q;
+  logic                    snapshot_q;
+
+  function automatic logic hits(block_e decoded, local_index_t index, block_e block,
+                                local_index_t word);
+    return decoded == block && index == word;
+  endfunction
+
+  assign write_ok  = capture && pwrite_i && !access_error;
+  assign pulse_bit = pwdata_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_clear_q       <= 1'b0;
+      tsn_clear_q       <= 1'b0;
+      seq_clear_q       <= 1'b0;
+      seq_error_clear_q <= '0;
+      cpm_min_clear_q   <= 1'b0;
+      snapshot_q        <= 1'b0;
+    end else begin
+      evt_clear_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockEvt, EvtClearWord
+      );
+      tsn_clear_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockTsn, TsnClearWord
+      );
+      seq_clear_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockSeq, SeqClearWord
+      );
+      cpm_min_clear_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockCpm, CpmClearWord
+      );
+      snapshot_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockGlobal, SnapshotWord
+      );
+      seq_error_clear_q <= write_ok && hits(
+          decode.block, decode.local_index, BlockSeq, SeqErrorWord
+      ) ? pwdata_i[3*NumDomains-1:0] : '0;
+    end
+  end
+
+  assign evt_clear_o       = evt_clear_q;
+  assign tsn_clear_o       = tsn_clear_q;
+  assign seq_clear_o       = seq_clear_q;
+  assign seq_error_clear_o = seq_error_clear_q;
+  assign cpm_min_clear_o   = cpm_min_clear_q;
+  assign snapshot_o        = snapshot_q;
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+
+  pmc_reg_cfg u_cfg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (reg_write),
+      .read_index_i  (decode.local_index),
+      .read_data_o   (cfg_read),
+      .cfg_pwe_o     (cfg_pwe_o),
+      .cfg_tsn_o     (cfg_tsn_o),
+      .cfg_lim_o     (cfg_lim_o),
+      .cfg_seq_o     (cfg_seq_o),
+      .cfg_cpm_o     (cfg_cpm_o),
+      .cfg_drp_o     (cfg_drp_o),
+      .leak_table_o  (leak_table_o),
+      .budget_table_o(budget_table_o)
+  );
+
+  // ===========================================================================
+  // Control, commits and interrupts
+  // ===========================================================================
+
+  logic [pmc_reg_pkg::NumInterrupts-1:0] unit_events;
+
+  always_comb begin
+    unit_events                              = '0;
+    unit_events[pmc_reg_pkg::IntTlmError]    = evt_status_i.error_event;
+    unit_events[pmc_reg_pkg::IntTlmGap]      = evt_status_i.gap_event;
+    unit_events[pmc_reg_pkg::IntTlmStale]    = evt_status_i.stale_event;
+    unit_events[pmc_reg_pkg::IntSensorError] = tsn_status_i.bad_index_event;
+    unit_events[pmc_reg_pkg::IntVrTimeout]   = seq_status_i.timeout_event;
+    unit_events[pmc_reg_pkg::IntVrBadAck]    = seq_status_i.bad_ack_event;
+    unit_events[pmc_reg_pkg::IntDivTimeout]  = seq_status_i.div_timeout_event;
+    unit_events[pmc_reg_pkg::IntCritTrip]    = tsn_status_i.critical_event;
+    unit_events[pmc_reg_pkg::IntHotChange]   = tsn_status_i.hot_event;
+    unit_events[pmc_reg_pkg::IntDroop]       = drp_status_i.droop_event;
+    unit_events[pmc_reg_pkg::IntAlert]       = lim_status_i.alert_event;
+    unit_events[pmc_reg_pkg::IntFloorBind]   = lim_status_i.floor_event;
+  end
+
+  pmc_reg_global u_global (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (reg_write),
+      .read_index_i   (decode.local_index),
+      .read_data_o    (global_read),
+      .enable_o       (enable_o),
+      .lock_o         (lock),
+      .pending_o      (pending),
+      .pst_commit_o   (pst_commit_o),
+      .pst_commit_i   (pst_commit_i),
+      .coef_commit_o  (coef_commit_o),
+      .coef_commit_i  (coef_commit_i),
+      .leak_commit_o  (leak_commit_o),
+      .leak_commit_i  (leak_commit_i),
+      .budget_commit_o(budget_commit_o),
+      .budget_commit_i(budget_commit_i),
+      .event_i        (unit_events),
+      .irq_o          (irq_o)
+  );
+
+  // ===========================================================================
+  // Unit status
+  // ===========================================================================
+
+  pmc_reg_status u_status (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_index_i(decode.local_index),
+      .read_data_o (status_read),
+      .evt_status_i(evt_status_i),
+      .pwe_status_i(pwe_status_i),
+      .estimate_i  (estimate_i),
+      .thermal_i   (thermal_i),
+      .tsn_status_i(tsn_status_i),
+      .lim_status_i(lim_status_i),
+      .bud_status_i(bud_status_i),
+      .grants_i    (grants_i),
+      .seq_status_i(seq_status_i),
+      .acc_status_i(acc_status_i),
+      .cpm_status_i(cpm_status_i),
+      .drp_status_i(drp_status_i)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic [WaitW-1:0] table_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait_q <= '0;
+    end else if (!table_valid_q) begin
+      table_wait_q <= '0;
+    end else if (table_wait_q != '1) begin
+      table_wait_q <= table_wait_q + 1'b1;
+    end
+  end
+
+  // pprot is accepted and ignored
+  logic unused_prot;
+  assign unused_prot = ^pprot_i;
+
+  `PMC_ASSERT(ApbAccessHeld, !pready_q || (psel_i && penable_i))
+  `PMC_ASSERT_SEQ(ReadyOneCycle, pready_q |=> !pready_q)
+  `PMC_ASSERT(ReadyOnlyWhenBusy, !pready_q || busy_q)
+  `PMC_ASSERT(ErrorWithReady, !pslverr_q || pready_q)
+  `PMC_ASSERT(TableWaitBound, !table_valid_q || table_wait_q < WaitW'(pmc_reg_pkg::TableWaitMax))
+  `PMC_ASSERT(TableOneRequest, $onehot0({coef_table_o.valid, pst_table_o.valid, cal_table_o.valid,
+                                         offset_table_o.valid}))
+  `PMC_ASSERT(CoefReadyWithValid, !coef_table_i.ready || coef_table_o.valid)
+  `PMC_ASSERT(PstReadyWithValid, !pst_table_i.ready || pst_table_o.valid)
+  `PMC_ASSERT(CalReadyWithValid, !cal_table_i.ready || cal_table_o.valid)
+  `PMC_ASSERT(OffsetReadyWithValid, !offset_table_i.ready || offset_table_o.valid)
+  `PMC_ASSERT_SEQ(TableRequestStable, table_valid_q && !table_ready |=> table_valid_q && $stable
+                                      (table_req))
+  `PMC_ASSERT(TableNotWhileReady, !(table_valid_q && pready_q))
+
+endmodule

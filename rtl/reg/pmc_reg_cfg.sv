@@ -1,0 +1,479 @@
+// =============================================================================
+// pmc_reg_cfg.sv : unit configuration registers and flop table shadows
+// =============================================================================
+
+`include "pmc_assert.svh"
+
+module pmc_reg_cfg
+  import pmc_pkg::*;
+  import pmc_reg_pkg::*;
+  import pmc_reg_map_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  reg_write_t    write_i,
+    input  local_index_t  read_index_i,
+    output block_data_t   read_data_o,
+    output cfg_pwe_t      cfg_pwe_o,
+    output cfg_tsn_t      cfg_tsn_o,
+    output cfg_lim_t      cfg_lim_o,
+    output cfg_seq_t      cfg_seq_o,
+    output cfg_cpm_t      cfg_cpm_o,
+    output cfg_drp_t      cfg_drp_o,
+    output leak_table_t   leak_table_o,
+    output budget_table_t budget_table_o
+);
+
+  // ===========================================================================
+  // Word indices within each block
+  // ===========================================================================
+
+  localparam local_index_t PweIntervalWord = 6'd0;
+  localparam local_index_t PweTickWord = 6'd1;
+  localparam local_index_t PweThermalWord = 6'd2;
+  localparam local_index_t PweUncoreWord = 6'd3;
+  localparam local_index_t PweLeakAxisWord = 6'd4;
+  localparam local_index_t PweLeakScaleWord = 6'd8;
+
+  localparam local_index_t TsnHotSetWord = 6'd0;
+  localparam local_index_t TsnHotClearWord = 6'd1;
+  localparam local_index_t TsnCriticalWord = 6'd2;
+  localparam local_index_t TsnSlopeWord = 6'd3;
+
+  localparam local_index_t SeqAckWord = 6'd12;
+  localparam local_index_t SeqReadyWord = 6'd13;
+  localparam local_index_t SeqDivWord = 6'd14;
+
+  localparam local_index_t DrpLevelWord = 6'd0;
+  localparam local_index_t DrpHoldWord = 6'd1;
+  localparam local_index_t DrpReleaseWord = 6'd2;
+  localparam local_index_t DrpDwellWord = 6'd3;
+  localparam local_index_t DrpEscalateWord = 6'd4;
+  localparam local_index_t DrpThrottleWord = 6'd5;
+  localparam local_index_t DrpFallbackWord = 6'd6;
+
+  localparam int unsigned NumLimWords = 17;
+  localparam int unsigned BudWords = 4;
+
+  localparam int unsigned SlopeShiftLsb = 16;
+  localparam int unsigned CpmEmergencyLsb = 8;
+  localparam int unsigned WarningThrottleLsb = 4;
+
+  // ===========================================================================
+  // Write decode
+  // ===========================================================================
+
+  logic  pwe_write;
+  logic  tsn_write;
+  logic  lim_write;
+  logic  bud_write;
+  logic  seq_write;
+  logic  cpm_write;
+  logic  drp_write;
+  logic  leak_write;
+  data_t wdata;
+
+  assign pwe_write  = write_i.valid && write_i.block == BlockPwe;
+  assign tsn_write  = write_i.valid && write_i.block == BlockTsn;
+  assign lim_write  = write_i.valid && write_i.block == BlockLim;
+  assign bud_write  = write_i.valid && write_i.block == BlockBud;
+  assign seq_write  = write_i.valid && write_i.block == BlockSeq;
+  assign cpm_write  = write_i.valid && write_i.block == BlockCpm;
+  assign drp_write  = write_i.valid && write_i.block == BlockDrp;
+  assign leak_write = write_i.valid && write_i.block == BlockLeak;
+  assign wdata      = write_i.data;
+
+  // ===========================================================================
+  // Clamped period registers
+  // ===========================================================================
+
+  interval_len_t interval_clamped;
+  period_len_t   tick_clamped;
+  period_len_t   thermal_clamped;
+
+  function automatic period_len_t clamp_period(data_t value);
+    if (value < DataW'(PeriodLenMin)) return PeriodLenMin;
+    if (value > DataW'(PeriodLenMax)) return PeriodLenMax;
+    return PeriodLenW'(value);
+  endfunction
+
+  always_comb begin
+    if (wdata < DataW'(IntervalLenMin)) interval_clamped = IntervalLenMin;
+    else if (wdata > DataW'(IntervalLenMax)) interval_clamped = IntervalLenMax;
+    else interval_clamped = IntervalLenW'(wdata);
+  end
+
+  assign tick_clamped    = clamp_period(wdata);
+  assign thermal_clamped = clamp_period(wdata);
+
+  // ===========================================================================
+  // Estimator
+  // ===========================================================================
+
+  cfg_pwe_t pwe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwe_q              <= '0;
+      pwe_q.interval_len <= IntervalLenW'(PweIntervalReset);
+      pwe_q.tick_len     <= PeriodLenW'(PweTickReset);
+      pwe_q.thermal_len  <= PeriodLenW'(PweThermalReset);
+      for (int d = 0; d < NumDomains; d++) begin
+        pwe_q.leak_scale[d] <= GainW'(PweLeakScaleReset);
+      end
+    end else if (pwe_write) begin
+      unique case (write_i.index)
+        PweIntervalWord: pwe_q.interval_len <= interval_clamped;
+        PweTickWord:     pwe_q.tick_len <= tick_clamped;
+        PweThermalWord:  pwe_q.thermal_len <= thermal_clamped;
+        PweUncoreWord:   pwe_q.uncore_dyn <= wdata[UncoreDynW-1:0];
+        PweLeakAxisWord: begin
+          pwe_q.leak_axis.temp_base  <= wdata[LeakAxisTempBaseLsb+:TempW];
+          pwe_q.leak_axis.temp_shift <= wdata[LeakAxisTempShiftLsb+:4];
+          pwe_q.leak_axis.vid_base   <= wdata[LeakAxisVidBaseLsb+:VidW];
+          pwe_q.leak_axis.vid_shift  <= wdata[LeakAxisVidShiftLsb+:3];
+        end
+        default: begin
+          for (int d = 0; d < NumDomains; d++) begin
+            if (write_i.index == PweLeakScaleWord + local_index_t'(d)) begin
+              pwe_q.leak_scale[d] <= wdata[GainW-1:0];
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Thermal thresholds
+  // ===========================================================================
+
+  cfg_tsn_t tsn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tsn_q.hot_set     <= TempW'(TsnHotSetReset);
+      tsn_q.hot_clear   <= TempW'(TsnHotClearReset);
+      tsn_q.critical    <= TempW'(TsnCriticalReset);
+      tsn_q.slope_gain  <= FracW'(TsnSlopeReset);
+      tsn_q.slope_shift <= 4'(TsnSlopeReset >> SlopeShiftLsb);
+    end else if (tsn_write) begin
+      unique case (write_i.index)
+        TsnHotSetWord: tsn_q.hot_set <= wdata[TempW-1:0];
+        TsnHotClearWord: tsn_q.hot_clear <= wdata[TempW-1:0];
+        TsnCriticalWord: tsn_q.critical <= wdata[TempW-1:0];
+        TsnSlopeWord: begin
+          tsn_q.slope_gain  <= wdata[FracW-1:0];
+          tsn_q.slope_shift <= wdata[SlopeShiftLsb+:4];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Limiter
+  // ===========================================================================
+
+  // One flat word per register, in offset order, so the write and the read
+  // share one index.
+  localparam data_t PowerMask = 32'h0000_FFFF;
+  localparam data_t TempMask = 32'h0000_0FFF;
+  localparam data_t FracMask = 32'h001F_FFFF;
+
+  // thermal KI down to PL1, in reverse offset order
+  localparam logic [NumLimWords-1:0][DataW-1:0] LimReset = {
+    {8{LimGainReset}},
+    LimAlphaReset,
+    LimAlphaReset,
+    LimPowerReset,
+    LimMinReset,
+    LimMinReset,
+    LimTempReset,
+    LimCurrentReset,
+    LimPowerReset,
+    LimPowerReset
+  };
+
+  localparam logic [NumLimWords-1:0][DataW-1:0] LimMask = {
+    {10{FracMask}}, PowerMask, PowerMask, PowerMask, TempMask, PowerMask, PowerMask, PowerMask
+  };
+
+  logic [NumLimWords-1:0][DataW-1:0] lim_words;
+  logic [NumLimWords-1:0][DataW-1:0] lim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lim_q <= LimReset;
+    end else if (lim_write && write_i.index < local_index_t'(NumLimWords)) begin
+      lim_q[write_i.index] <= wdata & LimMask[write_i.index];
+    end
+  end
+
+  function automatic frac_shift_t to_frac_shift(logic [ShiftLsb+ShiftW-1:0] word);
+    frac_shift_t value;
+    value.frac  = word[FracLsb+:FracW];
+    value.shift = word[ShiftLsb+:ShiftW];
+    return value;
+  endfunction
+
+  assign lim_words                 = lim_q;
+
+  assign cfg_lim_o.pl1             = lim_words[0][BudgetW-1:0];
+  assign cfg_lim_o.pl2             = lim_words[1][BudgetW-1:0];
+  assign cfg_lim_o.current         = lim_words[2][CurrentW-1:0];
+  assign cfg_lim_o.temp            = lim_words[3][TempW-1:0];
+  assign cfg_lim_o.alert_level     = lim_words[4][BudgetW-1:0];
+  assign cfg_lim_o.min_budget      = lim_words[5][BudgetW-1:0];
+  assign cfg_lim_o.max_budget      = lim_words[6][BudgetW-1:0];
+  assign cfg_lim_o.pl1_alpha       = to_frac_shift(lim_words[7][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.pl2_alpha       = to_frac_shift(lim_words[8][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.pl1_gain.kp     = to_frac_shift(lim_words[9][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.pl1_gain.ki     = to_frac_shift(lim_words[10][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.pl2_gain.kp     = to_frac_shift(lim_words[11][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.pl2_gain.ki     = to_frac_shift(lim_words[12][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.current_gain.kp = to_frac_shift(lim_words[13][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.current_gain.ki = to_frac_shift(lim_words[14][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.thermal_gain.kp = to_frac_shift(lim_words[15][ShiftLsb+ShiftW-1:0]);
+  assign cfg_lim_o.thermal_gain.ki = to_frac_shift(lim_words[16][ShiftLsb+ShiftW-1:0]);
+
+  // ===========================================================================
+  // Budget table shadow
+  // ===========================================================================
+
+  budget_table_t budget_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= '0;
+    end else if (bud_write) begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (write_i.index == local_index_t'(BudWords * d)) begin
+          budget_q.domain[d].weight <= wdata[WeightW-1:0];
+        end
+        if (write_i.index == local_index_t'(BudWords * d + 1)) begin
+          budget_q.domain[d].cap <= wdata[BudgetW-1:0];
+        end
+        if (write_i.index == local_index_t'(BudWords * d + 2)) begin
+          budget_q.domain[d].floor <= wdata[BudgetW-1:0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  cfg_seq_t seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q               <= '0;
+      seq_q.ack_timeout   <= TimeoutW'(SeqTimeoutReset);
+      seq_q.ready_timeout <= TimeoutW'(SeqTimeoutReset);
+      seq_q.div_timeout   <= TimeoutW'(SeqTimeoutReset);
+    end else if (seq_write) begin
+      unique case (write_i.index)
+        SeqAckWord:   seq_q.ack_timeout <= wdata[TimeoutW-1:0];
+        SeqReadyWord: seq_q.ready_timeout <= wdata[TimeoutW-1:0];
+        SeqDivWord:   seq_q.div_timeout <= wdata[TimeoutW-1:0];
+        default: begin
+          for (int d = 0; d < NumDomains; d++) begin
+            if (write_i.index == local_index_t'(d)) begin
+              seq_q.request[d] <= wdata[EntryIdxW-1:0];
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Monitor thresholds
+  // ===========================================================================
+
+  cfg_cpm_t cpm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpm_q <= '0;
+    end else if (cpm_write) begin
+      for (int c = 0; c < NumClusters; c++) begin
+        if (write_i.index == local_index_t'(c)) begin
+          cpm_q.threshold[c].warning   <= wdata[MonCodeW-1:0];
+          cpm_q.threshold[c].emergency <= wdata[CpmEmergencyLsb+:MonCodeW];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Droop response
+  // ===========================================================================
+
+  cfg_drp_t drp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drp_q.emergency_level    <= SkipW'(DrpLevelReset);
+      drp_q.hold               <= CycleW'(DrpHoldReset);
+      drp_q.release_step       <= SkipW'(DrpReleaseReset);
+      drp_q.dwell              <= CycleW'(DrpDwellReset);
+      drp_q.escalate_step      <= SkipW'(DrpEscalateReset);
+      drp_q.emergency_throttle <= ThrottleW'(DrpThrottleReset);
+      drp_q.warning_throttle   <= ThrottleW'(DrpThrottleReset >> WarningThrottleLsb);
+      drp_q.fallback           <= SkipW'(DrpFallbackReset);
+    end else if (drp_write) begin
+      unique case (write_i.index)
+        DrpLevelWord:    drp_q.emergency_level <= wdata[SkipW-1:0];
+        DrpHoldWord:     drp_q.hold <= wdata[CycleW-1:0];
+        DrpReleaseWord:  drp_q.release_step <= wdata[SkipW-1:0];
+        DrpDwellWord:    drp_q.dwell <= wdata[CycleW-1:0];
+        DrpEscalateWord: drp_q.escalate_step <= wdata[SkipW-1:0];
+        DrpThrottleWord: begin
+          drp_q.emergency_throttle <= wdata[ThrottleW-1:0];
+          drp_q.warning_throttle   <= wdata[WarningThrottleLsb+:ThrottleW];
+        end
+        DrpFallbackWord: drp_q.fallback <= wdata[SkipW-1:0];
+        default:         ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Leakage table shadow
+  // ===========================================================================
+
+  leak_table_t leak_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_q <= '0;
+    end else if (leak_write) begin
+      leak_q.entry[write_i.index] <= wdata[LeakW-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign cfg_pwe_o      = pwe_q;
+  assign cfg_tsn_o      = tsn_q;
+  assign cfg_seq_o      = seq_q;
+  assign cfg_cpm_o      = cpm_q;
+  assign cfg_drp_o      = drp_q;
+  assign leak_table_o   = leak_q;
+  assign budget_table_o = budget_q;
+
+  // ===========================================================================
+  // Read data, first mux level
+  // ===========================================================================
+
+  // Each block is laid out as a flat array of words, so that the read is one
+  // indexed mux per block.
+  localparam int unsigned BlockWords = 64;
+
+  data_t pwe_words [BlockWords];
+  data_t tsn_words [BlockWords];
+  data_t lim_read  [BlockWords];
+  data_t bud_words [BlockWords];
+  data_t seq_words [BlockWords];
+  data_t cpm_words [BlockWords];
+  data_t drp_words [BlockWords];
+  data_t leak_words[BlockWords];
+
+  always_comb begin
+    for (int w = 0; w < BlockWords; w++) begin
+      pwe_words[w]  = '0;
+      tsn_words[w]  = '0;
+      lim_read[w]   = '0;
+      bud_words[w]  = '0;
+      seq_words[w]  = '0;
+      cpm_words[w]  = '0;
+      drp_words[w]  = '0;
+      leak_words[w] = DataW'(leak_q.entry[w]);
+    end
+
+    // estimator
+    pwe_words[PweIntervalWord]                             = DataW'(pwe_q.interval_len);
+    pwe_words[PweTickWord]                                 = DataW'(pwe_q.tick_len);
+    pwe_words[PweThermalWord]                              = DataW'(pwe_q.thermal_len);
+    pwe_words[PweUncoreWord]                               = DataW'(pwe_q.uncore_dyn);
+    pwe_words[PweLeakAxisWord][LeakAxisTempBaseLsb+:TempW] = pwe_q.leak_axis.temp_base;
+    pwe_words[PweLeakAxisWord][LeakAxisTempShiftLsb+:4]    = pwe_q.leak_axis.temp_shift;
+    pwe_words[PweLeakAxisWord][LeakAxisVidBaseLsb+:VidW]   = pwe_q.leak_axis.vid_base;
+    pwe_words[PweLeakAxisWord][LeakAxisVidShiftLsb+:3]     = pwe_q.leak_axis.vid_shift;
+    for (int d = 0; d < NumDomains; d++) begin
+      pwe_words[int'(PweLeakScaleWord)+d] = DataW'(pwe_q.leak_scale[d]);
+    end
+
+    // thermal
+    tsn_words[TsnHotSetWord]                  = DataW'(unsigned'(tsn_q.hot_set));
+    tsn_words[TsnHotClearWord]                = DataW'(unsigned'(tsn_q.hot_clear));
+    tsn_words[TsnCriticalWord]                = DataW'(unsigned'(tsn_q.critical));
+    tsn_words[TsnSlopeWord][FracW-1:0]        = tsn_q.slope_gain;
+    tsn_words[TsnSlopeWord][SlopeShiftLsb+:4] = tsn_q.slope_shift;
+
+    // limiter
+    for (int w = 0; w < NumLimWords; w++) begin
+      lim_read[w] = lim_q[w];
+    end
+
+    // budget table
+    for (int d = 0; d < NumDomains; d++) begin
+      bud_words[BudWords*d]   = DataW'(budget_q.domain[d].weight);
+      bud_words[BudWords*d+1] = DataW'(budget_q.domain[d].cap);
+      bud_words[BudWords*d+2] = DataW'(budget_q.domain[d].floor);
+    end
+
+    // sequencer
+    for (int d = 0; d < NumDomains; d++) begin
+      seq_words[d] = DataW'(seq_q.request[d]);
+    end
+    seq_words[SeqAckWord]   = DataW'(seq_q.ack_timeout);
+    seq_words[SeqReadyWord] = DataW'(seq_q.ready_timeout);
+    seq_words[SeqDivWord]   = DataW'(seq_q.div_timeout);
+
+    // monitor thresholds
+    for (int c = 0; c < NumClusters; c++) begin
+      cpm_words[c][MonCodeW-1:0]              = cpm_q.threshold[c].warning;
+      cpm_words[c][CpmEmergencyLsb+:MonCodeW] = cpm_q.threshold[c].emergency;
+    end
+
+    // droop response
+    drp_words[DrpLevelWord]                                   = DataW'(drp_q.emergency_level);
+    drp_words[DrpHoldWord]                                    = DataW'(drp_q.hold);
+    drp_words[DrpReleaseWord]                                 = DataW'(drp_q.release_step);
+    drp_words[DrpDwellWord]                                   = DataW'(drp_q.dwell);
+    drp_words[DrpEscalateWord]                                = DataW'(drp_q.escalate_step);
+    drp_words[DrpThrottleWord][ThrottleW-1:0]                 = drp_q.emergency_throttle;
+    drp_words[DrpThrottleWord][WarningThrottleLsb+:ThrottleW] = drp_q.warning_throttle;
+    drp_words[DrpFallbackWord]                                = DataW'(drp_q.fallback);
+  end
+
+  always_comb begin
+    read_data_o            = '0;
+    read_data_o[BlockPwe]  = pwe_words[read_index_i];
+    read_data_o[BlockTsn]  = tsn_words[read_index_i];
+    read_data_o[BlockLim]  = lim_read[read_index_i];
+    read_data_o[BlockBud]  = bud_words[read_index_i];
+    read_data_o[BlockSeq]  = seq_words[read_index_i];
+    read_data_o[BlockCpm]  = cpm_words[read_index_i];
+    read_data_o[BlockDrp]  = drp_words[read_index_i];
+    read_data_o[BlockLeak] = leak_words[read_index_i];
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `PMC_ASSERT(IntervalInRange,
+              pwe_q.interval_len >= IntervalLenMin && pwe_q.interval_len <= IntervalLenMax)
+  `PMC_ASSERT(TickInRange, pwe_q.tick_len >= PeriodLenMin && pwe_q.tick_len <= PeriodLenMax)
+  `PMC_ASSERT(ThermalInRange,
+              pwe_q.thermal_len >= PeriodLenMin && pwe_q.thermal_len <= PeriodLenMax)
+  `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks))
+
+endmodule

@@ -1,0 +1,76 @@
+// =============================================================================
+// pmc_reg_map_pkg.sv : register block decode types
+// =============================================================================
+
+package pmc_reg_map_pkg;
+
+  import pmc_pkg::*;
+
+  // ===========================================================================
+  // Address blocks
+  // ===========================================================================
+
+  // Blocks below NumLocalBlocks are read and written inside the register
+  // block, the four after them go over the table bus.
+  typedef enum logic [4:0] {
+    BlockGlobal  = 5'd0,
+    BlockEvt     = 5'd1,
+    BlockPwe     = 5'd2,
+    BlockTsn     = 5'd3,
+    BlockLim     = 5'd4,
+    BlockBud     = 5'd5,
+    BlockSeq     = 5'd6,
+    BlockAcc     = 5'd7,
+    BlockCpm     = 5'd8,
+    BlockDrp     = 5'd9,
+    BlockCpmCore = 5'd10,
+    BlockLeak    = 5'd11,
+    BlockOffset  = 5'd12,
+    BlockCal     = 5'd13,
+    BlockCoef    = 5'd14,
+    BlockPst     = 5'd15,
+    BlockNone    = 5'd16
+  } block_e;
+
+  localparam int unsigned NumLocalBlocks = 12;
+  localparam int unsigned LocalIndexW = 6;
+
+  typedef logic [LocalIndexW-1:0] local_index_t;
+  typedef logic [NumLocalBlocks-1:0][DataW-1:0] block_data_t;
+
+  // ===========================================================================
+  // Shadow groups
+  // ===========================================================================
+
+  // one bit per commit: P-state domains, coefficient clusters, leak, budget
+  localparam int unsigned GroupPstLsb = 0;
+  localparam int unsigned GroupCoefLsb = GroupPstLsb + NumDomains;
+  localparam int unsigned GroupLeak = GroupCoefLsb + NumClusters;
+  localparam int unsigned GroupBudget = GroupLeak + 1;
+  localparam int unsigned NumGroups = GroupBudget + 1;
+
+  typedef logic [NumGroups-1:0] group_t;
+
+  // ===========================================================================
+  // Decoded access and local write
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                  mapped;
+    logic                  read_only;
+    logic                  lockable;
+    logic                  table_access;
+    block_e                block;
+    local_index_t          local_index;
+    logic [TableAddrW-1:0] table_index;
+    group_t                group;
+  } decode_t;
+
+  typedef struct packed {
+    logic         valid;
+    block_e       block;
+    local_index_t index;
+    data_t        data;
+  } reg_write_t;
+
+endpackage

@@ -1,0 +1,458 @@
+// =============================================================================
+// pmc_top.sv : power-capping and droop-response controller top level
+// =============================================================================
+
+module pmc_top
+  import pmc_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // APB4 slave
+  input  logic                                psel_i,
+  input  logic                                penable_i,
+  input  logic [pmc_reg_pkg::AddrW-1:0]       paddr_i,
+  input  logic                                pwrite_i,
+  input  logic [31:0]                         pwdata_i,
+  input  logic [3:0]                          pstrb_i,
+  input  logic [2:0]                          pprot_i,
+  output logic                                pready_o,
+  output logic [31:0]                         prdata_o,
+  output logic                                pslverr_o,
+  output logic                                irq_o,
+
+  // interval broadcast
+  output logic                                interval_strobe_o,
+  output logic [IntervalNumW-1:0]             interval_number_o,
+
+  // telemetry stream
+  input  logic                                tlm_tvalid_i,
+  output logic                                tlm_tready_o,
+  input  logic [63:0]                         tlm_tdata_i,
+  input  logic                                tlm_tlast_i,
+  input  logic [CoreIdxW-1:0]                 tlm_tid_i,
+  input  logic [IntervalNumW-1:0]             tlm_tuser_i,
+
+  // thermal sensor stream
+  input  logic                                ths_tvalid_i,
+  output logic                                ths_tready_o,
+  input  logic [31:0]                         ths_tdata_i,
+
+  // timing-margin monitors
+  input  logic [NumMonitors-1:0][MonCodeW-1:0] mon_code_i,
+
+  // clock skip and issue throttle
+  output logic [NumClusters-1:0][SkipW-1:0]   skip_ratio_o,
+  output logic [NumCores-1:0][ThrottleW-1:0]  throttle_o,
+
+  // clock divider handshake
+  output logic [NumDomains-1:0]               div_req_o,
+  output logic [NumDomains-1:0][DivW-1:0]     div_value_o,
+  input  logic [NumDomains-1:0]               div_ack_i,
+  input  logic [NumDomains-1:0][DivW-1:0]     div_ack_value_i,
+
+  // regulator request and acknowledge
+  output logic                                vr_req_valid_o,
+  input  logic                                vr_req_ready_i,
+  output logic [RailW-1:0]                    vr_req_rail_o,
+  output logic [VidW-1:0]                     vr_req_vid_o,
+  output logic [TagW-1:0]                     vr_req_tag_o,
+  input  logic                                vr_ack_valid_i,
+  input  logic [RailW-1:0]                    vr_ack_rail_i,
+  input  logic [TagW-1:0]                     vr_ack_tag_i,
+
+  // regulator alert, asynchronous
+  input  logic                                vr_alert_i,
+
+  // critical thermal trip
+  output logic                                crit_trip_o
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic rst_n;
+
+  pmc_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // ===========================================================================
+  // Inter-unit signals
+  // ===========================================================================
+
+  logic                                enable;
+
+  cfg_pwe_t                            cfg_pwe;
+  cfg_tsn_t                            cfg_tsn;
+  cfg_lim_t                            cfg_lim;
+  cfg_seq_t                            cfg_seq;
+  cfg_cpm_t                            cfg_cpm;
+  cfg_drp_t                            cfg_drp;
+
+  leak_table_t                         leak_table;
+  logic                                leak_commit;
+  commit_rsp_t                         leak_commit_rsp;
+  budget_table_t                       budget_table;
+  logic                                budget_commit;
+  commit_rsp_t                         budget_commit_rsp;
+  logic [NumDomains-1:0]               pst_commit;
+  commit_rsp_t [NumDomains-1:0]        pst_commit_rsp;
+  logic [NumClusters-1:0]              coef_commit;
+  commit_rsp_t [NumClusters-1:0]       coef_commit_rsp;
+
+  table_req_t                          coef_table_req;
+  table_rsp_t                          coef_table_rsp;
+  table_req_t                          pst_table_req;
+  table_rsp_t                          pst_table_rsp;
+  table_req_t                          cal_table_req;
+  table_rsp_t                          cal_table_rsp;
+  table_req_t                          offset_table_req;
+  table_rsp_t                          offset_table_rsp;
+
+  logic                                evt_clear;
+  logic                                tsn_clear;
+  logic                                seq_clear;
+  logic [3*NumDomains-1:0]             seq_error_clear;
+  logic                                cpm_min_clear;
+  logic                                snapshot;
+
+  timebase_t                           timebase;
+  record_t                             record;
+  logic                                record_valid;
+  logic                                record_ready;
+  estimate_t                           estimate;
+  thermal_t                            thermal;
+  budget_req_t                         budget_req;
+  budget_sum_t                         floor_sum;
+  grants_t                             grants;
+  oppoint_t [NumDomains-1:0]           oppoint;
+  budget_t [NumDomains-1:0]            demand;
+  logic [NumDomains-1:0]               div_failed;
+  logic [NumClusters-1:0]              droop_busy;
+
+  logic [NumMonitors-1:0]              mon_emergency;
+  logic [NumMonitors-1:0]              mon_warning;
+  logic [NumClusters-1:0]              cluster_emergency_now;
+
+  evt_status_t                         evt_status;
+  pwe_status_t                         pwe_status;
+  tsn_status_t                         tsn_status;
+  lim_status_t                         lim_status;
+  bud_status_t                         bud_status;
+  seq_status_t                         seq_status;
+  acc_status_t                         acc_status;
+  cpm_status_t                         cpm_status;
+  drp_status_t                         drp_status;
+
+  // ===========================================================================
+  // Register block
+  // ===========================================================================
+
+  pmc_reg u_reg (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .psel_i              (psel_i),
+    .penable_i           (penable_i),
+    .paddr_i             (paddr_i),
+    .pwrite_i            (pwrite_i),
+    .pwdata_i            (pwdata_i),
+    .pstrb_i             (pstrb_i),
+    .pprot_i             (pprot_i),
+    .pready_o            (pready_o),
+    .prdata_o            (prdata_o),
+    .pslverr_o           (pslverr_o),
+    .irq_o               (irq_o),
+    .enable_o            (enable),
+    .cfg_pwe_o           (cfg_pwe),
+    .cfg_tsn_o           (cfg_tsn),
+    .cfg_lim_o           (cfg_lim),
+    .cfg_seq_o           (cfg_seq),
+    .cfg_cpm_o           (cfg_cpm),
+    .cfg_drp_o           (cfg_drp),
+    .leak_table_o        (leak_table),
+    .leak_commit_o       (leak_commit),
+    .leak_commit_i       (leak_commit_rsp),
+    .budget_table_o      (budget_table),
+    .budget_commit_o     (budget_commit),
+    .budget_commit_i     (budget_commit_rsp),
+    .pst_commit_o        (pst_commit),
+    .pst_commit_i        (pst_commit_rsp),
+    .coef_commit_o       (coef_commit),
+    .coef_commit_i       (coef_commit_rsp),
+    .coef_table_o        (coef_table_req),
+    .coef_table_i        (coef_table_rsp),
+    .pst_table_o         (pst_table_req),
+    .pst_table_i         (pst_table_rsp),
+    .cal_table_o         (cal_table_req),
+    .cal_table_i         (cal_table_rsp),
+    .offset_table_o      (offset_table_req),
+    .offset_table_i      (offset_table_rsp),
+    .evt_clear_o         (evt_clear),
+    .tsn_clear_o         (tsn_clear),
+    .seq_clear_o         (seq_clear),
+    .seq_error_clear_o   (seq_error_clear),
+    .cpm_min_clear_o     (cpm_min_clear),
+    .snapshot_o          (snapshot),
+    .evt_status_i        (evt_status),
+    .pwe_status_i        (pwe_status),
+    .estimate_i          (estimate),
+    .thermal_i           (thermal),
+    .tsn_status_i        (tsn_status),
+    .lim_status_i        (lim_status),
+    .bud_status_i        (bud_status),
+    .grants_i            (grants),
+    .seq_status_i        (seq_status),
+    .acc_status_i        (acc_status),
+    .cpm_status_i        (cpm_status),
+    .drp_status_i        (drp_status)
+  );
+
+  // ===========================================================================
+  // Telemetry ingest
+  // ===========================================================================
+
+  pmc_evt u_evt (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .tlm_tvalid_i        (tlm_tvalid_i),
+    .tlm_tready_o        (tlm_tready_o),
+    .tlm_tdata_i         (tlm_tdata_i),
+    .tlm_tlast_i         (tlm_tlast_i),
+    .tlm_tid_i           (tlm_tid_i),
+    .tlm_tuser_i         (tlm_tuser_i),
+    .timebase_i          (timebase),
+    .record_valid_o      (record_valid),
+    .record_ready_i      (record_ready),
+    .record_o            (record),
+    .clear_i             (evt_clear),
+    .status_o            (evt_status)
+  );
+
+  // ===========================================================================
+  // Power estimator and time base
+  // ===========================================================================
+
+  pmc_pwe u_pwe (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .enable_i            (enable),
+    .cfg_i               (cfg_pwe),
+    .record_valid_i      (record_valid),
+    .record_ready_o      (record_ready),
+    .record_i            (record),
+    .oppoint_i           (oppoint),
+    .thermal_i           (thermal),
+    .leak_table_i        (leak_table),
+    .leak_commit_i       (leak_commit),
+    .leak_commit_o       (leak_commit_rsp),
+    .coef_commit_i       (coef_commit),
+    .coef_commit_o       (coef_commit_rsp),
+    .table_i             (coef_table_req),
+    .table_o             (coef_table_rsp),
+    .timebase_o          (timebase),
+    .estimate_o          (estimate),
+    .status_o            (pwe_status)
+  );
+
+  assign interval_strobe_o = timebase.boundary;
+  assign interval_number_o = timebase.number;
+
+  // ===========================================================================
+  // Thermal sensing
+  // ===========================================================================
+
+  pmc_tsn u_tsn (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .ths_tvalid_i        (ths_tvalid_i),
+    .ths_tready_o        (ths_tready_o),
+    .ths_tdata_i         (ths_tdata_i),
+    .timebase_i          (timebase),
+    .cfg_i               (cfg_tsn),
+    .table_i             (cal_table_req),
+    .table_o             (cal_table_rsp),
+    .clear_i             (tsn_clear),
+    .thermal_o           (thermal),
+    .status_o            (tsn_status),
+    .crit_trip_o         (crit_trip_o)
+  );
+
+  // ===========================================================================
+  // Limiter
+  // ===========================================================================
+
+  pmc_lim u_lim (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .enable_i            (enable),
+    .cfg_i               (cfg_lim),
+    .estimate_i          (estimate),
+    .thermal_i           (thermal),
+    .alert_i             (vr_alert_i),
+    .floor_sum_i         (floor_sum),
+    .budget_o            (budget_req),
+    .status_o            (lim_status)
+  );
+
+  // ===========================================================================
+  // Allocator
+  // ===========================================================================
+
+  budget_entry_t [NumDomains-1:0] budget_entries;
+  budget_t [NumDomains-1:0]       grant;
+  logic                           grant_valid;
+  logic                           grant_drop;
+  budget_t                        grant_budget;
+  logic                           bud_busy;
+
+  assign budget_entries = budget_table.domain;
+
+  pmc_bud #(
+    .NumDomains          (NumDomains)
+  ) u_bud (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .enable_i            (enable),
+    .timebase_i          (timebase),
+    .budget_i            (budget_req),
+    .hot_i               (thermal.hot),
+    .demand_i            (demand),
+    .table_i             (budget_entries),
+    .commit_i            (budget_commit),
+    .commit_o            (budget_commit_rsp),
+    .floor_sum_o         (floor_sum),
+    .busy_o              (bud_busy),
+    .grant_valid_o       (grant_valid),
+    .grant_drop_o        (grant_drop),
+    .budget_o            (grant_budget),
+    .grant_o             (grant)
+  );
+
+  assign grants.valid        = grant_valid;
+  assign grants.drop         = grant_drop;
+  assign grants.budget       = grant_budget;
+  assign grants.grant        = grant;
+  assign bud_status.busy     = bud_busy;
+  assign bud_status.floor_sum = floor_sum;
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  seq_domain_status_t [NumDomains-1:0] seq_domain_status;
+  logic [NumDomains-1:0]               seq_ack_timeout;
+  logic [NumDomains-1:0]               seq_ready_timeout;
+  logic [NumDomains-1:0]               seq_div_timeout;
+  status_count_t                       seq_bad_ack;
+  logic                                seq_timeout_event;
+  logic                                seq_bad_ack_event;
+  logic                                seq_div_timeout_event;
+
+  pmc_seq #(
+    .NumDomains          (NumDomains)
+  ) u_seq (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .enable_i            (enable),
+    .request_i           (cfg_seq.request),
+    .ack_timeout_i       (cfg_seq.ack_timeout),
+    .ready_timeout_i     (cfg_seq.ready_timeout),
+    .div_timeout_i       (cfg_seq.div_timeout),
+    .grant_valid_i       (grant_valid),
+    .grant_drop_i        (grant_drop),
+    .grant_i             (grant),
+    .droop_busy_i        ({1'b0, droop_busy}),
+    .table_i             (pst_table_req),
+    .table_o             (pst_table_rsp),
+    .commit_i            (pst_commit),
+    .commit_o            (pst_commit_rsp),
+    .error_clear_i       (seq_error_clear),
+    .clear_i             (seq_clear),
+    .div_req_o           (div_req_o),
+    .div_value_o         (div_value_o),
+    .div_ack_i           (div_ack_i),
+    .div_ack_value_i     (div_ack_value_i),
+    .vr_req_valid_o      (vr_req_valid_o),
+    .vr_req_ready_i      (vr_req_ready_i),
+    .vr_req_rail_o       (vr_req_rail_o),
+    .vr_req_vid_o        (vr_req_vid_o),
+    .vr_req_tag_o        (vr_req_tag_o),
+    .vr_ack_valid_i      (vr_ack_valid_i),
+    .vr_ack_rail_i       (vr_ack_rail_i),
+    .vr_ack_tag_i        (vr_ack_tag_i),
+    .oppoint_o           (oppoint),
+    .demand_o            (demand),
+    .div_failed_o        (div_failed),
+    .domain_status_o     (seq_domain_status),
+    .ack_timeout_o       (seq_ack_timeout),
+    .ready_timeout_o     (seq_ready_timeout),
+    .div_timeout_o       (seq_div_timeout),
+    .bad_ack_o           (seq_bad_ack),
+    .timeout_event_o     (seq_timeout_event),
+    .bad_ack_event_o     (seq_bad_ack_event),
+    .div_timeout_event_o (seq_div_timeout_event)
+  );
+
+  assign seq_status.domain            = seq_domain_status;
+  assign seq_status.ack_timeout       = seq_ack_timeout;
+  assign seq_status.ready_timeout     = seq_ready_timeout;
+  assign seq_status.div_timeout       = seq_div_timeout;
+  assign seq_status.bad_ack           = seq_bad_ack;
+  assign seq_status.timeout_event     = seq_timeout_event;
+  assign seq_status.bad_ack_event     = seq_bad_ack_event;
+  assign seq_status.div_timeout_event = seq_div_timeout_event;
+
+  // ===========================================================================
+  // Accounting
+  // ===========================================================================
+
+  pmc_acc u_acc (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .enable_i            (enable),
+    .estimate_i          (estimate),
+    .reason_i            (lim_status.reason),
+    .floor_bind_i        (lim_status.floor_bind),
+    .droop_i             (droop_busy),
+    .hot_i               (thermal.hot),
+    .snapshot_i          (snapshot),
+    .status_o            (acc_status)
+  );
+
+  // ===========================================================================
+  // Droop path
+  // ===========================================================================
+
+  pmc_cpm u_cpm (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .mon_code_i          (mon_code_i),
+    .cfg_i               (cfg_cpm),
+    .table_i             (offset_table_req),
+    .table_o             (offset_table_rsp),
+    .min_clear_i         (cpm_min_clear),
+    .emergency_o         (mon_emergency),
+    .warning_o           (mon_warning),
+    .emergency_now_o     (cluster_emergency_now),
+    .status_o            (cpm_status)
+  );
+
+  pmc_drp u_drp (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg_drp),
+    .emergency_i         (mon_emergency),
+    .warning_i           (mon_warning),
+    .emergency_now_i     (cluster_emergency_now),
+    .div_failed_i        (div_failed[NumClusters-1:0]),
+    .skip_ratio_o        (skip_ratio_o),
+    .throttle_o          (throttle_o),
+    .busy_o              (droop_busy),
+    .status_o            (drp_status)
+  );
+
+endmodule
