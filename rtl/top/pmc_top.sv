@@ -131,7 +131,11 @@ module pmc_top
   grants_t                             grants;
   oppoint_t [NumDomains-1:0]           oppoint;
   budget_t [NumDomains-1:0]            demand;
+  // The uncore has no clock skip, so its divider failure is seen by software
+  // through SEQ_ERROR only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumDomains-1:0]               div_failed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumClusters-1:0]              droop_busy;
 
   logic [NumMonitors-1:0]              mon_emergency;

@@ -1,0 +1,55 @@
+# --- Makefile: lint, test, elaboration and sign-off targets -------------------
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+
+PYTHON ?= python3
+VENV   ?= build/venv
+PY     := $(VENV)/bin/python
+
+UNITS      := reg evt pwe tsn lim bud seq acc cpm drp
+TOP_LIST   := rtl/pmc_top.f
+UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(unit)/pmc_$(unit).f))
+
+.PHONY: all venv lint test elab formal mutants synth clean
+
+all: lint test elab
+
+# ---- Python environment ---------------------------------------------------------
+
+venv: $(PY)
+
+$(PY):
+	$(PYTHON) -m venv $(VENV)
+	$(PY) -m pip install --disable-pip-version-check --quiet -r requirements.txt
+
+# ---- CI targets -------------------------------------------------------------------
+
+lint:
+	scripts/lint.sh $(TOP_LIST) $(UNIT_LISTS)
+
+# pytest exits non-zero when no test is collected, so an empty run fails too
+test: | $(PY)
+	$(PY) -m pytest dv --rootdir=. -ra -o cache_dir=build/pytest_cache \
+	  --junitxml=build/pytest.xml
+
+elab:
+	scripts/elab.sh $(TOP_LIST) pmc_top
+
+# ---- Sign-off targets -------------------------------------------------------------
+
+formal:
+	scripts/formal.sh
+
+mutants: | $(PY)
+	$(PY) scripts/mutants.py run
+
+synth:
+	@echo "synth: not yet configured"
+	@exit 1
+
+# ---- Housekeeping -----------------------------------------------------------------
+
+# The virtual environment is kept, because reinstalling it takes minutes
+clean:
+	[[ ! -d build ]] || find build -mindepth 1 -maxdepth 1 ! -path '$(VENV)' -exec rm -rf {} +

@@ -1,0 +1,192 @@
+Allocator (pmc_bud)
+===================
+
+The allocator splits the package budget B requested by the limiter into one
+grant per domain. Each pass water-fills a common level L over the domains,
+weighted by the firmware weights, limited by each domain's cap, its operating
+system request and, for a hot domain, its weighted share of B, and never
+below its floor. The unit also holds the active budget table and applies its
+commits. The number of domains is the parameter ``NumDomains`` (9 in
+``pmc_top``, 2 in the proof).
+
+Cycle t below is a cycle of ``clk_i``, with the convention of the limiter
+section. Cycle s is a cycle in which ``budget_i.start`` and ``enable_i`` are
+both high. Budgets, grants, caps, floors and demands are U9.7 W, weights
+U0.16.
+
+Ports
+-----
+
+The unit's ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 22 52
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``enable_i``
+     - in
+     - 1
+     - global enable, a start is ignored while low
+   * - ``timebase_i``
+     - in
+     - ``timebase_t``
+     - ``boundary`` and ``tick`` give the commit point
+   * - ``budget_i``
+     - in
+     - ``budget_req_t``
+     - pass request from pmc_lim
+   * - ``hot_i``
+     - in
+     - NumDomains
+     - hot set from pmc_tsn
+   * - ``demand_i``
+     - in
+     - NumDomains x U9.7
+     - nominal power of each domain's requested P-state, from pmc_seq
+   * - ``table_i``
+     - in
+     - NumDomains x ``budget_entry_t``
+     - budget table shadow (BUD_WEIGHT, BUD_CAP, BUD_FLOOR)
+   * - ``commit_i``
+     - in
+     - 1
+     - budget commit pending (TBL_COMMIT bit 1)
+   * - ``commit_o``
+     - out
+     - ``commit_rsp_t``
+     - one-cycle done or refused, ``failed`` is always 0
+   * - ``floor_sum_o``
+     - out
+     - U13.7
+     - sum of the active floors (BUD_FLOOR_SUM)
+   * - ``busy_o``
+     - out
+     - 1
+     - a pass is running (BUD_STATUS)
+   * - ``grant_valid_o``
+     - out
+     - 1
+     - one-cycle pulse, a pass published its grants
+   * - ``grant_drop_o``
+     - out
+     - 1
+     - one-cycle pulse, the budget fell and every grant is at its floor
+   * - ``budget_o``
+     - out
+     - U9.7
+     - published budget (BUD_BUDGET)
+   * - ``grant_o``
+     - out
+     - NumDomains x U9.7
+     - published grants (BUD_GRANT)
+
+Every output comes from a flop. ``budget_o`` and ``grant_o`` change only in
+a cycle in which ``grant_valid_o`` or ``grant_drop_o`` is high, and both
+pulses are never high together.
+
+Budget table and commits
+------------------------
+
+The active table holds a weight, cap and floor per domain. Reset clears it,
+so until the first commit every grant is zero. ``floor_sum_o`` is the sum of
+the active floors, updated in the same edge as the table.
+
+A commit is applied at a control tick boundary, a cycle b in which
+``timebase_i.boundary``, ``timebase_i.tick`` and ``commit_i`` are all high,
+whatever ``enable_i`` is. In cycle b the unit checks the shadow. The commit is
+refused if any floor is above its cap or if the sum of the floors exceeds
+``16'hFFFF``. A refused commit leaves the active table unchanged. Otherwise
+the active table and ``floor_sum_o`` take the shadow at the end of cycle b.
+``commit_o.done`` or ``commit_o.refused`` is high in cycle b+1 only. A pass
+that is running at the commit keeps the inputs it latched.
+
+The estimator's pass for boundary b ends at least one cycle after b, so the
+limiter's next tick computation already sees the new floor sum and requests a
+budget that covers it. An alert pass that the limiter issues in cycle b or b+1
+can still carry the old floor sum, and the allocator raises its budget as
+described below, so no published budget is below its published floors.
+
+Pass
+----
+
+In cycle s the unit latches, for the pass:
+
+* the budget Bp = max(``budget_i.budget``, ``floor_sum_o``), so a request
+  computed against an older floor sum still covers the active floors;
+* the weight w, cap, floor of every domain from the active table;
+* ``demand_i`` and ``hot_i``.
+
+A new start in cycle s aborts a pass that is still running, whatever kinds
+the two passes are, and the aborted pass publishes nothing. In particular a
+tick pass aborts a running alert pass.
+
+If ``budget_i.alert`` is high or Bp is below ``budget_o`` of cycle s, the unit
+drops: in cycle s+1 ``grant_drop_o`` is high, ``budget_o`` is Bp and every
+``grant_o[d]`` is its latched floor. Otherwise ``budget_o`` and ``grant_o``
+keep their values until the pass publishes.
+
+The pass computes, per domain, the effective cap and the grant at a level L:
+
+.. code-block:: text
+
+   share[d] = (w[d] * Bp) >> 16                      U9.7
+   capx[d]  = min(cap[d], demand[d], share[d] if hot[d] else 16'hFFFF)
+   t[d]     = w[d] * L                               48 bits, L is 32 bits
+   g[d](L)  = max(floor[d], min(t[d] >> 16, capx[d]))
+
+g is non-decreasing in L. The level L is found by bisection on 32 bits,
+most significant bit first: starting from L = 0, for k = 31 down to 0, the
+trial level L | 2^k is kept when the sum over d of g[d] at that level is at
+most Bp. The result is the largest 32-bit L whose grants sum to at most Bp,
+and the published grants are g[d](L). At L = 0 every grant is its floor, and
+the floors sum to at most Bp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycle
+   * - inputs latched, pass running
+     - s
+   * - ``grant_drop_o`` if the budget fell
+     - s+1
+   * - ``busy_o`` high
+     - s+1 to s+99
+   * - share and capx
+     - s+1, s+2
+   * - trial of bit 31-i, i = 0 to 31 (three stages each)
+     - s+3+3i to s+5+3i
+   * - ``grant_valid_o`` with ``budget_o`` = Bp and the grants
+     - s+100
+
+A pass thus ends within 100 cycles of its start, inside the 128 cycles of the
+chain step.
+
+Enable and reset
+----------------
+
+Reset clears the active table, ``floor_sum_o``, the published budget and
+grants, and every pass state. While ``enable_i`` is low a start is ignored, a
+running pass completes and commits are applied as usual.
+
+Checks
+------
+
+The following properties are concurrent assertions in every simulation and,
+with ``NumDomains`` = 2, the proof of the grant sum:
+
+* the sum of ``grant_o`` never exceeds ``budget_o``;
+* in a cycle with ``grant_valid_o`` or ``grant_drop_o``, every ``grant_o[d]``
+  is at least the floor of domain d latched by the publishing pass;
+* ``floor_sum_o`` equals the sum of the active floors and is at most
+  ``16'hFFFF``.
+
+The limiter keeps every requested budget at or above its effective minimum,
+which covers ``floor_sum_o``, and asserts it. The allocator does not rely on
+that, because it raises Bp to the floor sum itself, so the proof needs no
+assumption on ``budget_i``.

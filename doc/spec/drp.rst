@@ -1,0 +1,234 @@
+Droop response (pmc_drp)
+========================
+
+The unit turns the monitor flags of section `Critical-path monitors
+(pmc_cpm)`_ into a clock-skip ratio per cluster and an issue throttle per
+core. Each cluster has its own state machine with three states (idle, hold and
+release), a hold timer and a staircase release, and no logic is shared between
+clusters. The skip ratio removes n of every 16 clocks of the cluster, from 0
+to 15.
+
+Ports
+-----
+
+The unit's ports are listed below. All settings come from the droop response
+registers (DRP_LEVEL to DRP_FALLBACK) through ``cfg_i`` and are used in the
+cycle in which they are presented, without a copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``cfg_drp_t``
+     - emergency level, hold, release step, dwell, escalation step,
+       throttle levels, fallback ratio
+   * - ``emergency_i``, ``warning_i``
+     - in
+     - 128 each
+     - registered flags per monitor from pmc_cpm
+   * - ``emergency_now_i``
+     - in
+     - 8
+     - same-cycle emergency per cluster from pmc_cpm
+   * - ``div_failed_i``
+     - in
+     - 8
+     - divider handshake of the cluster has failed (from pmc_seq, held until
+       software clears the error)
+   * - ``skip_ratio_o``
+     - out
+     - 8 x U4
+     - skip ratio per cluster, from flops
+   * - ``throttle_o``
+     - out
+     - 64 x U3
+     - issue throttle per core, from flops
+   * - ``busy_o``
+     - out
+     - 8
+     - cluster not idle, to pmc_seq
+   * - ``status_o``
+     - out
+     - ``drp_status_t``
+     - state and skip ratio per cluster, droop event pulse
+
+State per cluster
+-----------------
+
+Each cluster c keeps the registers below. All reset to zero, and the state
+resets to idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``state``
+     - 2
+     - idle (0), hold (1) or release (2), as ``droop_state_e``
+   * - ``level``
+     - 4
+     - droop level set by the state machine
+   * - ``peak``
+     - 4
+     - level before any step-down of the current droop
+   * - ``timer``
+     - 16
+     - hold or dwell time left, in cycles
+   * - ``skip``
+     - 4
+     - skip ratio, drives ``skip_ratio_o[c]``
+
+In cycle t the unit forms two inputs per cluster: ``E``, the OR of
+``emergency_i`` over the cluster's sixteen monitors, and ``N``, which is
+``emergency_now_i[c]``. E reflects the input flops of cycle t-1 and N those of
+cycle t. Every register is updated on the edge that ends cycle t from the
+values of cycle t, so its new value is seen in cycle t+1.
+
+Emergency and hold
+------------------
+
+An emergency flag (E high) moves the cluster to hold from any state. The
+level becomes at least the emergency level, the peak takes the new level and
+the hold timer restarts.
+
+.. code-block:: text
+
+   base  = min(15, peak + ESCALATE)   if state == release
+         = level                      otherwise (0 in idle)
+   level = max(base, LEVEL)
+   peak  = level
+   timer = HOLD
+   state = hold
+
+LEVEL, HOLD and ESCALATE are ``cfg_i.emergency_level``, ``cfg_i.hold`` and
+``cfg_i.escalate_step`` (DRP_LEVEL, DRP_HOLD and DRP_ESCALATE). A second
+emergency in hold only restarts the timer, because the level already is at
+least LEVEL. An emergency during release is escalation: the new level is the
+peak of the droop (the level it had before any step-down) plus the
+escalation step, saturating at 15, and never below LEVEL.
+
+In hold with no emergency the timer counts down. In the first cycle in which
+the timer is 0 or 1 the hold expires, the state becomes release and the timer
+takes DWELL (``cfg_i.dwell``, DRP_DWELL). The level does not change at hold
+expiry. A cluster therefore stays in hold for max(HOLD, 1) cycles after the
+last cycle with an emergency flag.
+
+.. code-block:: text
+
+   hold, E low:   if timer <= 1   state = release, timer = DWELL
+                  else            timer = timer - 1
+
+Release staircase
+-----------------
+
+In release with no emergency the timer counts down the dwell. In a cycle in
+which the timer is 0 or 1 the dwell expires and the level steps down by STEP
+(``cfg_i.release_step``, DRP_RELEASE), saturating at 0. The step-down is
+blocked in any cycle in which N is high. A blocked step leaves every register
+unchanged and is taken in the first cycle in which N is low (by then E is
+high, because N leads E by one cycle, so the cluster escalates instead).
+
+.. code-block:: text
+
+   release, E low:  if timer > 1       timer = timer - 1
+                    else if N          no change (blocked)
+                    else               level = max(0, level - STEP)
+                                       if level == 0   state = idle, peak = 0, timer = 0
+                                       else            timer = DWELL
+
+The staircase takes one step every max(DWELL, 1) cycles. A STEP of 0 keeps the
+cluster in release at its level until the next emergency. An idle cluster
+with no emergency keeps level, peak and timer at zero.
+
+Skip ratio and fallback
+-----------------------
+
+The skip ratio follows the new level, raised to the fallback ratio FALLBACK
+(``cfg_i.fallback``, DRP_FALLBACK) while ``div_failed_i[c]`` is high in cycle
+t. In a cycle in which N is high the ratio never decreases. This last rule
+only matters in the cycle after ``div_failed_i`` falls, because the level
+itself never falls while N is high.
+
+.. code-block:: text
+
+   candidate = max(level_new, FALLBACK if div_failed_i[c] else 0)
+   skip      = skip if (N and candidate < skip) else candidate
+
+The results are the following two rules, which hold for every cluster and
+every mix of simultaneous droops:
+
+* A code at or below the emergency threshold in the input flop in cycle t
+  (``emergency_now_o`` high) gives a skip ratio of at least the emergency
+  level presented in cycle t+1 on ``skip_ratio_o`` in cycle t+2. This is two
+  edges from input flop to output flop, one inside the three cycles allowed.
+* The skip ratio in cycle t+1 is never below that of cycle t when any
+  monitor of the cluster is at or below emergency at its input flop in cycle
+  t.
+
+Throttle
+--------
+
+The throttle of core k in cluster c = k / 8 is registered on the same edge
+as the skip ratio. It depends on the new state of the cluster and on the
+warning flags of the core's two monitors in cycle t.
+
+.. code-block:: text
+
+   throttle[k] = EMERGENCY_THROTTLE   if new state != idle
+               = WARNING_THROTTLE     else if warning_i[2k] or warning_i[2k+1]
+               = 0                    otherwise
+
+EMERGENCY_THROTTLE and WARNING_THROTTLE are ``cfg_i.emergency_throttle`` and
+``cfg_i.warning_throttle`` (DRP_THROTTLE bits [2:0] and [6:4]). A cluster that
+is idle has no emergency flag in that cycle, so a warning throttle applies
+only to cores whose monitors cross the warning threshold alone. Every core of
+a cluster in hold or release gets the emergency throttle, whatever its flags.
+
+Busy and status
+---------------
+
+``busy_o[c]`` is high while the state of cluster c is hold or release. While
+it is high the sequencer starts no frequency raise and no voltage decrease
+for that cluster's domain, and a handshake already in flight completes. Skip ratios take effect at once and have no
+handshake, so a droop during a voltage ramp or a frequency change in flight
+is handled by the skip ratio alone.
+
+``status_o`` gives the state and skip ratio of each cluster (DRP_STATUS and
+DRP_SKIP[c]) as the registers hold them in that cycle, and ``droop_event``,
+a one-cycle pulse in the first cycle in which any cluster is in hold after
+being idle. It sets the DROOP interrupt. Several clusters leaving idle in the
+same cycle give one pulse.
+
+Reset
+-----
+
+While reset is asserted every cluster is idle and every skip ratio, throttle,
+busy bit and status output is zero. A flag presented in cycle 0 is acted on
+like any other.
+
+Droop path proof
+----------------
+
+A bounded SymbiYosys proof covers the pair pmc_cpm and pmc_drp at full size,
+starting from reset, with free monitor codes, thresholds, settings, divider
+failures and offset writes. It checks three properties against a reference
+compare built in the harness from the monitor codes, the offset writes and
+the thresholds as specified above:
+
+* ``emergency_now_o[c]`` equals the OR of the saturating compare of the
+  cluster's input-flop codes.
+* A crossing in the input flop in cycle t gives a skip ratio of at least the
+  emergency level of cycle t+1 in cycle t+2.
+* The skip ratio of a cluster does not fall from cycle t to cycle t+1 when
+  one of its monitors crosses in cycle t.
+
+The same properties run as concurrent assertions in every simulation.

@@ -1,0 +1,374 @@
+Limiter (pmc_lim)
+=================
+
+The limiter turns the package power, the domain currents and the hottest
+predicted temperature into one package budget. It keeps two exponentially
+weighted averages of package power, the long-window PL1 average and the
+short-window PL2 average, and computes the current of the last interval. On
+each control tick four PI loops (PL1, PL2, current and thermal) each propose a
+budget, and a min-select picks the package budget and a reason code. The
+regulator alert clamps the budget at once and starts a budget pass of its own.
+Every budget the unit requests is at least the effective minimum, so it always
+covers the committed floors of the allocator.
+
+Cycle t below is a cycle of ``clk_i``. A value "in cycle t" is the value held
+by a flop between the rising edge that starts cycle t and the rising edge that
+ends it. Cycle e is the cycle in which ``estimate_i.valid`` is high. In the
+formulas, ``>>`` is a logical right shift that drops the bits shifted out,
+``>>>`` is an arithmetic right shift (rounding toward minus infinity), and
+sat16(x) is min(x, 65535). All arithmetic is exact at the widths given, so
+nothing wraps.
+
+Ports
+-----
+
+The unit's ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 16 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``enable_i``
+     - in
+     - 1
+     - global enable (CTRL.ENABLE)
+   * - ``cfg_i``
+     - in
+     - ``cfg_lim_t``
+     - limits, levels, alphas and gains (LIM_PL1 to LIM_THERMAL_KI)
+   * - ``estimate_i``
+     - in
+     - ``estimate_t``
+     - estimator result, ``valid`` for one cycle per interval, other fields
+       held until the next ``valid``
+   * - ``thermal_i``
+     - in
+     - ``thermal_t``
+     - ``hottest`` is the hottest predicted domain temperature, S9.3
+   * - ``alert_i``
+     - in
+     - 1
+     - regulator alert pin, asynchronous, active high
+   * - ``floor_sum_i``
+     - in
+     - U13.7
+     - sum of the allocator's committed floors (``floor_sum_o`` of pmc_bud)
+   * - ``budget_o``
+     - out
+     - ``budget_req_t``
+     - budget pass request toward pmc_bud
+   * - ``status_o``
+     - out
+     - ``lim_status_t``
+     - reason, floor bind, alert level, averages, current, events
+
+The fields of ``budget_o`` are listed below. All of them come from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``start``
+     - 1
+     - one-cycle pulse that starts a budget pass
+   * - ``alert``
+     - 1
+     - the pass was started by an alert edge
+   * - ``budget``
+     - U9.7 W
+     - requested package budget, held until the next ``start``
+   * - ``reason``
+     - ``reason_e``
+     - reason of the requested budget, held until the next ``start``
+
+Processing of an estimate
+-------------------------
+
+While ``enable_i`` is high, every ``estimate_i.valid`` starts one run of the
+pipeline below. The unit samples ``cfg_i``, ``estimate_i.package_power``,
+``estimate_i.tick`` and ``thermal_i.hottest`` in cycle e, and every later step
+of that run uses the sampled copies, except the issue step, which uses
+``cfg_i.alert_level``, ``cfg_i.min_budget`` and ``floor_sum_i`` of the cycle
+before it. ``estimate_i.power`` and ``estimate_i.vinv`` are read in cycles e
+to e+8 and must be held, as the estimator does. The averages and the current are updated
+on every estimate. The PI loops, the min-select and a budget pass follow only
+when ``estimate_i.tick`` was high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Cycle
+   * - PL1 and PL2 averages updated (accumulators)
+     - e+6
+   * - ``status_o.pl1_average``, ``pl2_average``
+     - e+7
+   * - ``status_o.current``
+     - e+12
+   * - ``budget_o.start`` of a tick pass, with ``status_o`` budget, reason
+       and floor bind
+     - e+19
+   * - integrators updated
+     - e+20
+
+Estimates are at least 256 cycles apart, so two runs never overlap.
+
+Averages
+--------
+
+Each average is a 64-bit unsigned accumulator A in U16.48 W. The input is
+x = ``package_power`` x 2^8, also U16.48. With the alpha register as frac
+(16 bits) and shift (5 bits), one update is:
+
+.. code-block:: text
+
+   d    = |x - A|                                   64 bits
+   q    = (d * frac) >> (16 + shift)                d * frac is 80 bits
+   r    = 1 if (d * frac) mod 2^(16 + shift) != 0, else 0
+   step = q + r
+   A'   = A + step   if x >= A
+          A - step   if x <  A
+
+The step rounds away from A, toward the input, so any nonzero difference
+moves the average by at least one LSB (2^-48 W) while frac is nonzero. The
+step never exceeds d, so A' lies between A and x and the accumulator cannot
+overflow. PL1 uses LIM_PL1_ALPHA and PL2 uses LIM_PL2_ALPHA. The alpha of a
+window of W seconds at an interval of N cycles is about N / (400 MHz x W).
+The 21 bits of alpha cover 2^-47 to almost 1, so every window from 1 µs to
+60 s is reachable at every N from 256 to 65,536. The published average is
+avg = sat16(A >> 41), in U9.7 W.
+
+Current
+-------
+
+The current of the interval is the sum over the nine domains of power times
+1/V, from a truncated copy of each domain's power:
+
+.. code-block:: text
+
+   p[d]    = power[d] >> 24                          U12.16, 28 bits
+   sum     = sum over d of p[d] * vinv[d]            U18.30, 48 bits
+   current = sat16(sum >> 24)                        U10.6 A
+
+Loop errors
+-----------
+
+On a tick each loop forms a signed error, positive while its measurement is
+below its limit. The current and thermal errors are scaled by a fixed power of
+two so that a gain of one means 8 W per ampere and 8 W per degree Celsius.
+Every error fits in 21 signed bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Loop
+     - Error (signed)
+     - Unit of one error LSB
+   * - PL1
+     - LIM_PL1 - avg of PL1
+     - 2^-7 W
+   * - PL2
+     - LIM_PL2 - avg of PL2
+     - 2^-7 W
+   * - Current
+     - (LIM_CURRENT - current) x 2^4
+     - 2^-10 A
+   * - Thermal
+     - (LIM_TEMP - ``thermal_i.hottest``) x 2^7, both S9.3
+     - 2^-10 degC
+
+PI loops
+--------
+
+Each loop keeps an integrator I, a 32-bit unsigned value in U9.23 W (the
+budget format with 16 more fraction bits). Below, a value "in fine units" has
+that LSB. The clamp bounds of a tick are
+
+.. code-block:: text
+
+   emin = max(min_budget, sat16(floor_sum_i))        U9.7, floor_sum_i of cycle e+12
+   hi   = max(max_budget, emin)
+   lo_f = emin x 2^16,  hi_f = hi x 2^16             fine units
+
+and clamp(v) = max(lo_f, min(v, hi_f)). For a gain register with fraction
+frac and shift s, gain(err) = (frac x err) >>> s, a signed value in fine
+units (frac is unsigned, the product has 38 bits). Each loop then computes
+
+.. code-block:: text
+
+   p  = gain_kp(err)
+   I1 = clamp(I + gain_ki(err))                      integrator clamp
+   u  = clamp(p + I1)                                proposed budget, fine
+
+The sums are signed and wide enough not to wrap. Integrator clamping stops
+windup at both bounds, so a tenfold limit step in one write moves u by at most
+the clamp range and never overflows.
+
+Min-select and reason
+---------------------
+
+The tick result is the smallest u of the four loops. On a tie the loop with
+the higher reason code is selected (thermal, then current, PL2, PL1). Let m
+be that smallest u and ``sel`` the selected loop. The issue step (cycle e+18)
+then forms the budget, in fine units, from ``cfg_i`` and ``floor_sum_i`` of
+cycle e+17:
+
+.. code-block:: text
+
+   emin_now = max(cfg_i.min_budget, sat16(floor_sum_i))
+   aeff     = max(cfg_i.alert_level, emin_now)
+   b        = min(m, aeff x 2^16)   if the synchronized alert is high
+              m                     otherwise
+   b        = max(b, emin_now x 2^16)
+   budget   = b >> 16                                U9.7
+
+The reason code is chosen by fixed priority, highest code first, so a tie
+between two causes goes to the higher code:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reason
+     - Condition, first match
+   * - 6 floor
+     - b = emin_now x 2^16 and sat16(floor_sum_i) > cfg_i.min_budget
+   * - 5 alert
+     - the synchronized alert is high and aeff x 2^16 <= m
+   * - ``sel``
+     - m < max_budget x 2^16 (max_budget as sampled in cycle e)
+   * - 0 none
+     - otherwise
+
+``status_o.floor_bind`` is the first condition of the table, held until the
+next pass.
+
+Tracking
+--------
+
+After the issue step (cycle e+19) every loop stores its integrator:
+
+.. code-block:: text
+
+   I = min(I1, b - p)   if err < 0
+       I1               otherwise
+
+A loop whose measurement is above its limit is pulled down to the issued
+budget, so when it becomes the binding loop the budget changes without a
+jump. A loop at or below its own limit is never pulled down by another loop's
+budget. It integrates its own error up to hi, and the minimum of the four
+proposals still moves smoothly when the binding limit changes. The value
+b - p is at least b because p is not positive when err is negative.
+
+Regulator alert
+---------------
+
+``alert_i`` passes a two-flop synchronizer (pmc_sync). A rising edge of the
+synchronized level starts an alert pass in the next cycle, with
+
+.. code-block:: text
+
+   budget = max(min(last, aeff), emin_now)           U9.7
+
+where last is the budget of the previous pass (0 before the first pass) and
+aeff and emin_now are formed as in the issue step, from ``cfg_i`` and
+``floor_sum_i`` of cycle 0 below. Its reason is floor if
+budget = emin_now and sat16(floor_sum_i) > cfg_i.min_budget, else alert if
+aeff <= last, else the previous reason. While the synchronized alert stays
+high, every tick result is clamped to aeff as shown above. Alert passes do not
+touch the integrators.
+
+If vr_alert_i is first high at rising edge 0 of ``clk_i``, the synchronized
+level is high from cycle 1, and ``budget_o.start`` with ``budget_o.alert`` is
+high in cycle 2. With pmc_bud's timing this gives the following latency from
+the pin to the grants at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event after the pin is sampled high at edge 0
+     - Cycle
+   * - synchronized alert high (``status_o.alert_active``)
+     - 1
+   * - ``budget_o.start`` (alert pass), ``status_o.alert_event``
+     - 2
+   * - ``grant_drop_o``, new budget with every grant at its floor
+     - 3
+   * - ``grant_valid_o``, new grants, unless a later pass aborts the pass
+     - 102
+
+An alert pass that starts while the allocator still runs a tick pass
+replaces it, and its budget already includes the tick result through last.
+The next tick pass in turn aborts a running alert pass, so no pass is still
+running when the next tick pass starts. A tick pass that is not replaced
+publishes within 48 + 19 + 100 = 167 cycles of its interval boundary.
+
+An alert edge and a tick issue in the same cycle start one pass only. It is
+the tick pass, with ``budget_o.alert`` low and the budget clamped because the
+synchronized alert is high. ``status_o.alert_event`` still pulses.
+
+Status
+------
+
+The status fields are listed below. All of them come from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``reason``
+     - reason of the last pass (LIM_STATUS)
+   * - ``floor_bind``
+     - the floor condition of the last pass
+   * - ``alert_active``
+     - synchronized alert level
+   * - ``budget``
+     - budget of the last pass (LIM_BUDGET)
+   * - ``pl1_average``, ``pl2_average``
+     - avg of each accumulator, one cycle after it changes
+   * - ``current``
+     - current of the last estimate
+   * - ``alert_event``
+     - one-cycle pulse in the cycle after the first cycle of the synchronized
+       alert's high level, also while ``enable_i`` is low
+   * - ``floor_event``
+     - one-cycle pulse in the first cycle of a pass that sets ``floor_bind``
+       while it was clear
+
+Enable and reset
+----------------
+
+Reset clears the accumulators, the last budget, the reason, the status and
+the synchronizer, and sets every integrator to 2^32 - 1, so the first tick
+clamps it to hi and the loops start open. While ``enable_i`` is low the
+accumulators are held at zero, every integrator is loaded with
+``cfg_i.max_budget`` x 2^16 each cycle, no estimate is processed and no pass
+is requested, and a run already in progress is dropped. Limit, level, alpha
+and gain registers are written directly. A write takes effect at the next
+estimate, and the alert level and minimum also at the next alert pass.
+
+Checks
+------
+
+The following concurrent assertions run in every simulation:
+
+* every ``budget_o.start`` carries a budget at least emin_now of its issue
+  step;
+* ``budget_o.budget`` changes only with ``budget_o.start``;
+* no estimate arrives while a run is in progress;
+* in the select step every proposal u lies within the clamp bounds of its
+  tick;
+* tracking never raises an integrator, and a tracked integrator is not
+  below the issued budget.

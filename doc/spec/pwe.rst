@@ -1,0 +1,385 @@
+Power estimator (pmc_pwe)
+=========================
+
+The unit runs the interval timer and the time base of the whole block. It
+turns every accepted telemetry record into a core energy with eight 16x16 MAC
+lanes and a coefficient RAM, keeps the core energies by interval parity, and
+one interval later sums them per domain in the domain pass. The pass scales
+each cluster's energy by the V squared of the interval, adds leakage from an
+8x8 table over temperature and VID, converts energy to power with the
+reciprocal of the interval's own length and publishes a power and an energy
+per domain and the package power.
+
+Cycle t below is a cycle of ``clk_i``, counted as in the telemetry section.
+Every product and sum below is formed exactly, without overflow, unless a
+rounding, truncation or saturation is written. ``>>`` is a logical right
+shift of a non-negative integer, and ``round(x / 2^s)`` means
+``(x + 2^(s-1)) >> s`` (round half up).
+
+Ports
+-----
+
+The unit's ports are listed below. ``cfg_i``, the commits, the leakage table
+and the table bus come from the register block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``enable_i``
+     - in
+     - 1
+     - CTRL.ENABLE, gates ``estimate_o.valid``
+   * - ``cfg_i``
+     - in
+     - ``cfg_pwe_t``
+     - PWE_INTERVAL, PWE_TICK, PWE_THERMAL, PWE_UNCORE_DYN, PWE_LEAK_AXIS,
+       PWE_LEAK_SCALE
+   * - ``record_valid_i``, ``record_ready_o``
+     - in, out
+     - 1 each
+     - record handshake from pmc_evt
+   * - ``record_i``
+     - in
+     - ``record_t``
+     - accepted record
+   * - ``oppoint_i``
+     - in
+     - 9 x ``oppoint_t``
+     - applied operating point per domain from pmc_seq
+   * - ``thermal_i``
+     - in
+     - ``thermal_t``
+     - hottest filtered temperature per domain (``temp``)
+   * - ``leak_table_i``
+     - in
+     - ``leak_table_t``
+     - leakage table shadow
+   * - ``leak_commit_i``, ``leak_commit_o``
+     - in, out
+     - 1, ``commit_rsp_t``
+     - leakage commit pending, answer
+   * - ``coef_commit_i``, ``coef_commit_o``
+     - in, out
+     - 8, 8 x ``commit_rsp_t``
+     - coefficient commit pending per cluster, answer
+   * - ``table_i``, ``table_o``
+     - in, out
+     - table bus
+     - coefficient table access (COEF)
+   * - ``timebase_o``
+     - out
+     - ``timebase_t``
+     - boundary, tick and thermal strobes and interval number
+   * - ``estimate_o``
+     - out
+     - ``estimate_t``
+     - published power, energy and 1/V per domain and package power
+   * - ``status_o``
+     - out
+     - ``pwe_status_t``
+     - N in force, last interval summed, valid flags
+
+Constants
+---------
+
+The unit uses the constants below. The clock is 400 MHz exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Name
+     - Value
+     - Meaning
+   * - RecipNumerator
+     - 819,200,000,000
+     - 400e6 x 2^11, numerator of the reciprocal
+   * - PeriodConst
+     - 11,258,999
+     - round(2^52 / 400e6), the clock period in units of 2^-52 s
+   * - VsqUnknown
+     - 47,186
+     - V squared of 1.2 V, U1.15
+   * - VidUnknown
+     - 150
+     - VID of 1.2 V
+   * - VinvUnknown
+     - 36,409
+     - 1/V of 0.45 V, U2.14
+
+Interval timer
+--------------
+
+The timer counts the cycles of the interval in force, of length N. The last
+cycle of an interval is its boundary cycle, in which ``timebase_o.boundary``
+is high. After reset N = 400, and the first interval ends in cycle N-1 with
+number 0. Each following interval starts in the cycle after a boundary and
+lasts its own N cycles. The interval number counts up modulo 256.
+
+``timebase_o.number`` is zero after reset. From the boundary cycle of
+interval n on it holds n, until the next boundary cycle. ``timebase_o.tick``
+and ``timebase_o.thermal`` are high only in boundary cycles.
+
+Every decision about the next interval is taken in the cycle before a
+boundary cycle, called the decision cycle (cycle b-1 for boundary cycle b).
+
+The tick count TC and the thermal count HC reset to zero, and the tick length
+T and thermal length H in force reset to 1. In the decision cycle the unit
+reads T' = ``cfg_i.tick_len`` clamped to 1 to 256. If T' differs from T, T
+takes T', the boundary is a tick and TC becomes zero. Otherwise the boundary
+is a tick when TC = T - 1, and then TC becomes zero, else TC counts up by one.
+The thermal flag follows the same rule with ``cfg_i.thermal_len``, H and HC.
+With T = 1 every boundary is a tick.
+
+Interval length and reciprocal
+------------------------------
+
+Every interval is converted with its own reciprocal
+
+.. code-block:: text
+
+   R(N) = floor(RecipNumerator / N)       32 bits, N in cycles
+
+which is 2^11 times the interval rate in Hz. R(N) is computed without a
+divide operator by a restoring divider that produces one quotient bit per
+cycle. The divider holds the pair (NC, RC) that it computed last, and the
+timer holds the pair (N, R) in force. After reset NC = N = 400 and
+RC = R = R(400) = 2,048,000,000.
+
+In any cycle w in which the divider is idle and N' = ``cfg_i.interval_len``
+clamped to 256 to 65,536 differs from NC, the divider takes NC = N' and is
+busy from cycle w+1 to cycle w+40. It is idle again from cycle w+41 with
+RC = R(N'). A change of ``cfg_i.interval_len`` while the divider is busy is
+picked up in its first idle cycle.
+
+In a decision cycle in which the divider is idle and NC differs from N, the
+pair (NC, RC) is adopted and is in force from the next interval on. A new N
+presented in cycle w therefore applies to the first interval that starts
+after a boundary cycle at or after cycle w+42, provided the divider was idle
+in cycle w. ``status_o.interval_len`` is the N in force.
+
+Operating point per interval
+----------------------------
+
+In every cycle of an interval, boundary cycle included, the unit takes for
+every domain d the maxima over the cycles of the interval of
+``oppoint_i[d].vsq_high``, ``oppoint_i[d].vid_high`` and
+``oppoint_i[d].vinv_low``, each on its own. If ``oppoint_i[d].known`` is low
+in any cycle of the interval, the interval's values are VsqUnknown,
+VidUnknown and VinvUnknown instead. A voltage change inside an interval is
+therefore charged at the higher voltage for dynamic power and leakage and at
+the lower voltage for current.
+
+At the boundary cycle of interval n the unit stores, in the slot of parity
+n mod 2, the three values of every domain together with the N and R in force
+during interval n. The pass for interval n reads that slot, so every interval
+is scaled with its own voltage values and its own reciprocal.
+
+Coefficient RAM
+---------------
+
+The 1,024 coefficients (U16, 2^-40 J per event at V squared of one) sit in
+one 256 x 128 single-port RAM with two banks. The coefficient of event e of
+core k (cluster c = k / 8, core j = k mod 8 in the cluster) is in row
+
+.. code-block:: text
+
+   row = {bank, c[2:0], j[2:0], e[3]}     8 bits
+   bits [16 * e[2:0] + 15 : 16 * e[2:0]]
+
+Every cluster has a bank bit A[c], which reset clears. Bank A[c] is the
+active bank that the MAC lanes read, and bank 1 - A[c] is the shadow that
+the table bus reads and writes. The RAM contents are not reset. Each cluster
+has a coefficient valid bit CV[c], which reset clears, and a core energy is
+zero while CV of its cluster is clear.
+
+The RAM port serves, in order of priority, the MAC lanes, the table bus and
+the background copy. A record occupies the port in the two cycles after it
+is taken (below), and records are at least three cycles apart, so the table
+bus and the copy always find a free cycle within three cycles.
+
+Core energy
+-----------
+
+A record of core k for interval u taken from pmc_evt in cycle s (the cycle of
+``record_valid_i`` and ``record_ready_o`` high) uses the bank A[c] and the
+valid bit CV[c] held in cycle s. ``record_ready_o`` is low in the cycle
+after a record is taken and high otherwise, so the unit takes at most one
+record every two cycles, and never stalls a record that arrives at least
+three cycles after the previous one. Its core energy is
+
+.. code-block:: text
+
+   E[k] = CV[c] ? sum over e = 0..15 of coef[16k + e] * delta[e] : 0
+
+as a 32-bit value (it never overflows) in units of 2^-40 J at V squared of
+one. Lane l multiplies event l in the first cycle and event l + 8 in the
+second, and an adder tree adds the eight lanes. E[k] is written into the slot
+of parity u mod 2 of core k at the end of cycle s+7 and marks that slot
+fresh.
+
+Per-core energy
+---------------
+
+Every core has two energy slots, one per interval parity, and a fresh bit per
+slot. Reset clears the slots to zero and the fresh bits. Records of interval
+n+1 arrive while interval n is being summed, and they go to the other slot,
+so the sum of interval n never waits for ingest.
+
+Records that pmc_evt accepts for interval m have their third beat in or
+before the boundary cycle b that ends interval m+1, are taken by cycle b+1 and
+are written by the end of cycle b+8. Records of interval m+1 are written at
+the end of cycle b+9 at the earliest. The pass for m therefore starts in cycle
+P = b+9. In cycle P, for every core k whose slot of parity m mod 2 is not
+fresh, that slot takes the value of the other slot, which holds the energy
+used for interval m-1. The energy of a stale core is therefore held at its
+last value, and a core that has sent nothing since reset counts zero. The
+fresh bits of parity m mod 2 are cleared at the end of cycle P.
+
+Domain pass
+-----------
+
+The pass for interval m starts at the boundary cycle b that ends interval
+m+1, for every boundary after the first one after reset. The first boundary
+after reset starts no pass, because no interval was collected before it. In
+cycle P = b+9 the unit samples ``thermal_i.temp``, ``cfg_i.uncore_dyn``,
+``cfg_i.leak_axis`` and ``cfg_i.leak_scale``. The core energies are those of
+the slots of parity m mod 2 after the fill of cycle P. N, R, VSQ[d], VID[d] and
+VINV[d] are the values stored for interval m. LT is the leakage table in
+force in cycle P.
+
+The pass computes, for every domain d, with c the cluster of domain d < 8:
+
+.. code-block:: text
+
+   S[d]     = sum over the eight cores k of cluster d of E[k]     35 bits
+   S[8]     = uncore_dyn * N                                       40 bits
+   D[d]     = S[d] * VSQ[d]                      2^-55 J,          56 bits
+   Pdyn[d]  = round(D[d] * R / 2^26)             2^-40 W
+   Edyn[d]  = round(D[d] / 2^23)                 2^-32 J,          34 bits
+
+The leakage power of domain d comes from the temperature point i and VID
+point j of the table as follows. T = ``thermal_i.temp[d]`` (S9.3) and the
+axis fields are those of ``cfg_i.leak_axis``.
+
+.. code-block:: text
+
+   pt  = max(T - temp_base, 0)                   0 to 4095
+   it  = pt >> temp_shift
+   ft  = pt mod 2^temp_shift
+   if it >= 7:  i0 = i1 = 7, wt = 0
+   else:        i0 = it, i1 = it + 1, wt = ft << (16 - temp_shift)
+
+   pv  = max(VID[d] - vid_base, 0)               0 to 255
+   iv  = pv >> vid_shift
+   fv  = pv mod 2^vid_shift
+   if iv >= 7:  j0 = j1 = 7, wv = 0
+   else:        j0 = iv, j1 = iv + 1, wv = fv << (16 - vid_shift)
+
+   L(i, j) = LT entry 8i + j                     U6.10
+   A(i)    = L(i, j0) * 2^16 - L(i, j0) * wv + L(i, j1) * wv     32 bits
+   B       = A(i0) * 2^16 - A(i0) * wt + A(i1) * wt              48 bits
+   Pleak   = round(B * leak_scale[d] / 2^14)     2^-40 W,          51 bits
+   Pleak   = 0 while the leakage table has never been committed
+
+wt and wv are U0.16 weights, A is in units of 2^-26 W and B in units of
+2^-42 W. The leakage energy uses the interval's length in units of 2^-40 s:
+
+.. code-block:: text
+
+   TN       = round(N * PeriodConst / 2^12)      28 bits
+   Eleak[d] = round((Pleak >> 16) * TN / 2^32)   2^-32 J
+
+The published results are:
+
+.. code-block:: text
+
+   power[d]      = min(Pdyn[d] + Pleak[d], 2^52 - 1)         U12.40 W
+   energy[d]     = Edyn[d] + Eleak[d]                        U8.32 J, < 2^40
+   package_power = power[0] + ... + power[8]                 U16.40 W
+   vinv[d]       = VINV[d]                                   U2.14
+
+Results are published together in cycle b+39, so the pass ends 39 cycles
+after its boundary, inside the 48 allowed. In that cycle ``estimate_o.valid``
+is high for one cycle if ``enable_i`` was high in cycle b+38, and
+``estimate_o.tick`` is the tick flag of boundary b, ``estimate_o.number`` is
+m, and every other field takes its new value. All fields hold until the next
+pass. ``status_o.number`` takes m in the same cycle. Reset clears every
+field of ``estimate_o`` and ``status_o.number``.
+
+Accuracy
+--------
+
+Before its last rounding every result above is exact except for R, whose
+relative error is below 2^-23. Power is therefore within 1 LSB (2^-40 W) plus
+10^-7 of its value of the exact real-number formula
+
+.. code-block:: text
+
+   P = 2^-40 * sum E * VSQ / 2^15 * 400e6 / N
+       + bilinear(LT / 2^10, temperature, VID) * leak_scale / 2^12
+
+in which the bilinear interpolation and clamping use the same points and
+weights as above. The smallest nonzero dynamic estimate, one coefficient LSB
+times one event at 0.45 V (VSQ = 6,636) and N = 65,536, is 1,236 LSB, so the
+error there is below 0.09 %. Values from there up to the saturation at
+4,096 W meet the 0.25 % target. The float64 reference model evaluates the
+formula above with the same integer inputs.
+
+Commits
+-------
+
+A coefficient commit of cluster c is pending while ``coef_commit_i[c]`` is
+high. It is applied at a boundary cycle b in which ``coef_commit_i[c]`` is
+high and no copy of cluster c is running. A[c] is inverted and CV[c] set from
+cycle b+2, so the records of interval m+1 and later use the new coefficients
+and those of interval m and earlier use the old ones. From cycle b+2 the unit
+copies the 16 rows of cluster c from the new active bank into the new shadow
+bank, one row read and one row write at a time in free cycles of the RAM
+port. Clusters committed at the same boundary are copied in rising order.
+``coef_commit_o[c].done`` is high for one cycle in the cycle after the last
+row write of cluster c. ``refused`` and ``failed`` are never raised.
+
+Because the register block refuses shadow writes of a cluster while its
+commit is pending, no table write reaches a cluster during its copy. A table
+read of a cluster whose copy is running reads the active bank, which holds
+the same values as the completed shadow will.
+
+A leakage commit is applied at a boundary cycle b in which
+``leak_commit_i`` is high. The unit copies ``leak_table_i`` into its own
+flops at the end of cycle b and sets its leakage valid bit, and
+``leak_commit_o.done`` is high in cycle b+1. The pass started by boundary b
+already uses the new table.
+
+``status_o.domain_valid`` bits 7 to 0 are CV, and bit 8 is the leakage valid
+bit. Only reset clears them.
+
+Coefficient table bus
+---------------------
+
+Table word address a = 16k + e (bits [9:0]) is the coefficient of event e of
+core k, in bits [15:0] of the data. A read returns it in bits [15:0] with
+zero above. A request is taken in the first cycle in which ``table_i.valid``
+is high and the unit is not serving one. A read is issued to the shadow row
+of the cluster, or to the active row while the cluster's copy runs, in the
+first free port cycle, and ``table_o.ready`` is high two cycles later with
+the data. A write reads the shadow row in the first free port cycle, replaces
+the 16-bit field and writes the row back in the next free port cycle, and
+``table_o.ready`` is high in the cycle after the write. The port is free in
+at least one of any three cycles, so ``table_o.ready`` comes at most 9 cycles
+after the first cycle of ``valid``, well inside ``TableWaitMax``.
+
+Reset
+-----
+
+Reset clears the timer, the number, the tick and thermal counts, the divider,
+the per-interval slots, the bank and valid bits, the copy state, the core
+energies and fresh bits, the leakage valid bit and every output. It does not
+clear the coefficient RAM. After reset N = 400, R = R(400), T = H = 1, the
+first boundary is in cycle 399, and the first pass runs at the second
+boundary.

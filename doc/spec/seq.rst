@@ -1,0 +1,475 @@
+Sequencer (pmc_seq)
+===================
+
+The sequencer keeps a 32-entry P-state table per domain, selects an entry for
+every domain after each budget pass and moves the domain's rail and divider to
+it through the regulator and clock generator handshakes. Voltage rises before
+frequency, and frequency falls before voltage. The unit is built with the
+parameter ``NumDomains`` (9 in ``pmc_top``, 2 for the proof), and domain d
+always drives rail d and divider d.
+
+Each domain is controlled towards a wanted point (a divider value and a VID)
+by a set of step rules that are evaluated every cycle. The rules never let
+the possible rail voltage fall below what the possible divider value needs,
+so a new selection, a commit or an error can change the wanted point at any
+time without a special abort path.
+
+Ports
+-----
+
+The unit has two parameters. ``NumDomains`` (N) is 9 in ``pmc_top``, and
+``Entries`` is the number of table entries in use per domain, 32 in
+``pmc_top`` and 4 in the proof. The unit's ports are listed below. Arrays are
+indexed by domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``enable_i``
+     - in
+     - 1
+     - CTRL.ENABLE
+   * - ``request_i``
+     - in
+     - N x U5
+     - SEQ_REQUEST, highest entry the operating system allows
+   * - ``ack_timeout_i``, ``ready_timeout_i``, ``div_timeout_i``
+     - in
+     - U24 each
+     - SEQ_ACK_TIMEOUT, SEQ_READY_TIMEOUT, SEQ_DIV_TIMEOUT in cycles
+   * - ``grant_valid_i``
+     - in
+     - 1
+     - pulse, a budget pass has completed and ``grant_i`` holds its grants
+   * - ``grant_drop_i``
+     - in
+     - 1
+     - pulse, the budget fell and ``grant_i`` holds the floors
+   * - ``grant_i``
+     - in
+     - N x U9.7
+     - published grant per domain
+   * - ``droop_busy_i``
+     - in
+     - N
+     - pmc_drp of the cluster is not idle (the uncore bit is tied low)
+   * - ``table_i``, ``table_o``
+     - in, out
+     - ``table_req_t``, ``table_rsp_t``
+     - table bus from pmc_reg for the PST shadows
+   * - ``commit_i``
+     - in
+     - N
+     - P-state commit pending (PST_COMMIT), a level
+   * - ``commit_o``
+     - out
+     - N x ``commit_rsp_t``
+     - one-cycle done, refused or failed answer per commit
+   * - ``error_clear_i``
+     - in
+     - 3N
+     - W1C pulses for SEQ_ERROR, bits [N-1:0] acknowledge timeout,
+       [2N-1:N] ready timeout, [3N-1:2N] divider timeout
+   * - ``clear_i``
+     - in
+     - 1
+     - SEQ_CLEAR pulse, clears ``bad_ack_o``
+   * - ``div_req_o``, ``div_value_o``
+     - out
+     - N, N x U8
+     - divider request strobe and value, from flops
+   * - ``div_ack_i``, ``div_ack_value_i``
+     - in
+     - N, N x U8
+     - divider acknowledge strobe and applied value
+   * - ``vr_req_valid_o``, ``vr_req_ready_i``
+     - out, in
+     - 1 each
+     - regulator request handshake
+   * - ``vr_req_rail_o``, ``vr_req_vid_o``, ``vr_req_tag_o``
+     - out
+     - U4, U8, U4
+     - rail, VID and tag of the request, from flops
+   * - ``vr_ack_valid_i``, ``vr_ack_rail_i``, ``vr_ack_tag_i``
+     - in
+     - 1, U4, U4
+     - regulator acknowledge
+   * - ``oppoint_o``
+     - out
+     - N x ``oppoint_t``
+     - known flag, highest possible VID, its V squared, and 1/V of the
+       lowest possible VID
+   * - ``demand_o``
+     - out
+     - N x U9.7
+     - nominal power of the entry at ``request_i``, to pmc_bud
+   * - ``div_failed_o``
+     - out
+     - N
+     - divider timeout error bit, to pmc_drp
+   * - ``domain_status_o``
+     - out
+     - N x ``seq_domain_status_t``
+     - SEQ_STATE fields
+   * - ``ack_timeout_o``, ``ready_timeout_o``, ``div_timeout_o``
+     - out
+     - N each
+     - SEQ_ERROR bits
+   * - ``bad_ack_o``
+     - out
+     - U32
+     - SEQ_BAD_ACK
+   * - ``timeout_event_o``, ``bad_ack_event_o``, ``div_timeout_event_o``
+     - out
+     - 1 each
+     - one-cycle pulses for VR_TIMEOUT, VR_BAD_ACK and DIV_TIMEOUT
+
+P-state tables
+--------------
+
+Each domain has two banks of 32 rows, one active and one shadow, selected by
+a bank bit per domain that resets to 0 (bank 0 active). A row holds the
+fields below, in the layout of the PST table registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits of the 64-bit row
+     - Format
+   * - VID
+     - [7:0]
+     - U8
+   * - divider
+     - [15:8]
+     - U8
+   * - nominal power
+     - [31:16]
+     - U9.7 W
+   * - V squared
+     - [47:32]
+     - U1.15
+   * - 1/V
+     - [63:48]
+     - U2.14
+
+The rows sit in three single-port RAMs of 256 x 64. Bank b of domain d is
+placed in RAM ``(d + b) mod 3`` at row ``32 x (3b + d div 3) + entry``, so the
+two banks of a domain are always in different RAMs and a bank copy reads one
+RAM while it writes the other. The RAMs are not reset, and no row is used
+before the first commit of its domain has been checked.
+
+The nominal-power column of the active bank is mirrored in flops, together
+with the divider of entry 0 (the lowest table frequency). The mirror resets to
+zero. The sequencer reads the RAM only to fetch the row of a domain's goal
+entry.
+
+Table bus
+---------
+
+pmc_reg reaches the shadow banks over the table bus. A request holds
+``table_i.valid`` high with ``write``, ``address`` and ``write_data`` stable
+until the cycle in which ``table_o.ready`` is high. That cycle ends the access
+and carries ``read_data`` for a read. The word address is the APB byte
+address minus 0x4000, divided by 4. Its bits [9:6] give the domain, [5:1] the
+entry and [0] the word. Word 0 reads row bits [31:0] and word 1 row bits
+[63:32]. A write reads the whole shadow row, replaces one word and writes the
+row back. An access to a domain of N or more, or to an entry of ``Entries`` or
+more, reads zero and writes nothing.
+
+If the table engine is idle in the cycle v in which ``valid`` rises, a read or
+a write ends with ``ready`` in cycle v+3, and the engine takes no new job
+before cycle v+5. The engine runs one job at a time, and when idle it takes,
+in this order of priority, the bank copy of the addressed domain if one is
+waiting, the table access, any other bank copy (lowest domain first), and
+any commit check (lowest domain first). A check or a copy holds the engine
+for 35 cycles, and a new job starts in the cycle after the engine becomes
+idle. A table access that waits for a running job and then for the copy of
+its domain therefore ends at most 35 + 36 + 3 = 74 cycles after ``valid``
+rises, within the 96-cycle limit (``TableWaitMax``) of section `APB4`_. A read of a domain whose copy is
+waiting returns data only after the copy, so it always returns the committed
+table or what was written since.
+
+Selection
+---------
+
+Every pulse of ``grant_valid_i`` or ``grant_drop_i`` in cycle t starts a
+selection for every domain, with ``grant_i`` and ``request_i`` as they are in
+cycle t and the mirror of the active bank in cycle t. For domain d the
+selected entry is the highest entry e with e <= ``request_i[d]`` and
+nominal(e) <= ``grant_i[d]`` (unsigned compare), or entry 0 if no entry
+qualifies. The domain takes the selection as its goal entry at the end of
+cycle t+2, so SEQ_STATE shows it from cycle t+3. A drop pulse therefore moves
+every domain at once towards the entry that fits its floor.
+
+A selection is ignored while ``enable_i`` is low or the domain's table is not
+valid (no commit done since reset). While a commit of the domain is pending
+(``commit_i[d]`` high), a selection at or below the goal entry is taken at
+once, and a higher selection is held. The held selection is taken in the
+cycle after the commit is answered, unless a newer selection replaced it.
+
+``demand_o[d]`` is the mirror's nominal power of entry ``request_i[d]``,
+registered, so it follows ``request_i`` and a bank flip one cycle later.
+
+Goal rows and wanted point
+--------------------------
+
+When a domain's goal entry changes, or its commit check passes, the unit
+fetches the goal row from the active bank and, while a checked commit is
+waiting for its flip, the row at the same entry from the shadow bank. One
+fetch read is granted per cycle, round robin over the domains, and only in a
+cycle in which the table engine does not use the RAM that holds the row. A
+domain issues no request based on a goal row until the fetch of its current
+goal entry has returned.
+
+The wanted point of a domain is given below. While the point is not known
+(after reset) the domain first goes to the lowest table frequency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Condition
+     - Wanted divider
+     - Wanted VID
+   * - point not known
+     - divider of entry 0 (mirror)
+     - VID of the goal row
+   * - known, no checked commit waiting
+     - divider of the goal row
+     - VID of the goal row
+   * - known, checked commit waiting for its flip
+     - lower of the two rows' dividers
+     - higher of the two rows' VIDs
+
+Rail range and divider bound
+----------------------------
+
+For every rail the unit keeps the range of VIDs the rail may be at, from
+``vid_low`` to ``vid_high``, with the 1/V belonging to ``vid_low`` and the V
+squared belonging to ``vid_high``. For every divider it keeps ``div_high``,
+the highest divider value that may be applied. They change as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Update
+   * - reset
+     - range 0 to 150 with 1/V 0x8E39 and V squared 0xB852 (0.45 V and
+       1.2 V), ``div_high`` = 255, point not known
+   * - rail request raised for VID v
+     - ``vid_low`` = min(``vid_low``, v), ``vid_high`` = max(``vid_high``,
+       v), each end taking the V squared or 1/V of the row that gave it
+   * - matching acknowledge of the newest rail request
+     - range collapses to the VID of that request
+   * - divider request for value x
+     - ``div_high`` = max(``div_high``, x)
+   * - matching divider acknowledge
+     - ``div_high`` = the acknowledged value
+   * - bank flip while the range is collapsed at the new row's VID
+     - V squared and 1/V are taken from the new row
+   * - bank flip while the point is not known
+     - ``div_high`` = 255
+
+A timeout leaves the range and ``div_high`` as they are, so they still cover
+the request that timed out. ``oppoint_o[d]`` carries the known flag,
+``vid_high`` with its V squared, and the 1/V of ``vid_low``. SEQ_STATE shows
+both ends of the range.
+
+Step rules
+----------
+
+The divider is settled when no divider request is waiting and ``div_high``
+equals ``div_value_o``. The rail is settled at v when no rail request is
+queued or waiting and ``vid_low`` = ``vid_high`` = v. Each cycle every domain
+may raise at most one divider request and at most one rail request, by the
+rules below. No request is raised while ``enable_i`` is low, the domain's
+table is not valid or its goal row has not been fetched. Handshakes already
+started always complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Rule
+   * - divider down
+     - The wanted divider is below ``div_value_o``. The request is raised at
+       once, even while an earlier divider request is waiting (it supersedes
+       that request) and while any error bit is set.
+   * - divider up or retry
+     - The wanted divider is at or above ``div_value_o``, the divider is not
+       settled at it, no divider request is waiting and the divider timeout
+       bit is clear. If the wanted divider is above ``div_high`` this is a
+       raise, which further needs ``droop_busy_i`` low, the point known and
+       ``vid_low`` at or above the wanted VID.
+   * - rail
+     - The rail is not settled at the wanted VID, no rail request is queued,
+       no accepted request for the wanted VID is waiting for its
+       acknowledge, and both timeout bits of the rail are clear. If the
+       wanted VID is below ``vid_low``, the divider must be settled at or
+       below the wanted divider. If it is below the VID of the newest rail
+       request, ``droop_busy_i`` must be low. While the point is not known,
+       the divider must be settled at the wanted divider.
+
+The point becomes known when the divider is settled at the divider of entry 0
+and the rail is settled at the wanted VID. The domain is idle when the point
+is known, no checked commit is waiting, and both the divider and the rail are
+settled at the goal row. The goal entry then becomes the applied entry of
+SEQ_STATE. SEQ_STATE.busy is high while the domain has a goal and is not
+idle.
+
+These rules give the required orders. A raise to a higher VID first requests
+the rail, and the divider follows once the rail's acknowledge has collapsed
+the range. A move to a lower frequency lowers the divider first, and the rail
+follows once the divider acknowledge has arrived. A lower selection during a
+rail ramp lowers the divider at once and retargets the rail afterwards.
+
+Regulator channel
+-----------------
+
+A rail request is queued in its domain and enters the channel through a
+round-robin arbiter over the domains, starting after the domain last put on
+the channel. The channel register loads a queued request when it is empty or
+in the cycle its request is accepted, so ``vr_req_valid_o`` can stay high
+across back-to-back requests. Rail, VID and tag are held while
+``vr_req_valid_o`` is high. The tag of rail d starts at 0 after reset and
+counts up by one, modulo 16, at every acceptance on rail d.
+
+An acknowledge matches when the rail is below ``NumDomains``, the rail has an
+accepted request that has not been acknowledged, and the tag equals that
+request's tag. An acknowledge in the same cycle as the acceptance of a newer
+request of the same rail is compared with the older request, and the newer
+request is then applied. A matching acknowledge is taken even after its
+request timed out. A divider acknowledge matches when the domain has a
+divider request that has not been acknowledged and the value equals
+``div_value_o``. An acknowledge in a cycle with ``div_req_o[d]`` high is
+compared with the request before it, because the clock generator has not yet
+seen the new one. Such a match sets ``div_high`` to the larger of the
+acknowledged and the new value and leaves the new request waiting. Every
+other acknowledge is dropped and counted.
+
+Timeouts and errors
+-------------------
+
+Three timers guard every request. A value T of 0 acts as 1. The timeouts,
+counted in cycles, are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Timeout
+     - Definition
+   * - acknowledge
+     - Starts in the acceptance cycle s of a rail request. Fires at the end of
+       cycle s+T if no matching acknowledge arrived in cycles s+1 to s+T. A
+       newer acceptance on the rail restarts it.
+   * - ready
+     - Counts the cycles in which the domain's rail request is queued (on the
+       channel or not yet) and ``vr_req_ready_i`` is low. Fires in the cycle
+       in which the count reaches T. The request stays queued and is
+       accepted later, as the handshake requires, but no acknowledge timer
+       runs for it. Its acknowledge only collapses the range.
+   * - divider
+     - Starts in the cycle s of ``div_req_o[d]``. Fires at the end of cycle
+       s+T if no matching acknowledge arrived in cycles s+1 to s+T. A newer
+       divider request restarts it.
+
+A firing timeout sets the domain's bit in ``ack_timeout_o``,
+``ready_timeout_o`` or ``div_timeout_o`` in the next cycle and pulses
+``timeout_event_o`` (rail timeouts) or ``div_timeout_event_o`` (divider) for
+one cycle. The bits are sticky and are cleared by ``error_clear_i``. A set
+and a clear in the same cycle leave the bit set. The actions are the
+following:
+
+* A rail timeout aborts the transition. The range keeps the request's VID,
+  and the domain raises no rail request until both rail bits are clear. The
+  divider rules still run, so a lower goal still lowers the frequency and a
+  raise happens only if ``vid_low`` already allows it. After the clear the
+  rules resume towards the current goal.
+* A divider timeout leaves ``div_high`` covering the requested value and
+  stops divider raises and retries until the bit is clear. Divider decreases
+  still run. ``div_failed_o[d]`` is the bit, so pmc_drp holds the cluster at
+  its fallback skip ratio.
+
+``bad_ack_o`` counts dropped regulator and divider acknowledges, up to
+2^32-1, and is updated one cycle after they arrive. Several drops in one
+cycle count as several. ``clear_i`` sets the count to the drops of that
+same cycle. ``bad_ack_event_o`` pulses in the cycle the count is updated.
+
+Commits
+-------
+
+A commit of domain d is pending while ``commit_i[d]`` is high. The engine
+first checks the shadow bank: it reads the 32 rows in entry order and stages
+the nominal powers and the divider of entry 0. The commit is refused when,
+for some entry, the VID is above 150, the divider is 0, or the VID or the
+divider is lower than in the entry below. A refused commit pulses
+``commit_o[d].refused`` and changes nothing.
+
+A checked commit then runs as a transition at the goal entry (the index in
+force): the wanted point becomes the lower divider and higher VID of the old
+and new rows, so the divider goes down first and the rail goes up. When the
+divider and the rail are settled at that point, the bank flips in one cycle:
+the bank bit toggles, the mirror loads the staged values, the goal row
+becomes the new row and ``commit_o[d].done`` pulses. The rules then raise the
+divider and lower the rail to the new row as needed. The engine then copies
+the new active bank into the new shadow bank in the background. If the point
+is not known, the bank flips as soon as no divider or rail request of the
+domain is waiting or queued, and the first transition restarts from the
+new entry 0.
+
+If any timeout bit of the domain is set while a checked commit waits for its
+flip, the commit ends with ``commit_o[d].failed``. The old bank stays active,
+the staged values are dropped and the shadow can be written again. A timeout
+after the flip leaves the commit done and only sets the error. A commit's
+first done sets the domain's table-valid flag, which only reset clears.
+
+Assertions
+----------
+
+The unit checks the handshake rules of sections `Regulator`_ and `Clock
+divider`_ on its own outputs, the one-hot commit answer and the voltage
+safety property below.
+
+For every domain whose point is known, the lowest VID that the rail may be at
+is never below the table minimum for the highest divider that may be applied.
+The table minimum for divider x is the VID of the lowest entry of the active
+table whose divider is at least x, or no VID at all if no entry reaches x. A
+checker inside the unit, left out of synthesis, keeps its own range of the
+rail and bound of the divider from the requests, acceptances and
+acknowledges at the ports, as the interface rules allow them. It takes the
+VID and divider columns of each table from the rows that the commit check
+reads, because the shadow cannot change while its commit is pending, and
+makes them active on the done answer. The property runs in every simulation.
+
+The same checker is the subject of the formal proof, with the unit built for
+two domains and a second parameter, ``Entries``, set to 4 (32 in ``pmc_top``,
+so the check and copy jobs last ``Entries`` + 3 cycles). The harness leaves
+enable, requests, grants, droop flags, error clears, commits and table
+writes free within the register block's rules, sets every timeout to at
+most 6 cycles and drives reset freely. Its regulator moves each rail towards
+the newest accepted VID at any pace and acknowledges only the newest request
+of a rail, once the rail has reached it. Its clock generator applies a
+requested divider at any time and acknowledges only the newest request, with
+the applied value. Either may withhold or delay an acknowledge without limit.
+The RAM contents start arbitrary. The proof is a bounded model check, and its
+depth is stated with the results.
+
+Reset
+-----
+
+Reset clears the banks' selection bits, table-valid flags, mirror, goals,
+handshake state, timers, tags, errors and the bad-acknowledge count, sets
+every range to unknown and releases the channel. RAM contents are kept but
+are not used before the next commit. The regulator and clock generator are
+not reset, so an acknowledge of a request from before the reset is dropped
+and counted.

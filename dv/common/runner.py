@@ -1,0 +1,203 @@
+# --- runner.py: build and run cocotb testbenches on Verilator -----------------
+
+from __future__ import annotations
+
+import os
+import sys
+from pathlib import Path
+from xml.etree import ElementTree
+
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = REPO_ROOT / "build"
+DEFAULT_SEED = 1
+TIMESCALE = ("1ns", "1ps")
+
+# Lint runs separately with -Wall, so warnings do not stop a simulation build
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+]
+
+# Marker searched for by the mutant runner to tell a build error from a kill
+BUILD_ERROR_MARKER = "pmc-build-error"
+
+
+class BuildError(RuntimeError):
+    pass
+
+
+class TestFailure(AssertionError):
+    __test__ = False
+
+
+# ---- File lists ---------------------------------------------------------------
+
+
+def read_filelist(filelist: str | os.PathLike) -> tuple[list[Path], list[Path], dict[str, str]]:
+    """Return the sources, include directories and defines of a .f file.
+
+    Paths are relative to the repository root. Nested -f files are followed.
+    Anything else raises, so a file list never loses a line silently.
+    """
+    path = _repo_path(filelist)
+    sources: list[Path] = []
+    includes: list[Path] = []
+    defines: dict[str, str] = {}
+
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        line = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        tokens = line.split()
+        index = 0
+        while index < len(tokens):
+            token = tokens[index]
+            if token.startswith("+incdir+"):
+                includes += [_repo_path(d) for d in token[len("+incdir+"):].split("+") if d]
+            elif token.startswith("+define+"):
+                for item in token[len("+define+"):].split("+"):
+                    name, _, value = item.partition("=")
+                    defines[name] = value or "1"
+            elif token == "-f" and index + 1 < len(tokens):
+                index += 1
+                nested = read_filelist(tokens[index])
+                sources += nested[0]
+                includes += nested[1]
+                defines.update(nested[2])
+            elif token.startswith(("-", "+")):
+                raise ValueError(f"{path}:{number}: unsupported option {token!r}")
+            else:
+                source = _repo_path(token)
+                if not source.is_file():
+                    raise FileNotFoundError(f"{path}:{number}: {source} not found")
+                sources.append(source)
+            index += 1
+
+    return sources, includes, defines
+
+
+def _repo_path(name: str | os.PathLike) -> Path:
+    path = Path(name)
+    return path if path.is_absolute() else REPO_ROOT / path
+
+
+# ---- Results --------------------------------------------------------------------
+
+
+def check_results(results_xml: Path) -> int:
+    """Raise unless the results file holds at least one test and no failure."""
+    if not results_xml.is_file():
+        raise TestFailure(f"no results file {results_xml}: the simulation ended abnormally")
+
+    ran = failed = 0
+    failed_names = []
+    for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        ran += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            failed_names.append(case.get("name", "?"))
+
+    if ran == 0:
+        raise TestFailure(f"no cocotb test ran ({results_xml})")
+    if failed:
+        raise TestFailure(f"{failed} of {ran} cocotb tests failed: {', '.join(failed_names)}")
+    return ran
+
+
+# ---- Build and run ---------------------------------------------------------------
+
+
+def run_cocotb(
+    toplevel: str,
+    filelist: str | os.PathLike | None,
+    test_module: str | os.PathLike,
+    testcase: str | list[str] | None = None,
+    parameters: dict[str, object] | None = None,
+    defines: dict[str, object] | list[str] | None = None,
+    build_name: str | None = None,
+    extra_env: dict[str, str] | None = None,
+    seed: int | None = None,
+    extra_sources: list[str | os.PathLike] | None = None,
+) -> int:
+    """Build toplevel from filelist and run the cocotb tests of test_module.
+
+    test_module is a module name on sys.path or the path of its .py file.
+    Returns the number of tests that ran, and raises on any failure.
+    """
+    if seed is None:
+        seed = int(os.environ.get("PMC_SEED", DEFAULT_SEED))
+
+    sources: list[Path] = []
+    includes: list[Path] = []
+    all_defines: dict[str, object] = {}
+    if filelist is not None:
+        sources, includes, list_defines = read_filelist(filelist)
+        all_defines.update(list_defines)
+    sources += [_repo_path(s) for s in extra_sources or []]
+    if not sources:
+        raise ValueError("no HDL sources given")
+    if isinstance(defines, (list, tuple)):
+        all_defines.update({name: 1 for name in defines})
+    elif defines:
+        all_defines.update({name: 1 if value is None else value for name, value in defines.items()})
+
+    # The simulator imports the test module through PYTHONPATH, built from sys.path
+    module_name = str(test_module)
+    if module_name.endswith(".py"):
+        module_path = _repo_path(module_name).resolve()
+        module_name = module_path.stem
+        _prepend_path(module_path.parent)
+    _prepend_path(REPO_ROOT / "dv")
+
+    build_dir = BUILD_ROOT / (build_name or toplevel)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+
+    try:
+        runner.build(
+            sources=sources,
+            includes=includes,
+            defines=all_defines,
+            parameters=parameters or {},
+            build_args=BUILD_ARGS,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            timescale=TIMESCALE,
+            log_file=build_dir / "build.log",
+        )
+    except (RuntimeError, SystemExit) as error:
+        log = build_dir / "build.log"
+        tail = "\n".join(log.read_text(errors="replace").splitlines()[-40:]) if log.is_file() else ""
+        raise BuildError(f"{BUILD_ERROR_MARKER}: {toplevel} did not build ({error})\n{tail}") from None
+
+    label = "all" if testcase is None else "_".join([testcase] if isinstance(testcase, str) else testcase)
+    results_xml = build_dir / f"results_{module_name}_{label}.xml"
+    try:
+        runner.test(
+            test_module=module_name,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=extra_env or {},
+            build_dir=build_dir,
+            results_xml=str(results_xml),
+        )
+    except (RuntimeError, SystemExit) as error:
+        # A failed test or an assertion stop ends here; the results file tells which
+        check_results(results_xml)
+        raise TestFailure(f"simulator failed after all tests passed ({error})") from None
+
+    return check_results(results_xml)
+
+
+def _prepend_path(directory: Path) -> None:
+    text = str(directory)
+    if text not in sys.path:
+        sys.path.insert(0, text)

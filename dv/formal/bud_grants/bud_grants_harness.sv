@@ -1,0 +1,65 @@
+// =============================================================================
+// bud_grants_harness.sv : two-domain allocator under free inputs
+// =============================================================================
+
+module bud_grants_harness
+  import pmc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                enable_i,
+    input timebase_t           timebase_i,
+    input budget_req_t         budget_i,
+    input logic          [1:0] hot_i,
+    input budget_t       [1:0] demand_i,
+    input budget_entry_t [1:0] table_i,
+    input logic                commit_i
+);
+
+  commit_rsp_t       commit;
+  budget_sum_t       floor_sum;
+  logic              busy;
+  logic              grant_valid;
+  logic              grant_drop;
+  budget_t           budget;
+  budget_t     [1:0] grant;
+
+  pmc_bud #(
+      .NumDomains(2)
+  ) u_bud (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_i),
+      .timebase_i   (timebase_i),
+      .budget_i     (budget_i),
+      .hot_i        (hot_i),
+      .demand_i     (demand_i),
+      .table_i      (table_i),
+      .commit_i     (commit_i),
+      .commit_o     (commit),
+      .floor_sum_o  (floor_sum),
+      .busy_o       (busy),
+      .grant_valid_o(grant_valid),
+      .grant_drop_o (grant_drop),
+      .budget_o     (budget),
+      .grant_o      (grant)
+  );
+
+  // reset in the first cycle
+  logic initialized_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    initialized_q <= 1'b1;
+    if (!initialized_q) assume (!rst_ni);
+  end
+
+  // published results, checked outside the unit as well
+  always @(posedge clk_i) begin
+    if (initialized_q && rst_ni) begin
+      grant_sum : assert (17'(grant[0]) + 17'(grant[1]) <= 17'(budget));
+      pass_published : cover (grant_valid && grant[0] > grant[1] && grant[1] != '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,610 @@
+# =============================================================================
+# estimator.py : bit-exact model of telemetry and estimator
+# =============================================================================
+
+from __future__ import annotations
+
+import bisect
+from dataclasses import dataclass, field
+
+from .evt import NUM_CORES, NUM_EVENTS, Beat, TelemetryModel
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+NUM_DOMAINS = 9
+NUM_CLUSTERS = 8
+CORES_PER_CLUSTER = 8
+NUM_COEFFICIENTS = NUM_CORES * NUM_EVENTS
+NUM_LEAK_POINTS = 64
+UNCORE = 8
+
+RECIP_NUMERATOR = 819_200_000_000
+PERIOD_CONST    = 11_258_999
+VSQ_UNKNOWN     = 47_186
+VID_UNKNOWN     = 150
+VINV_UNKNOWN    = 36_409
+
+INTERVAL_RESET  = 400
+INTERVAL_MIN    = 256
+INTERVAL_MAX    = 65_536
+DIVIDER_CYCLES  = 40
+ENERGY_DELAY    = 7
+FILL_DELAY      = 9
+PUBLISH_DELAY   = 39
+LEAK_SCALE_UNITY = 0x1000
+COPY_WINDOW     = 256
+
+POWER_MAX   = (1 << 52) - 1
+ENERGY_BITS = 64
+NUMBER_MODULO = 256
+
+
+def reciprocal(length: int) -> int:
+    return RECIP_NUMERATOR // length
+
+
+def round_shift(value: int, shift: int) -> int:
+    """round(x / 2^s), round half up, for a non-negative integer."""
+    assert value >= 0
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def signed12(value: int) -> int:
+    value &= 0xFFF
+    return value - 0x1000 if value & 0x800 else value
+
+
+def clamp(value: int, low: int, high: int) -> int:
+    return min(max(value, low), high)
+
+
+# =============================================================================
+# Domain pass arithmetic
+# =============================================================================
+
+
+@dataclass(frozen=True)
+class LeakAxis:
+    temp_base: int
+    temp_shift: int
+    vid_base: int
+    vid_shift: int
+
+    @classmethod
+    def decode(cls, word: int) -> "LeakAxis":
+        return cls(signed12(word), (word >> 12) & 0xF, (word >> 16) & 0xFF, (word >> 24) & 0x7)
+
+
+@dataclass(frozen=True)
+class AxisPoint:
+    low: int
+    high: int
+    weight: int
+
+
+def axis_point(position: int, shift: int) -> AxisPoint:
+    index = position >> shift
+    fraction = position & ((1 << shift) - 1)
+    if index >= 7:
+        return AxisPoint(7, 7, 0)
+    return AxisPoint(index, index + 1, fraction << (16 - shift))
+
+
+def leak_points(temperature: int, vid: int, axis: LeakAxis) -> tuple[AxisPoint, AxisPoint]:
+    temp_position = max(temperature - axis.temp_base, 0)
+    vid_position = max(vid - axis.vid_base, 0)
+    return axis_point(temp_position, axis.temp_shift), axis_point(vid_position, axis.vid_shift)
+
+
+def leakage_power(table: list[int] | None, temperature: int, vid: int, axis: LeakAxis, scale: int) -> int:
+    """Pleak in 2^-40 W; table None means never committed."""
+    if table is None:
+        return 0
+    temp_point, vid_point = leak_points(temperature, vid, axis)
+    wv, wt = vid_point.weight, temp_point.weight
+
+    def row(i: int) -> int:
+        low, high = table[8 * i + vid_point.low], table[8 * i + vid_point.high]
+        return (low << 16) - low * wv + high * wv
+
+    a_low, a_high = row(temp_point.low), row(temp_point.high)
+    b = (a_low << 16) - a_low * wt + a_high * wt
+    return round_shift(b * scale, 14)
+
+
+def interval_time(length: int) -> int:
+    """TN, the interval length in 2^-40 s."""
+    return round_shift(length * PERIOD_CONST, 12)
+
+
+@dataclass(frozen=True)
+class DomainResult:
+    dynamic_sum: int
+    dynamic_power: int
+    dynamic_energy: int
+    leak_power: int
+    leak_energy: int
+    power: int
+    energy: int
+
+
+def domain_result(dynamic_sum: int, vsq: int, length: int, recip: int, leak: int) -> DomainResult:
+    scaled = dynamic_sum * vsq
+    dynamic_power = round_shift(scaled * recip, 26)
+    dynamic_energy = round_shift(scaled, 23)
+    leak_energy = round_shift((leak >> 16) * interval_time(length), 32)
+    power = min(dynamic_power + leak, POWER_MAX)
+    energy = dynamic_energy + leak_energy
+    assert energy < 1 << 40, "interval energy out of U8.32"
+    return DomainResult(dynamic_sum, dynamic_power, dynamic_energy, leak, leak_energy, power, energy)
+
+
+def core_energy(coefficients: list[int], deltas: list[int]) -> int:
+    return sum(c * d for c, d in zip(coefficients, deltas))
+
+
+# =============================================================================
+# Cycle model of pmc_pwe
+# =============================================================================
+
+
+@dataclass
+class OperatingPoint:
+    known: bool = False
+    vsq: int = VSQ_UNKNOWN
+    vid: int = VID_UNKNOWN
+    vinv: int = VINV_UNKNOWN
+
+
+@dataclass
+class IntervalSlot:
+    length: int
+    recip: int
+    vsq: list[int]
+    vid: list[int]
+    vinv: list[int]
+
+
+@dataclass
+class PassInputs:
+    """Everything one domain pass read, kept for the float model."""
+
+    interval: int
+    boundary: int
+    slot: IntervalSlot
+    core_energy: list[int]
+    temperature: list[int]
+    uncore_dyn: int
+    axis: LeakAxis
+    scale: list[int]
+    table: list[int] | None
+    results: list[DomainResult] = field(default_factory=list)
+    package: int = 0
+
+
+@dataclass
+class EstimatorConfig:
+    interval_len: int = INTERVAL_RESET
+    tick_len: int = 1
+    thermal_len: int = 1
+    uncore_dyn: int = 0
+    leak_axis: int = 0
+    leak_scale: list[int] = field(default_factory=lambda: [LEAK_SCALE_UNITY] * NUM_DOMAINS)
+    enable: bool = False
+
+
+@dataclass
+class View:
+    """Values that the registers and ports show in one cycle."""
+
+    power: tuple[int, ...]
+    package: int
+    summed: int
+    length: int
+    valid_bits: int
+
+
+class EstimatorModel:
+    """pmc_pwe: interval timer, divider, MAC, slots, domain pass and commits.
+
+    The coefficient banks survive reset, as the RAM does.
+    """
+
+    unit = "pmc_pwe"
+    modelled = True
+
+    def __init__(self) -> None:
+        self.banks = [[[None] * 128, [None] * 128] for _ in range(NUM_CLUSTERS)]
+        self.reset()
+
+    # ---- reset --------------------------------------------------------------
+
+    def reset(self) -> None:
+        # a reset during a background copy leaves its target bank partly written
+        for cluster, flipped in getattr(self, "last_flip", {}).items():
+            if self.cycle - flipped < COPY_WINDOW:
+                self.banks[cluster][1 - self.bank_select[cluster]] = [None] * 128
+        self.last_flip: dict[int, int] = {}
+        self.cycle = 0
+        self.config = EstimatorConfig()
+
+        # timer and divider
+        self.next_boundary = INTERVAL_RESET - 1
+        self.interval = 0
+        self.length = INTERVAL_RESET
+        self.recip = reciprocal(INTERVAL_RESET)
+        self.next_length, self.next_recip = self.length, self.recip
+        self.number = 0
+        self.boundaries = 0
+        self.divider_length = INTERVAL_RESET
+        self.divider_recip = reciprocal(INTERVAL_RESET)
+        self.divider_busy_until = -1
+        self.tick_count = self.thermal_count = 0
+        self.tick_len = self.thermal_len = 1
+        self.next_tick = self.next_thermal = True
+        self.tick = self.thermal = False
+
+        # operating point per interval
+        self.oppoint = [OperatingPoint() for _ in range(NUM_DOMAINS)]
+        self._restart_maxima()
+        self.slots: list[IntervalSlot | None] = [None, None]
+
+        # coefficients and leakage
+        self.bank_select = [0] * NUM_CLUSTERS
+        self.coef_valid = [False] * NUM_CLUSTERS
+        self.flips: dict[int, list[int]] = {}
+        self.leak_table: list[int] | None = None
+        self.leak_shadow = [0] * NUM_LEAK_POINTS
+        self.coef_pending = [False] * NUM_CLUSTERS
+        self.leak_pending = False
+        self.leak_done_cycles: list[int] = []
+        self.coef_applied: list[tuple[int, int]] = []
+
+        # core energy slots
+        self.energy = [[0, 0] for _ in range(NUM_CORES)]
+        self.fresh = [[False, False] for _ in range(NUM_CORES)]
+        self.writes: dict[int, list[tuple[int, int, int]]] = {}
+        self.ready = True
+
+        # passes and published values
+        self.passes: dict[int, tuple[int, int]] = {}
+        self.publishes: dict[int, PassInputs] = {}
+        self.power = [0] * NUM_DOMAINS
+        self.energy_out = [0] * NUM_DOMAINS
+        self.package = 0
+        self.summed = 0
+        self.estimate_number = 0
+        self.estimate_valid = False
+        self.history: list[PassInputs] = []
+        self.enable_history: dict[int, bool] = {}
+
+    def _restart_maxima(self) -> None:
+        self.maxima = [self._point_values(point) for point in self.oppoint]
+
+    @staticmethod
+    def _point_values(point: OperatingPoint) -> list:
+        if not point.known:
+            return [False, VSQ_UNKNOWN, VID_UNKNOWN, VINV_UNKNOWN]
+        return [True, point.vsq, point.vid, point.vinv]
+
+    # ---- inputs between cycles ----------------------------------------------
+
+    def set_oppoint(self, domain: int, point: OperatingPoint) -> None:
+        """Operating point from the current cycle on."""
+        self.oppoint[domain] = point
+        self._merge_point(domain)
+
+    def _merge_point(self, domain: int) -> None:
+        current = self._point_values(self.oppoint[domain])
+        interval = self.maxima[domain]
+        if not interval[0] or not current[0]:
+            interval[:] = [False, VSQ_UNKNOWN, VID_UNKNOWN, VINV_UNKNOWN]
+        else:
+            interval[1] = max(interval[1], current[1])
+            interval[2] = max(interval[2], current[2])
+            interval[3] = max(interval[3], current[3])
+
+    def write_coefficient(self, address: int, value: int) -> None:
+        core, event = divmod(address, NUM_EVENTS)
+        cluster = core // CORES_PER_CLUSTER
+        shadow = 1 - self.bank_select[cluster]
+        self.banks[cluster][shadow][(core % CORES_PER_CLUSTER) * NUM_EVENTS + event] = value & 0xFFFF
+
+    def read_coefficient(self, address: int) -> int | None:
+        core, event = divmod(address, NUM_EVENTS)
+        cluster = core // CORES_PER_CLUSTER
+        shadow = 1 - self.bank_select[cluster]
+        return self.banks[cluster][shadow][(core % CORES_PER_CLUSTER) * NUM_EVENTS + event]
+
+    # ---- one cycle -----------------------------------------------------------
+
+    def begin_cycle(self) -> tuple[bool, int, bool, bool]:
+        """Apply what becomes visible in this cycle; return the time base."""
+        t = self.cycle
+        boundary = t == self.next_boundary
+        if boundary:
+            self.number = self.interval
+            self.tick, self.thermal = self.next_tick, self.next_thermal
+        else:
+            self.tick = self.thermal = False
+
+        # flip of committed coefficient banks
+        for cluster in self.flips.pop(t, []):
+            self.bank_select[cluster] ^= 1
+            self.coef_valid[cluster] = True
+            self.last_flip[cluster] = t
+            active = self.banks[cluster][self.bank_select[cluster]]
+            self.banks[cluster][1 - self.bank_select[cluster]] = list(active)
+
+        # publish
+        self.estimate_valid = False
+        published = self.publishes.pop(t, None)
+        if published is not None:
+            self.power = [r.power for r in published.results]
+            self.energy_out = [r.energy for r in published.results]
+            self.package = published.package
+            self.summed = self.estimate_number = published.interval
+            self.estimate_valid = self.enable_history.get(t - 1, False)
+            self.history.append(published)
+        return boundary, self.number, self.tick, self.thermal
+
+    def end_cycle(self, boundary: bool, record, temperatures: list[int]) -> None:
+        """record is the accepted record offered to the estimator in this cycle."""
+        t = self.cycle
+        self.enable_history[t] = self.config.enable
+        self.enable_history.pop(t - 64, None)
+        decision = t == self.next_boundary - 1
+
+        # record take and MAC
+        took = False
+        if record is not None:
+            if not self.ready:
+                raise AssertionError(f"cycle {t}: record offered while the estimator is not ready")
+            cluster = record.core // CORES_PER_CLUSTER
+            if self.coef_valid[cluster]:
+                bank = self.banks[cluster][self.bank_select[cluster]]
+                base = (record.core % CORES_PER_CLUSTER) * NUM_EVENTS
+                coefficients = bank[base:base + NUM_EVENTS]
+                if None in coefficients:
+                    raise AssertionError(f"core {record.core} uses a coefficient never written")
+                value = core_energy(coefficients, record.deltas)
+            else:
+                value = 0
+            assert value < 1 << 32
+            self.writes.setdefault(t + ENERGY_DELAY, []).append((record.core, record.number % 2, value))
+            took = True
+
+        # decision cycle: tick, thermal and the next interval length
+        if decision:
+            self.next_tick, self.tick_count, self.tick_len = self._count(
+                self.config.tick_len, self.tick_len, self.tick_count)
+            self.next_thermal, self.thermal_count, self.thermal_len = self._count(
+                self.config.thermal_len, self.thermal_len, self.thermal_count)
+            divider_idle = t > self.divider_busy_until
+            if divider_idle and self.divider_length != self.length:
+                self.next_length, self.next_recip = self.divider_length, self.divider_recip
+            else:
+                self.next_length, self.next_recip = self.length, self.recip
+
+        # reciprocal divider
+        wanted = clamp(self.config.interval_len, INTERVAL_MIN, INTERVAL_MAX)
+        if t > self.divider_busy_until and wanted != self.divider_length:
+            self.divider_length = wanted
+            self.divider_recip = reciprocal(wanted)
+            self.divider_busy_until = t + DIVIDER_CYCLES
+
+        # boundary
+        if boundary:
+            self._boundary(t)
+
+        # domain pass
+        start = self.passes.pop(t, None)
+        if start is not None:
+            self._domain_pass(t, start[0], start[1], temperatures)
+
+        # energy writes at the end of the cycle
+        for core, parity, value in self.writes.pop(t, []):
+            self.energy[core][parity] = value
+            self.fresh[core][parity] = True
+
+        self.ready = not took
+        self.cycle = t + 1
+
+    @staticmethod
+    def _count(wanted: int, length: int, count: int) -> tuple[bool, int, int]:
+        wanted = clamp(wanted, 1, 256)
+        if wanted != length:
+            return True, 0, wanted
+        if count == length - 1:
+            return True, 0, length
+        return False, count + 1, length
+
+    def _boundary(self, t: int) -> None:
+        n = self.interval
+        self.slots[n % 2] = IntervalSlot(
+            self.length, self.recip,
+            [m[1] for m in self.maxima], [m[2] for m in self.maxima], [m[3] for m in self.maxima])
+
+        # commits seen in the boundary cycle
+        if self.leak_pending:
+            self.leak_table = list(self.leak_shadow)
+            self.leak_pending = False
+            self.leak_done_cycles.append(t + 1)
+        for cluster in range(NUM_CLUSTERS):
+            if self.coef_pending[cluster]:
+                self.coef_pending[cluster] = False
+                self.flips.setdefault(t + 2, []).append(cluster)
+                self.coef_applied.append((t, cluster))
+
+        if self.boundaries > 0:
+            self.passes[t + FILL_DELAY] = ((n - 1) % NUMBER_MODULO, t)
+        self.boundaries += 1
+
+        self.interval = (n + 1) % NUMBER_MODULO
+        self.length, self.recip = self.next_length, self.next_recip
+        self.next_boundary = t + self.length
+        self._restart_maxima()
+
+    def _domain_pass(self, t: int, interval: int, boundary: int, temperatures: list[int]) -> None:
+        parity = interval % 2
+        for core in range(NUM_CORES):
+            if not self.fresh[core][parity]:
+                self.energy[core][parity] = self.energy[core][1 - parity]
+            self.fresh[core][parity] = False
+
+        slot = self.slots[parity]
+        inputs = PassInputs(
+            interval=interval, boundary=boundary, slot=slot,
+            core_energy=[self.energy[core][parity] for core in range(NUM_CORES)],
+            temperature=list(temperatures), uncore_dyn=self.config.uncore_dyn,
+            axis=LeakAxis.decode(self.config.leak_axis), scale=list(self.config.leak_scale),
+            table=None if self.leak_table is None else list(self.leak_table))
+
+        for domain in range(NUM_DOMAINS):
+            if domain == UNCORE:
+                dynamic_sum = inputs.uncore_dyn * slot.length
+            else:
+                cores = inputs.core_energy[CORES_PER_CLUSTER * domain:CORES_PER_CLUSTER * (domain + 1)]
+                dynamic_sum = sum(cores)
+            leak = leakage_power(inputs.table, inputs.temperature[domain], slot.vid[domain],
+                                 inputs.axis, inputs.scale[domain])
+            inputs.results.append(domain_result(dynamic_sum, slot.vsq[domain], slot.length, slot.recip, leak))
+        inputs.package = sum(r.power for r in inputs.results)
+        self.publishes[boundary + PUBLISH_DELAY] = inputs
+
+    # ---- views ----------------------------------------------------------------
+
+    @property
+    def valid_bits(self) -> int:
+        bits = sum(1 << c for c, valid in enumerate(self.coef_valid) if valid)
+        return bits | (int(self.leak_table is not None) << 8)
+
+    def view(self) -> View:
+        return View(tuple(self.power), self.package, self.summed, self.length, self.valid_bits)
+
+
+# =============================================================================
+# Ingest, estimator and accounting in one cycle loop
+# =============================================================================
+
+
+class CappingInputModel:
+    """pmc_evt, the record FIFO, pmc_pwe and the energy counters of pmc_acc.
+
+    thermal is any object with step(cycle, boundary, thermal) returning the
+    nine published domain temperatures held in that cycle.
+    """
+
+    def __init__(self, thermal) -> None:
+        self.telemetry = TelemetryModel()
+        self.estimator = EstimatorModel()
+        self.thermal = thermal
+        self.reset()
+
+    def reset(self) -> None:
+        self.telemetry.reset()
+        self.estimator.reset()
+        self.fifo: list = []
+        self.actions: dict[int, list] = {}
+        self.clear_cycles: set[int] = set()
+        self.accumulated = [0] * NUM_DOMAINS
+        self.accumulated_at: list[tuple[int, tuple[int, ...]]] = [(0, tuple(self.accumulated))]
+        self.interrupts: list[tuple[int, int]] = []
+        self.boundaries: list[tuple[int, int]] = []
+        self.outcomes: list[tuple[int, str, object]] = []
+        self.malformed: list[int] = []
+        self.gaps: list[int] = []
+        self.stale_boundaries: list[int] = []
+        self.views: list[tuple[int, tuple]] = []
+        self.view_cycles: list[int] = []
+        self._last_view = None
+
+    @property
+    def cycle(self) -> int:
+        return self.estimator.cycle
+
+    def schedule(self, cycle: int, action) -> None:
+        """Run action(model) at the start of a cycle not yet processed."""
+        if cycle < self.cycle:
+            raise AssertionError(f"action for cycle {cycle} after the model reached cycle {self.cycle}")
+        self.actions.setdefault(cycle, []).append(action)
+
+    def step(self, beat: Beat | None) -> None:
+        estimator = self.estimator
+        t = estimator.cycle
+        for action in self.actions.pop(t, []):
+            action(self)
+        boundary, number, tick, thermal = estimator.begin_cycle()
+        if boundary:
+            self.boundaries.append((t, number))
+        self._record_view(t)
+        temperatures = self.thermal.step(t, boundary, thermal)
+
+        # event pulses of the previous cycle set interrupt bits in this one
+        pulses = (int(self.telemetry.error_event) << 6 | int(self.telemetry.gap_event) << 7
+                  | int(self.telemetry.stale_event) << 8)
+        if pulses:
+            self.interrupts.append((t + 1, pulses))
+
+        result = self.telemetry.step(beat, boundary, number, t in self.clear_cycles)
+        if result.outcome is not None:
+            self.outcomes.append((t, result.outcome, result.record or result.dropped))
+        if result.malformed:
+            self.malformed.append(t)
+        if result.gap:
+            self.gaps.append(t)
+        if self.telemetry.stale_event:
+            self.stale_boundaries.append(t)
+
+        # FIFO: a record is offered from the cycle after it enters
+        offered = self.fifo.pop(0) if self.fifo and estimator.ready else None
+        estimator.end_cycle(boundary, offered, temperatures)
+        if result.record is not None:
+            self.fifo.append(result.record)
+        if len(self.fifo) > 2:
+            raise AssertionError(f"cycle {t}: record FIFO overflow")
+
+        # energy counters advance in a cycle with ENABLE high
+        if estimator.estimate_valid and estimator.config.enable:
+            self.accumulated = [(a + e) % (1 << ENERGY_BITS) for a, e in zip(self.accumulated, estimator.energy_out)]
+            self.accumulated_at.append((t + 1, tuple(self.accumulated)))
+
+    def _record_view(self, t: int) -> None:
+        telemetry = self.telemetry
+        counters = tuple(telemetry.state.counters[name] for name in
+                         ("accepted", "duplicate", "late", "gap", "malformed"))
+        estimator_view = self.estimator.view()
+        view = (counters, telemetry.stale_words(), telemetry.collecting, estimator_view)
+        if view != self._last_view:
+            self.views.append((t, view))
+            self.view_cycles.append(t)
+            self._last_view = view
+
+    # ---- lookups by cycle ------------------------------------------------------
+
+    def view_at(self, cycle: int):
+        """Register-visible state held in the given cycle."""
+        index = bisect.bisect_right(self.view_cycles, cycle) - 1
+        if index < 0:
+            raise KeyError(f"no model state for cycle {cycle}")
+        return self.views[index][1]
+
+    def accumulated_before(self, cycle: int) -> tuple[int, ...]:
+        """Energy counters at the start of a cycle (the SNAPSHOT copy)."""
+        value = self.accumulated_at[0][1]
+        for start, counts in self.accumulated_at:
+            if start <= cycle:
+                value = counts
+            else:
+                break
+        return value
+
+    def interrupt_bits(self, since: int, until: int) -> int:
+        """Telemetry interrupt bits set in cycles since..until."""
+        bits = 0
+        for cycle, value in self.interrupts:
+            if since <= cycle <= until:
+                bits |= value
+        return bits

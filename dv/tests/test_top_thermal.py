@@ -1,0 +1,46 @@
+# =============================================================================
+# test_top_thermal.py : thermal sensing tests at the top level
+# =============================================================================
+
+from __future__ import annotations
+
+import ast
+import sys
+from pathlib import Path
+
+import pytest
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO_ROOT / "dv" / "common"))
+
+import runner  # noqa: E402
+
+TOP_FILELIST = "rtl/pmc_top.f"
+TEST_MODULE = Path(__file__).with_name("top_thermal_tests.py")
+# shares the droop tests' build of pmc_top
+BUILD_NAME = "top_droop"
+
+
+def cocotb_tests() -> list[str]:
+    """Names of the @cocotb.test() coroutines, read without importing cocotb."""
+    tree = ast.parse(TEST_MODULE.read_text())
+    names = []
+    for node in tree.body:
+        if isinstance(node, ast.AsyncFunctionDef):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                if isinstance(target, ast.Attribute) and target.attr == "test":
+                    names.append(node.name)
+    return names
+
+
+@pytest.mark.parametrize("testcase", cocotb_tests())
+def test_top_thermal(testcase):
+    ran = runner.run_cocotb(
+        toplevel="pmc_top",
+        filelist=TOP_FILELIST,
+        test_module=TEST_MODULE,
+        testcase=testcase,
+        build_name=BUILD_NAME,
+    )
+    assert ran == 1

@@ -1,0 +1,942 @@
+# =============================================================================
+# top_estimator_tests.py : telemetry and estimator checks on pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import logging
+import random
+import sys
+from collections import Counter, deque
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
+from cocotbext.axi import AxiStreamFrame
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model", DV / "tests"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import regmap  # noqa: E402
+from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
+from pmc_model import estimator_float  # noqa: E402
+from pmc_model.estimator import (  # noqa: E402
+    INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel, OperatingPoint, clamp)
+from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
+
+MASK32 = 0xFFFF_FFFF
+NUM_SENSORS = 144
+SENSORS_PER_DOMAIN = 16
+TEMP_MIN, TEMP_MAX = -2048, 2047
+TELEMETRY_INTERRUPTS = (1 << regmap.PMC_INT_TLM_ERROR.bit_length() - 1
+                        | 1 << regmap.PMC_INT_TLM_GAP.bit_length() - 1
+                        | 1 << regmap.PMC_INT_TLM_STALE.bit_length() - 1)
+MAX_FAILURES = 200
+LOG = logging.getLogger("cocotb.estimator")
+
+R = regmap
+
+
+# =============================================================================
+# Domain temperatures seen by the estimator
+# =============================================================================
+
+
+class DomainTemperatures:
+    """pmc_tsn from record to published domain temperature, calibration included.
+
+    Only what the estimator reads is kept: the filter, the domain maximum and
+    the publication six cycles after a thermal boundary.
+    """
+
+    LATENCY = 7
+    MAXIMUM_DELAY = 2
+    PUBLISH_DELAY = 6
+
+    def __init__(self) -> None:
+        self.records: dict[int, tuple[int, int]] = {}
+        self.reset()
+
+    def reset(self) -> None:
+        self.gain = [0x1000] * NUM_SENSORS
+        self.offset = [0] * NUM_SENSORS
+        self.history: list[list[int] | None] = [None] * NUM_SENSORS
+        self.filtered = [TEMP_MIN] * NUM_SENSORS
+        self.updates: dict[int, list[tuple[int, int]]] = {}
+        self.maxima: deque = deque([(0, tuple([TEMP_MIN] * NUM_DOMAINS))], maxlen=16)
+        self.published = [TEMP_MIN] * NUM_DOMAINS
+        self.publish_at: dict[int, list[int]] = {}
+        self.log: list[tuple[int, list[int]]] = [(0, self.published)]
+        self.records.clear()
+
+    def calibrate(self, sensor: int, gain: int, offset: int) -> None:
+        self.gain[sensor] = gain
+        self.offset[sensor] = offset
+
+    def sample(self, sensor: int, code: int) -> int:
+        product = code * self.gain[sensor]
+        return clamp(((product + 2048) >> 12) + self.offset[sensor], TEMP_MIN, TEMP_MAX)
+
+    def step(self, t: int, boundary: bool, thermal: bool) -> list[int]:
+        changed = False
+        for sensor, value in self.updates.pop(t, []):
+            self.filtered[sensor] = value
+            changed = True
+        if changed:
+            maxima = tuple(max(self.filtered[SENSORS_PER_DOMAIN * d:SENSORS_PER_DOMAIN * (d + 1)])
+                           for d in range(NUM_DOMAINS))
+            self.maxima.append((t, maxima))
+
+        if boundary and thermal:
+            self.publish_at[t + self.PUBLISH_DELAY] = list(self._maxima_at(t - self.MAXIMUM_DELAY))
+        published = self.publish_at.pop(t, None)
+        if published is not None:
+            self.published = published
+            self.log.append((t, published))
+
+        record = self.records.pop(t, None)
+        if record is not None and record[0] < NUM_SENSORS:
+            sensor, code = record
+            value = self.sample(sensor, code)
+            history = self.history[sensor]
+            history = [value] * 8 if history is None else [value] + history[:7]
+            self.history[sensor] = history
+            self.updates.setdefault(t + self.LATENCY, []).append((sensor, (sum(history) + 4) >> 3))
+        return self.published
+
+    def _maxima_at(self, cycle: int) -> tuple[int, ...]:
+        value = self.maxima[0][1]
+        for start, maxima in self.maxima:
+            if start <= cycle:
+                value = maxima
+        return value
+
+
+# =============================================================================
+# Testbench around pmc_top
+# =============================================================================
+
+
+class Harness:
+    """Drives pmc_top, runs the capping-input model in step and compares."""
+
+    def __init__(self, dut, seed: int, gap_probability: float = 0.0) -> None:
+        config = TopConfig(seed=seed, telemetry_gap_probability=gap_probability, watchdog_cycles=400_000)
+        self.dut = dut
+        self.env = TopEnv(dut, config)
+        self.random = random.Random(seed)
+        self.thermal = DomainTemperatures()
+        self.model = CappingInputModel(self.thermal)
+        self.lock = Lock()
+        self.failures: list[str] = []
+        self.stats: Counter = Counter()
+        self.beats: dict[int, Beat] = {}
+        self.strobes: dict[int, int] = {}
+        self.cycle0: int | None = None
+        self.interrupt_since = 0
+        self.checked_intervals: set[int] = set()
+        self.coefficients = [None] * (NUM_CORES * NUM_EVENTS)
+        self.recorder = None
+
+    # ---- clock and reset ------------------------------------------------------
+
+    async def start(self) -> None:
+        self.cycle0 = await self.env.start()
+        self.recorder = cocotb.start_soon(self._record())
+
+    @property
+    def now(self) -> int:
+        return self.env.cycle - self.cycle0
+
+    async def reset(self, cycles: int = 6, before_release=None) -> None:
+        """Reset of the block in mid-traffic; the model restarts at the release."""
+        self.advance()
+        async with self.lock:
+            await self.env.clock_reset.assert_reset(phase_ps=100)
+            self.cycle0 = None
+            await self.env.clock_reset.edges(cycles)
+            if before_release is not None:
+                before_release()
+            self.beats.clear()
+            self.strobes.clear()
+            self.model.reset()
+            self.thermal.reset()
+            self.interrupt_since = 0
+            cycle0 = await self.env.clock_reset.release_reset()
+            self.cycle0 = cycle0
+
+    async def _record(self) -> None:
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            if self.cycle0 is None or self.env.clock_reset.in_reset:
+                for name in ("tlm_tready_o", "interval_strobe_o"):
+                    if as_int(getattr(dut, name)) != 0:
+                        self.fail(f"{name} not low during reset")
+                continue
+            t = self.env.cycle - self.cycle0
+            ready = as_int(dut.tlm_tready_o)
+            if ready != 1:
+                self.fail(f"cycle {t}: tlm_tready_o is {ready}, the record FIFO never fills")
+            if as_int(dut.tlm_tvalid_i) == 1 and ready == 1:
+                self.beats[t] = Beat(as_int(dut.tlm_tdata_i), as_int(dut.tlm_tlast_i) == 1,
+                                     as_int(dut.tlm_tid_i), as_int(dut.tlm_tuser_i))
+            strobe = as_int(dut.interval_strobe_o)
+            if strobe == 1:
+                self.strobes[t] = as_int(dut.interval_number_o)
+            elif strobe != 0:
+                self.fail(f"cycle {t}: interval_strobe_o unknown")
+            if as_int(dut.ths_tvalid_i) == 1 and as_int(dut.ths_tready_o) == 1:
+                word = as_int(dut.ths_tdata_i)
+                self.thermal.records[t] = ((word >> 16) & 0xFF, word & 0xFFF)
+
+    # ---- model in step with the simulation -----------------------------------
+
+    def advance(self) -> None:
+        """Run the model over every cycle that the recorder has finished."""
+        if self.cycle0 is None:
+            return
+        last = self.now - 1
+        model = self.model
+        while model.cycle <= last:
+            t = model.cycle
+            count = len(model.boundaries)
+            model.step(self.beats.pop(t, None))
+            expected = model.boundaries[-1][1] if len(model.boundaries) > count else None
+            seen = self.strobes.pop(t, None)
+            if expected != seen:
+                self.fail(f"cycle {t}: interval strobe number {seen}, expected {expected}")
+
+    def fail(self, text: str) -> None:
+        self.failures.append(text)
+        LOG.error(text)
+        if len(self.failures) > MAX_FAILURES:
+            raise AssertionError(f"more than {MAX_FAILURES} mismatches, first: " + "; ".join(self.failures[:20]))
+
+    # ---- APB -----------------------------------------------------------------
+
+    def model_cycle(self, completion) -> int:
+        return completion.cycle - self.cycle0
+
+    async def write(self, offset: int, data: int, error: bool = False):
+        async with self.lock:
+            completion = await self.env.apb.write(offset, data)
+        if completion.error != error:
+            self.fail(f"write 0x{offset:04X} = 0x{data & MASK32:08X}: PSLVERR {int(completion.error)}")
+        return completion
+
+    async def read(self, offset: int):
+        async with self.lock:
+            completion = await self.env.apb.read(offset)
+        if completion.error:
+            self.fail(f"read 0x{offset:04X}: PSLVERR")
+        return completion
+
+    async def configure(self, offset: int, data: int) -> None:
+        """Write an estimator register and apply it to the model from cycle A+1."""
+        completion = await self.write(offset, data)
+        if completion.error:
+            return
+        start = self.model_cycle(completion) + 1
+        config = self.model.estimator.config
+        data &= MASK32
+        if offset == R.PMC_PWE_INTERVAL:
+            action = lambda m: setattr(config, "interval_len", clamp(data, INTERVAL_MIN, INTERVAL_MAX))  # noqa: E731
+        elif offset == R.PMC_PWE_TICK:
+            action = lambda m: setattr(config, "tick_len", clamp(data, 1, 256))  # noqa: E731
+        elif offset == R.PMC_PWE_THERMAL:
+            action = lambda m: setattr(config, "thermal_len", clamp(data, 1, 256))  # noqa: E731
+        elif offset == R.PMC_PWE_UNCORE_DYN:
+            action = lambda m: setattr(config, "uncore_dyn", data & 0xFF_FFFF)  # noqa: E731
+        elif offset == R.PMC_PWE_LEAK_AXIS:
+            action = lambda m: setattr(config, "leak_axis", data & 0x7FF_FFFF)  # noqa: E731
+        elif R.PMC_PWE_LEAK_SCALE(0) <= offset <= R.PMC_PWE_LEAK_SCALE(8):
+            domain = (offset - R.PMC_PWE_LEAK_SCALE(0)) // 4
+            action = lambda m: config.leak_scale.__setitem__(domain, data & 0xFFFF)  # noqa: E731
+        elif offset == R.PMC_GLB_CTRL:
+            action = lambda m: setattr(config, "enable", bool(data & R.PMC_CTRL_ENABLE))  # noqa: E731
+        elif R.PMC_LEAK(0) <= offset <= R.PMC_LEAK(63):
+            index = (offset - R.PMC_LEAK(0)) // 4
+            action = lambda m: m.estimator.leak_shadow.__setitem__(index, data & 0xFFFF)  # noqa: E731
+        else:
+            raise ValueError(f"0x{offset:04X} is not an estimator register")
+        self.model.schedule(start, action)
+
+    async def write_coefficient(self, address: int, value: int) -> None:
+        completion = await self.write(R.PMC_TBL_COEF_BASE + 4 * address, value)
+        if not completion.error:
+            self.coefficients[address] = value
+            self.model.schedule(self.model_cycle(completion) + 1,
+                                lambda m: m.estimator.write_coefficient(address, value))
+
+    async def commit_coefficients(self, clusters: list[int]) -> int:
+        mask = sum(1 << c for c in clusters)
+        completion = await self.write(R.PMC_GLB_COEF_COMMIT, mask)
+
+        def action(m):
+            for c in clusters:
+                m.estimator.coef_pending[c] = True
+        self.model.schedule(self.model_cycle(completion) + 1, action)
+        self.stats["coefficient commits"] += len(clusters)
+        return completion.cycle
+
+    async def commit_leakage(self) -> int:
+        completion = await self.write(R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_LEAK)
+        self.model.schedule(self.model_cycle(completion) + 1,
+                            lambda m: setattr(m.estimator, "leak_pending", True))
+        self.stats["leakage commits"] += 1
+        return completion.cycle
+
+    async def wait_commits(self, limit: int = 3 * INTERVAL_MAX) -> None:
+        """Poll until no coefficient or leakage commit is pending."""
+        for _ in range(limit // 16):
+            coef = await self.read(R.PMC_GLB_COEF_COMMIT)
+            table = await self.read(R.PMC_GLB_TBL_COMMIT)
+            if coef.rdata == 0 and table.rdata & R.PMC_TBL_LEAK == 0:
+                return
+            await self.env.cycles(10)
+            self.advance()
+        self.fail("coefficient or leakage commit never answered")
+
+    async def clear_counters(self) -> None:
+        completion = await self.write(R.PMC_EVT_CLEAR, 1)
+        cycle = self.model_cycle(completion)
+        self.model.schedule(cycle, lambda m: m.clear_cycles.add(cycle))
+
+    async def calibrate_sensors(self, offset: int = -2048) -> None:
+        """Shift the first sensor of every domain so codes 0..4095 cover S9.3."""
+        for domain in range(NUM_DOMAINS):
+            sensor = SENSORS_PER_DOMAIN * domain
+            await self.write(R.PMC_SENSOR_CAL(sensor), ((offset & 0xFFF) << 16) | 0x1000)
+            self.thermal.calibrate(sensor, 0x1000, offset)
+
+    # ---- programming ---------------------------------------------------------
+
+    def random_coefficient(self) -> int:
+        choice = self.random.random()
+        if choice < 0.1:
+            return self.random.choice((0, 1, 0xFFFF))
+        if choice < 0.5:
+            return self.random.randrange(1 << self.random.randint(1, 16))
+        return self.random.randrange(1 << 16)
+
+    async def program_coefficients(self, clusters: list[int]) -> None:
+        for cluster in clusters:
+            for address in range(128 * cluster, 128 * (cluster + 1)):
+                await self.write_coefficient(address, self.random_coefficient())
+        self.env.watchdog.kick()
+
+    async def program_leakage(self, entries=None) -> None:
+        for index in entries if entries is not None else range(64):
+            await self.configure(R.PMC_LEAK(index), self.random.randrange(1 << 16))
+
+    async def set_temperatures(self, codes: list[int]) -> None:
+        """Eight samples of one code per domain, so the filter settles on it."""
+        for domain, code in enumerate(codes):
+            for _ in range(8):
+                self.env.thermal.send_nowait(SENSORS_PER_DOMAIN * domain, code)
+        await self.env.thermal.idle()
+
+    # ---- checks ---------------------------------------------------------------
+
+    async def check_interval(self, energy: bool = False) -> None:
+        """Read every published result and status and compare with the model."""
+        reads = []
+        for domain in range(NUM_DOMAINS):
+            reads.append(("power", domain, 0, await self.read(R.PMC_PWE_POWER_LO(domain))))
+            reads.append(("power", domain, 32, await self.read(R.PMC_PWE_POWER_HI(domain))))
+        reads.append(("package", None, 0, await self.read(R.PMC_PWE_PACKAGE_LO)))
+        reads.append(("package", None, 32, await self.read(R.PMC_PWE_PACKAGE_HI)))
+        reads.append(("status", None, 0, await self.read(R.PMC_PWE_STATUS)))
+        for index, offset in enumerate((R.PMC_EVT_ACCEPTED, R.PMC_EVT_DUPLICATE, R.PMC_EVT_LATE,
+                                        R.PMC_EVT_GAP, R.PMC_EVT_MALFORMED)):
+            reads.append(("counter", index, 0, await self.read(offset)))
+        reads.append(("stale", 0, 0, await self.read(R.PMC_EVT_STALE_LO)))
+        reads.append(("stale", 1, 0, await self.read(R.PMC_EVT_STALE_HI)))
+        reads.append(("collecting", None, 0, await self.read(R.PMC_EVT_STATUS)))
+        reads.append(("interrupts", None, 0, await self.read(R.PMC_GLB_INT_STATUS)))
+        for domain in range(NUM_DOMAINS):
+            reads.append(("temperature", domain, 0, await self.read(R.PMC_TSN_DOMAIN_TEMP(domain))))
+        clear = await self.write(R.PMC_GLB_INT_STATUS, TELEMETRY_INTERRUPTS)
+
+        snapshot = None
+        if energy:
+            snapshot = await self.write(R.PMC_GLB_SNAPSHOT, 1)
+            for domain in range(NUM_DOMAINS):
+                reads.append(("energy", domain, 0, await self.read(R.PMC_ACC_ENERGY_LO(domain))))
+                reads.append(("energy", domain, 32, await self.read(R.PMC_ACC_ENERGY_HI(domain))))
+        self.advance()
+
+        names = ("accepted", "duplicate", "late", "gap", "malformed")
+        for kind, index, shift, completion in reads:
+            setup = self.model_cycle(completion) - 1
+            counters, stale, collecting, view = self.model.view_at(setup)
+            seen = completion.rdata
+            if kind == "power":
+                expected = (view.power[index] >> shift) & MASK32
+                self.checked_intervals.add(view.summed)
+                label = f"PWE_POWER_{'HI' if shift else 'LO'}[{index}]"
+            elif kind == "package":
+                expected = (view.package >> shift) & MASK32
+                label = f"PWE_PACKAGE_{'HI' if shift else 'LO'}"
+            elif kind == "status":
+                lengths = {view.length}
+                if any(cycle == setup for cycle, _ in self.model.boundaries[-4:]):
+                    lengths.add(self.model.view_at(setup + 1)[3].length)
+                if (seen >> 8) & 0x1FFFF in lengths:
+                    expected = ((seen >> 8) & 0x1FFFF) << 8 | view.summed
+                else:
+                    expected = view.length << 8 | view.summed
+                label = "PWE_STATUS"
+            elif kind == "counter":
+                expected = counters[index]
+                label = f"EVT_{names[index].upper()}"
+            elif kind == "stale":
+                expected = stale[index]
+                label = f"EVT_STALE_{'HI' if index else 'LO'}"
+            elif kind == "collecting":
+                expected = collecting
+                label = "EVT_STATUS"
+            elif kind == "interrupts":
+                expected = self.model.interrupt_bits(self.interrupt_since, setup)
+                seen &= TELEMETRY_INTERRUPTS
+                label = "INT_STATUS telemetry bits"
+            elif kind == "temperature":
+                expected = self.thermal_published_at(setup, index) & 0xFFF
+                seen &= 0xFFF
+                label = f"TSN_DOMAIN_TEMP[{index}] (estimator input)"
+            else:
+                total = self.model.accumulated_before(self.model_cycle(snapshot))[index]
+                expected = (total >> shift) & MASK32
+                label = f"ACC_ENERGY_{'HI' if shift else 'LO'}[{index}]"
+            self.stats[f"compared {kind}"] += 1
+            if seen != expected:
+                self.fail(f"cycle {setup}: {label} 0x{seen & MASK32:08X}, expected 0x{expected:08X}")
+        self.interrupt_since = self.model_cycle(clear) + 1
+        self.env.watchdog.kick()
+
+    def thermal_published_at(self, cycle: int, domain: int) -> int:
+        value = self.thermal.log[0][1]
+        for start, temperatures in self.thermal.log:
+            if start <= cycle:
+                value = temperatures
+        return value[domain]
+
+    def upcoming_boundary(self) -> int:
+        """Model's next boundary after the current cycle."""
+        estimator = self.model.estimator
+        if estimator.next_boundary <= self.now:
+            return estimator.next_boundary + estimator.next_length
+        return estimator.next_boundary
+
+    # ---- record stimulus -----------------------------------------------------
+
+    def deltas(self) -> list[int]:
+        style = self.random.random()
+        if style < 0.1:
+            return [0] * NUM_EVENTS
+        if style < 0.2:
+            return [self.random.choice((0, 1, 4095)) for _ in range(NUM_EVENTS)]
+        return [self.random.randrange(1 << self.random.randint(1, 12)) for _ in range(NUM_EVENTS)]
+
+    def malformed_frame(self, core: int, number: int) -> AxiStreamFrame:
+        payload = pack_record(self.deltas())
+        kind = self.random.randrange(5)
+        self.stats[f"malformed kind {kind}"] += 1
+        if kind == 0:
+            return AxiStreamFrame(payload[:8], tid=core, tuser=number)
+        if kind == 1:
+            return AxiStreamFrame(payload[:16], tid=core, tuser=number)
+        if kind == 2:
+            return AxiStreamFrame(payload + payload[:8], tid=core, tuser=number)
+        if kind == 3:
+            tid = [core] * 8 + [core ^ 1] * 8 + [core] * 8
+            return AxiStreamFrame(payload, tid=tid, tuser=number)
+        tuser = [number] * 16 + [(number + 1) & 0xFF] * 8
+        return AxiStreamFrame(payload, tid=core, tuser=tuser)
+
+    def interval_frames(self, number: int, length: int, anomalies: bool) -> list[AxiStreamFrame]:
+        source = self.env.telemetry
+        gap = self.env.config.telemetry_gap_probability
+        budget = int((length - 60) / (3 * (1 + 2.5 * gap)))
+        cores = list(range(NUM_CORES))
+        self.random.shuffle(cores)
+        frames = []
+        for core in cores:
+            if anomalies and self.random.random() < 0.05:
+                continue
+            frames.append(source.frame(core, number, self.deltas()))
+        if anomalies:
+            for _ in range(self.random.randint(1, 3)):
+                core = self.random.randrange(NUM_CORES)
+                kind = self.random.randrange(4)
+                if kind == 0:
+                    frames.append(source.frame(core, number, self.deltas()))
+                elif kind == 1:
+                    frames.append(source.frame(core, number - self.random.randint(1, 128), self.deltas()))
+                elif kind == 2:
+                    frames.append(source.frame(core, number + self.random.randint(1, 127), self.deltas()))
+                else:
+                    frames.append(self.malformed_frame(core, number))
+            self.random.shuffle(frames)
+        return frames[:max(budget, 4)]
+
+    async def traffic(self, anomalies: bool = True, boundary_shots: bool = True) -> None:
+        """Each core sends the record of the interval that just ended."""
+        dut = self.dut
+        source = self.env.telemetry
+        shot = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            if self.cycle0 is None or as_int(dut.interval_strobe_o) != 1:
+                continue
+            number = as_int(dut.interval_number_o)
+            self.advance()
+            length = self.upcoming_boundary() - self.now
+            for frame in self.interval_frames(number, length, anomalies):
+                source.source.send_nowait(frame)
+            if not boundary_shots:
+                continue
+            await source.idle()
+            self.advance()
+            boundary = self.upcoming_boundary()
+            offset = (-2, -1, 0, 1, 2)[shot % 5]
+            shot += 1
+            launch = boundary + offset - 3
+            if self.now >= launch - 2:
+                continue
+            while self.now < launch:
+                await RisingEdge(dut.clk_i)
+            await Timer(100, unit="ps")
+            core = self.random.randrange(NUM_CORES)
+            source.send_nowait(core, number, self.deltas())
+
+    def boundary_coverage(self) -> Counter:
+        """Third beats of complete records relative to the nearest boundary."""
+        hits: Counter = Counter()
+        boundaries = [cycle for cycle, _ in self.model.boundaries]
+        for cycle, outcome, _ in self.model.outcomes:
+            for boundary in boundaries:
+                if abs(cycle - boundary) <= 2:
+                    hits[cycle - boundary] += 1
+        return hits
+
+    def finish(self) -> None:
+        self.advance()
+        self.env.finish()
+        for name, value in sorted(self.stats.items()):
+            LOG.info("%-40s %d", name, value)
+        assert not self.failures, f"{len(self.failures)} mismatches:\n" + "\n".join(self.failures[:60])
+
+
+# =============================================================================
+# Shared set-up
+# =============================================================================
+
+
+async def bring_up(dut, seed: int, gap: float = 0.2, clusters=range(NUM_CLUSTERS)) -> Harness:
+    harness = Harness(dut, seed, gap)
+    await harness.start()
+    await harness.calibrate_sensors()
+    await harness.program_coefficients(list(clusters))
+    await harness.program_leakage()
+    for domain in range(NUM_DOMAINS):
+        await harness.configure(R.PMC_PWE_LEAK_SCALE(domain), harness.random.randrange(1 << 16))
+    await harness.configure(R.PMC_PWE_UNCORE_DYN, harness.random.randrange(1 << 24))
+    await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(harness.random))
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await harness.commit_coefficients(list(clusters))
+    await harness.commit_leakage()
+    return harness
+
+
+def random_axis(generator: random.Random) -> int:
+    temp_base = generator.randrange(1 << 12)
+    temp_shift = generator.randrange(16)
+    vid_base = generator.randrange(151)
+    vid_shift = generator.randrange(8)
+    return temp_base | temp_shift << 12 | vid_base << 16 | vid_shift << 24
+
+
+async def next_strobe(harness: Harness, skip: int = 0) -> None:
+    dut = harness.dut
+    for _ in range(skip + 1):
+        while True:
+            await FallingEdge(dut.clk_i)
+            if harness.cycle0 is not None and as_int(dut.interval_strobe_o) == 1:
+                break
+
+
+async def after_publish(harness: Harness) -> None:
+    """Wait for a boundary and for its pass to publish."""
+    await next_strobe(harness)
+    await harness.env.cycles(45)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+@cocotb.test()
+async def estimator_random_traffic(dut):
+    """Random records with backpressure, every record class, N, commits and temperatures under traffic."""
+    harness = await bring_up(dut, seed=11)
+    generator = harness.random
+    traffic = cocotb.start_soon(harness.traffic())
+
+    lengths = [256, 1000, 300, 777, 256, 2048, 400]
+    for step in range(36):
+        await after_publish(harness)
+        await harness.check_interval(energy=step % 4 == 3)
+
+        action = step % 6
+        if action == 0:
+            length = lengths[(step // 6) % len(lengths)]
+            await harness.configure(R.PMC_PWE_INTERVAL, length)
+            if step % 12 == 6:
+                # a second value while the divider is still busy
+                await harness.configure(R.PMC_PWE_INTERVAL, generator.randrange(256, 1200))
+            harness.stats["interval writes"] += 1
+        elif action == 1:
+            cluster = generator.randrange(NUM_CLUSTERS)
+            clusters = sorted({cluster, generator.randrange(NUM_CLUSTERS)})
+            for target in clusters:
+                for _ in range(4):
+                    address = 128 * target + generator.randrange(128)
+                    await harness.write_coefficient(address, harness.random_coefficient())
+            await harness.commit_coefficients(clusters)
+        elif action == 2:
+            await harness.program_leakage(generator.sample(range(64), 6))
+            await harness.commit_leakage()
+        elif action == 3:
+            await harness.set_temperatures([generator.randrange(4096) for _ in range(NUM_DOMAINS)])
+        elif action == 4:
+            await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(generator))
+            domain = generator.randrange(NUM_DOMAINS)
+            await harness.configure(R.PMC_PWE_LEAK_SCALE(domain), generator.randrange(1 << 16))
+            await harness.configure(R.PMC_PWE_UNCORE_DYN, generator.randrange(1 << 24))
+        else:
+            if step % 12 == 5:
+                await harness.clear_counters()
+            await harness.wait_commits()
+
+    traffic.cancel()
+    harness.advance()
+    coverage = harness.boundary_coverage()
+    outcomes = Counter(outcome for _, outcome, _ in harness.model.outcomes)
+    LOG.info("boundary coverage %s, outcomes %s, intervals checked %d",
+                  dict(coverage), dict(outcomes), len(harness.checked_intervals))
+    for offset in (-1, 0, 1):
+        if not coverage[offset]:
+            harness.fail(f"no record completed at boundary offset {offset}")
+    for outcome in ("accepted", "duplicate", "late"):
+        if not outcomes[outcome]:
+            harness.fail(f"no {outcome} record in the run")
+    if not harness.model.malformed:
+        harness.fail("no malformed record in the run")
+    if not harness.model.gaps:
+        harness.fail("no gap counted in the run")
+    if not harness.model.stale_boundaries:
+        harness.fail("no core went stale in the run")
+    lengths_seen = {p.slot.length for p in harness.model.estimator.history}
+    if len(lengths_seen) < 4:
+        harness.fail(f"interval lengths in force {sorted(lengths_seen)}, expected changes both ways")
+    harness.finish()
+
+
+@cocotb.test()
+async def estimator_reset_mid_traffic(dut):
+    """Reset inside a record, beats right after it and a record in cycle 0."""
+    harness = await bring_up(dut, seed=23, gap=0.1, clusters=[0, 5])
+    traffic = cocotb.start_soon(harness.traffic(anomalies=False, boundary_shots=False))
+    for _ in range(3):
+        await after_publish(harness)
+        await harness.check_interval(energy=True)
+
+    # reset while a record is half sent
+    while not (as_int(dut.tlm_tvalid_i) == 1 and as_int(dut.tlm_tready_o) == 1 and as_int(dut.tlm_tlast_i) == 0):
+        await FallingEdge(dut.clk_i)
+    traffic.cancel()
+    await harness.reset()
+    await harness.env.cycles(40)
+    await harness.check_interval(energy=True)
+    harness.stats["cut records"] += 1
+
+    # second reset with a whole record waiting, so its first beat is in cycle 0
+    await harness.env.telemetry.idle()
+    await harness.env.cycles(8)
+    core = harness.random.randrange(NUM_CORES)
+    await harness.reset(before_release=lambda: harness.env.telemetry.send_nowait(core, 0, harness.deltas()))
+    await harness.env.cycles(10)
+    harness.advance()
+    if not harness.model.outcomes or harness.model.outcomes[0][0] != 2:
+        harness.fail(f"record queued during reset not completed in cycle 2: {harness.model.outcomes[:2]}")
+    await harness.check_interval(energy=True)
+
+    # the block works again after reset
+    await harness.program_coefficients([0])
+    await harness.program_leakage()
+    await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(harness.random))
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await harness.commit_coefficients([0])
+    await harness.commit_leakage()
+    traffic = cocotb.start_soon(harness.traffic(anomalies=True, boundary_shots=False))
+    for _ in range(5):
+        await after_publish(harness)
+        await harness.check_interval(energy=True)
+    traffic.cancel()
+    harness.finish()
+
+
+# =============================================================================
+# Target 2: accuracy against the float64 model
+# =============================================================================
+
+TARGET_PERCENT = 0.25
+SMALLEST_DYNAMIC = 1236
+RESULTS_DIR = DV.parent / "build" / "top"
+
+
+class AccuracyMeter:
+    """Relative error of every published domain power read back from the block."""
+
+    def __init__(self, harness: Harness, name: str) -> None:
+        self.harness = harness
+        self.name = name
+        self.worst = 0.0
+        self.worst_case = ""
+        self.samples = 0
+        self.below_range = 0
+        self.vsq_seen: set[int] = set()
+        self.temperatures_seen: set[int] = set()
+        self.excluded: list[tuple[int, int]] = []
+
+    def pass_at(self, cycle: int):
+        found = None
+        for inputs in self.harness.model.estimator.history:
+            if inputs.boundary + 39 <= cycle:
+                found = inputs
+        return found
+
+    async def measure(self) -> None:
+        """Read all nine powers, check them bit-exactly and against float64."""
+        harness = self.harness
+        words = []
+        for domain in range(NUM_DOMAINS):
+            low = await harness.read(R.PMC_PWE_POWER_LO(domain))
+            high = await harness.read(R.PMC_PWE_POWER_HI(domain))
+            words.append((domain, low, high))
+        harness.advance()
+        for domain, low, high in words:
+            first = self.pass_at(harness.model_cycle(low) - 1)
+            second = self.pass_at(harness.model_cycle(high) - 1)
+            if first is None or first is not second:
+                continue
+            if any(start <= first.boundary and first.boundary - first.slot.length < end
+                   for start, end in self.excluded):
+                harness.stats["target2 intervals excluded (operating point moving)"] += 1
+                continue
+            seen = high.rdata << 32 | low.rdata
+            expected = first.results[domain].power
+            if seen != expected:
+                harness.fail(f"interval {first.interval}: domain {domain} power 0x{seen:013X}, expected 0x{expected:013X}")
+            reference = estimator_float.domain_power(first)[domain]
+            if reference < SMALLEST_DYNAMIC * estimator_float.ENERGY_LSB:
+                self.below_range += 1
+                if reference == 0 and seen != 0:
+                    harness.fail(f"interval {first.interval}: domain {domain} power {seen} where the float model has 0")
+                continue
+            if seen == (1 << 52) - 1:
+                continue
+            error = abs(seen * estimator_float.ENERGY_LSB - reference) / reference
+            self.samples += 1
+            self.vsq_seen.add(first.slot.vsq[domain])
+            self.temperatures_seen.add(first.temperature[domain])
+            if error > self.worst:
+                self.worst = error
+                self.worst_case = (f"domain {domain} interval {first.interval} N {first.slot.length} "
+                                   f"VSQ {first.slot.vsq[domain]} power {seen}")
+        harness.env.watchdog.kick()
+
+    def report(self) -> str:
+        percent = 100 * self.worst
+        line = f"target2: worst relative error {percent:.4f} % over {self.samples} samples (make test)"
+        print(line)
+        self.LOG.info("%s; %s; worst at %s; %d values below the smallest dynamic estimate",
+                                   self.name, line, self.worst_case, self.below_range)
+        RESULTS_DIR.mkdir(parents=True, exist_ok=True)
+        (RESULTS_DIR / f"{self.name}.txt").write_text(
+            f"{line}\nvsq {min(self.vsq_seen, default=0)} {max(self.vsq_seen, default=0)} "
+            f"{len(self.vsq_seen)}\ntemperature {min(self.temperatures_seen, default=0)} "
+            f"{max(self.temperatures_seen, default=0)}\n")
+        return line
+
+
+def log_uniform(generator: random.Random, bits: int) -> int:
+    return generator.randrange(1 << generator.randint(1, bits))
+
+
+async def directed_traffic(harness: Harness, plan) -> None:
+    """plan(number) gives the deltas of every core for the interval that ended."""
+    dut = harness.dut
+    source = harness.env.telemetry
+    while True:
+        await FallingEdge(dut.clk_i)
+        if harness.cycle0 is None or as_int(dut.interval_strobe_o) != 1:
+            continue
+        number = as_int(dut.interval_number_o)
+        for core, deltas in plan(number).items():
+            source.send_nowait(core, number, deltas)
+
+
+def random_plan(generator: random.Random, quiet_cluster: int | None = None):
+    def plan(number: int) -> dict[int, list[int]]:
+        records = {}
+        for core in range(NUM_CORES):
+            if quiet_cluster is not None and core // 8 == quiet_cluster:
+                records[core] = [1] + [0] * 15 if core % 8 == 0 else [0] * 16
+            else:
+                records[core] = [log_uniform(generator, 12) for _ in range(NUM_EVENTS)]
+        return records
+    return plan
+
+
+async def accuracy_setup(dut, seed: int) -> Harness:
+    harness = Harness(dut, seed, 0.0)
+    await harness.start()
+    await harness.calibrate_sensors()
+    await harness.program_coefficients(list(range(NUM_CLUSTERS)))
+    # one coefficient LSB on event 0 of core 0, for the smallest estimate
+    await harness.write_coefficient(0, 1)
+    await harness.program_leakage()
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await harness.commit_coefficients(list(range(NUM_CLUSTERS)))
+    await harness.commit_leakage()
+    return harness
+
+
+async def accuracy_round(harness: Harness, meter: AccuracyMeter, length: int, intervals: int,
+                         quiet_domain: int | None = None) -> None:
+    generator = harness.random
+    await harness.configure(R.PMC_PWE_INTERVAL, length)
+    await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(generator))
+    await harness.configure(R.PMC_PWE_UNCORE_DYN, log_uniform(generator, 24))
+    for domain in range(NUM_DOMAINS):
+        scale = 0 if domain == quiet_domain or generator.random() < 0.3 else log_uniform(generator, 16)
+        await harness.configure(R.PMC_PWE_LEAK_SCALE(domain), scale)
+    codes = [generator.choice((0, 4095, generator.randrange(4096))) for _ in range(NUM_DOMAINS)]
+    await harness.set_temperatures(codes)
+    # the new N applies after the divider and one boundary; the pass needs one more
+    await next_strobe(harness, skip=2)
+    for index in range(intervals):
+        if index:
+            await next_strobe(harness)
+        await harness.env.cycles(45)
+        await meter.measure()
+
+
+@cocotb.test()
+async def target2_unknown_point(dut):
+    """Accuracy at the reset operating point (1.2 V) over N, temperature and coefficients."""
+    harness = await accuracy_setup(dut, seed=31)
+    meter = AccuracyMeter(harness, "target2_unknown_point")
+    traffic = cocotb.start_soon(directed_traffic(harness, random_plan(harness.random, quiet_cluster=0)))
+    for length in (256, 400, 1000, 4096, 300, 2000):
+        await accuracy_round(harness, meter, length, 3, quiet_domain=0)
+    await accuracy_round(harness, meter, 0x20000, 1, quiet_domain=0)
+    traffic.cancel()
+    meter.report()
+    if meter.samples == 0:
+        harness.fail("target 2: no sample measured")
+    if meter.worst * 100 >= TARGET_PERCENT:
+        harness.fail(f"target 2: worst relative error {100 * meter.worst:.4f} % at {meter.worst_case}")
+    harness.finish()
+
+
+# ---- P-state table for the voltage sweep ------------------------------------
+
+PSTATE_ENTRIES = 32
+
+
+def pstate_row(entry: int) -> tuple[int, int, int, int]:
+    """VID, divider, V squared and 1/V of a table entry, 0.45 V to 1.2 V."""
+    vid = round(150 * entry / (PSTATE_ENTRIES - 1))
+    volts = 0.45 + 0.005 * vid
+    return vid, entry + 1, round(volts * volts * 2 ** 15), round(2 ** 14 / volts)
+
+
+async def program_pstates(harness: Harness) -> None:
+    for domain in range(NUM_DOMAINS):
+        for entry in range(PSTATE_ENTRIES):
+            vid, divider, vsq, vinv = pstate_row(entry)
+            await harness.write(R.PMC_PSTATE_W0(domain, entry), vid | divider << 8)
+            await harness.write(R.PMC_PSTATE_W1(domain, entry), vsq | vinv << 16)
+        harness.env.watchdog.kick()
+    await harness.write(R.PMC_GLB_PST_COMMIT, (1 << NUM_DOMAINS) - 1)
+    for _ in range(2000):
+        done = await harness.read(R.PMC_GLB_PST_DONE)
+        if done.rdata & 0x1FF == 0x1FF:
+            return
+        await harness.env.cycles(20)
+    raise AssertionError("P-state commits not done; the operating point cannot be moved")
+
+
+async def settle(harness: Harness, entries: list[int], limit: int = 400_000) -> int:
+    """Request entries, wait until every domain sits on its entry; return the cycle."""
+    start = harness.now
+    for domain in range(NUM_DOMAINS):
+        harness.model.estimator.set_oppoint(domain, OperatingPoint())
+    for domain, entry in enumerate(entries):
+        await harness.write(R.PMC_SEQ_REQUEST(domain), entry)
+    while harness.now - start < limit:
+        await harness.env.cycles(64)
+        settled = True
+        confirm = None
+        for domain, entry in enumerate(entries):
+            state = await harness.read(R.PMC_SEQ_STATE(domain))
+            value = state.rdata
+            vid = pstate_row(entry)[0]
+            if not (value >> 11 & 1 and not value >> 10 & 1 and value & 0x1F == entry
+                    and (value >> 16) & 0xFF == vid and (value >> 24) & 0xFF == vid):
+                settled = False
+                break
+            confirm = harness.model_cycle(state) - 1 if confirm is None else confirm
+        harness.env.watchdog.kick()
+        if settled:
+            harness.advance()
+            for domain, entry in enumerate(entries):
+                vid, _, vsq, vinv = pstate_row(entry)
+                harness.model.schedule(harness.model.cycle,
+                                       lambda m, d=domain, p=OperatingPoint(True, vsq, vid, vinv):
+                                       m.estimator.set_oppoint(d, p))
+            return confirm
+    raise AssertionError(f"operating point did not settle on entries {entries} within {limit} cycles")
+
+
+@cocotb.test()
+async def target2_voltage_sweep(dut):
+    """Accuracy over the P-state table's V squared values from 0.45 V to 1.2 V."""
+    harness = await accuracy_setup(dut, seed=37)
+    meter = AccuracyMeter(harness, "target2_voltage_sweep")
+    await program_pstates(harness)
+    traffic = cocotb.start_soon(directed_traffic(harness, random_plan(harness.random, quiet_cluster=0)))
+
+    rounds = [[(r * NUM_DOMAINS + d) % PSTATE_ENTRIES for d in range(NUM_DOMAINS)] for r in range(4)]
+    rounds.append([0] * NUM_DOMAINS)
+    for index, entries in enumerate(rounds):
+        moved = harness.now
+        confirmed = await settle(harness, entries)
+        meter.excluded.append((moved, harness.now + 1))
+        length = 0x20000 if index == len(rounds) - 1 else (256, 1000, 400, 4096)[index % 4]
+        await accuracy_round(harness, meter, length, 1 if length > 60000 else 3, quiet_domain=0)
+        LOG.info("round %d entries %s settled at cycle %d", index, entries, confirmed)
+    traffic.cancel()
+    meter.report()
+    if 6636 not in meter.vsq_seen or 47186 not in meter.vsq_seen:
+        harness.fail(f"voltage sweep missed an end of the range: VSQ {sorted(meter.vsq_seen)}")
+    if meter.worst * 100 >= TARGET_PERCENT:
+        harness.fail(f"target 2: worst relative error {100 * meter.worst:.4f} % at {meter.worst_case}")
+    harness.finish()

@@ -1,0 +1,951 @@
+# =============================================================================
+# top_reg_tests.py : cocotb register block tests on pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import logging
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model", DV / "tests"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import pmc_model as model  # noqa: E402
+import regmap  # noqa: E402
+from env import TopConfig, TopEnv, as_int  # noqa: E402
+
+FIRST_INTERVAL = regmap.PMC_PWE_INTERVAL_RESET
+PWE_STATUS_N_LSB = 8
+COMMIT_INT_MASK = sum(1 << model.INT[name] for name in
+                      ("PST_DONE", "PST_REFUSED", "PST_FAILED", "COEF_DONE", "TBL_DONE", "TBL_REFUSED"))
+ALERT_BIT = 1 << model.INT["ALERT"]
+MASK32 = 0xFFFF_FFFF
+
+LOG = logging.getLogger("cocotb.top_reg")
+LOG.setLevel(logging.INFO)
+
+# registers whose value moves at interval boundaries or with traffic
+BOUNDARY_PREFIXES = (
+    "INT_STATUS", "PST_", "COEF_", "TBL_", "TABLE_VALID", "EVT_", "PWE_STATUS", "PWE_POWER",
+    "PWE_PACKAGE", "TSN_STATUS", "TSN_BAD_INDEX", "TSN_DOMAIN_TEMP", "LIM_STATUS", "LIM_BUDGET",
+    "LIM_PL1_AVERAGE", "LIM_PL2_AVERAGE", "LIM_CURRENT_NOW", "BUD_STATUS", "BUD_FLOOR_SUM",
+    "BUD_BUDGET", "BUD_GRANT", "SEQ_BAD_ACK", "SEQ_STATE", "SEQ_ERROR",
+)
+
+OUTPUTS_LOW_IN_RESET = (
+    "tlm_tready_o", "ths_tready_o", "pready_o", "vr_req_valid_o", "div_req_o",
+    "interval_strobe_o", "irq_o", "skip_ratio_o", "throttle_o", "crit_trip_o",
+)
+
+
+# =============================================================================
+# Checking helpers
+# =============================================================================
+
+
+class Checker:
+    """Compares APB results with the register model and collects every mismatch."""
+
+    def __init__(self, env: TopEnv, registers: model.RegisterModel) -> None:
+        self.env = env
+        self.registers = registers
+        self.failures: list[str] = []
+        self.unpredicted: set[str] = set()
+
+    def fail(self, text: str) -> None:
+        self.failures.append(f"cycle {self.env.cycle}: {text}")
+        LOG.error(text)
+
+    @staticmethod
+    def offset_of(target) -> int:
+        return target if isinstance(target, int) else model.BY_NAME[target].offset
+
+    @staticmethod
+    def label(offset: int) -> str:
+        reg = model.BY_OFFSET.get(offset & ~0x3)
+        return reg.name if reg else f"0x{offset:04X}"
+
+    async def read(self, target, mask: int = MASK32, expect=None):
+        offset = self.offset_of(target)
+        predicted = self.registers.read(offset)
+        seen = await self.env.apb.read(offset)
+        name = self.label(offset)
+        if seen.error != predicted.error:
+            self.fail(f"read {name}: PSLVERR {int(seen.error)}, expected {int(predicted.error)}")
+        reg = model.BY_OFFSET.get(offset & ~0x3)
+        if reg is not None and reg.table is None and seen.waits:
+            self.fail(f"read {name}: {seen.waits} wait states on a register")
+        expected = predicted.data if expect is None else expect
+        if expected is None:
+            self.unpredicted.add(name)
+        elif seen.rdata == -1 or (seen.rdata & mask) != (expected & mask):
+            self.fail(f"read {name}: 0x{seen.rdata & MASK32:08X}, expected 0x{expected & mask:08X} (mask 0x{mask:08X})")
+        return seen
+
+    async def write(self, target, data: int, strobe: int = 0xF, why: str = ""):
+        offset = self.offset_of(target)
+        reason = why or self.registers.write_error(offset, strobe) or ""
+        predicted = self.registers.write(offset, data, strobe)
+        seen = await self.env.apb.write(offset, data, strobe)
+        if seen.error != predicted.error:
+            self.fail(f"write {self.label(offset)} = 0x{data & MASK32:08X} strobe {strobe:X}: "
+                      f"PSLVERR {int(seen.error)}, expected {int(predicted.error)} {reason}")
+        reg = model.BY_OFFSET.get(offset & ~0x3)
+        if reg is not None and reg.table is None and seen.waits:
+            self.fail(f"write {self.label(offset)}: {seen.waits} wait states on a register")
+        return seen
+
+    async def write_expect(self, target, data: int, error: bool, strobe: int = 0xF):
+        """Write whose error outcome the test states, then apply it to the model."""
+        offset = self.offset_of(target)
+        reason = self.registers.write_error(offset, strobe)
+        if (reason is not None) != error:
+            raise AssertionError(f"test expects error={error} for {self.label(offset)} but the model says {reason}")
+        return await self.write(offset, data, strobe, why=reason or "")
+
+    def finish(self) -> None:
+        self.env.finish()
+        if self.unpredicted:
+            LOG.info("not compared (no reset value in the specification): %d words", len(self.unpredicted))
+        assert not self.failures, f"{len(self.failures)} mismatches:\n" + "\n".join(self.failures[:60])
+
+
+async def bring_up(dut, config: TopConfig | None = None) -> tuple[TopEnv, Checker, int]:
+    env = TopEnv(dut, config)
+    registers = model.RegisterModel()
+    cycle0 = await env.start()
+    return env, Checker(env, registers), cycle0
+
+
+async def wait_strobe(env: TopEnv, limit: int) -> int:
+    """Cycle of the next interval strobe."""
+    for _ in range(limit):
+        await FallingEdge(env.dut.clk_i)
+        if as_int(env.dut.interval_strobe_o) == 1:
+            return env.cycle
+    raise AssertionError(f"no interval strobe within {limit} cycles")
+
+
+async def set_interval(env: TopEnv, check: Checker, length: int) -> None:
+    """Program N and wait until PWE_STATUS shows it in force after a boundary."""
+    await check.write("PWE_INTERVAL", length)
+    start = env.cycle
+    while env.cycle - start < 4 * FIRST_INTERVAL:
+        seen = await env.apb.read(regmap.PMC_PWE_STATUS)
+        if not seen.error and (seen.rdata >> PWE_STATUS_N_LSB) & 0x1FFFF == length:
+            return
+    raise AssertionError(f"PWE_STATUS never showed N = {length} in force")
+
+
+def random_value(generator: random.Random, reg: model.Register) -> int:
+    if reg.clamp is not None:
+        return generator.randint(reg.clamp[0], reg.clamp[1])
+    return generator.getrandbits(32)
+
+
+def sample_tables(generator: random.Random, per_table: int = 6) -> list[model.Register]:
+    chosen = []
+    for table in ("leak", "monitor", "sensor", "coef", "pstate"):
+        words = [reg for reg in model.REGISTERS if reg.table == table]
+        chosen += [words[0], words[-1]] + generator.sample(words[1:-1], per_table)
+    return chosen
+
+
+def holes(generator: random.Random, count: int) -> list[int]:
+    """Unmapped word addresses: the first word after every mapped run, plus a random sample."""
+    mapped = sorted(model.BY_OFFSET)
+    edges = {offset + 4 for offset in mapped if offset + 4 not in model.BY_OFFSET and offset + 4 <= 0xFFFC}
+    edges |= {offset - 4 for offset in mapped if offset - 4 not in model.BY_OFFSET and offset >= 4}
+    spare = [a for a in range(0, 0x10000, 4) if a not in model.BY_OFFSET]
+    return sorted(edges | set(generator.sample(spare, count)))
+
+
+# =============================================================================
+# Reset values
+# =============================================================================
+
+
+@cocotb.test()
+async def reset_values(dut):
+    env, check, cycle0 = await bring_up(dut)
+    ordered = [reg for reg in model.REGISTERS if reg.table is None and reg.name.startswith(BOUNDARY_PREFIXES)]
+    ordered += [reg for reg in model.REGISTERS if reg.table is None and reg not in ordered]
+    tables = [reg for reg in model.REGISTERS if reg.table in ("monitor", "sensor")]
+
+    # boundary-sensitive registers before the first boundary
+    boundary_count = sum(1 for reg in ordered if reg.name.startswith(BOUNDARY_PREFIXES))
+    for index, reg in enumerate(ordered):
+        await check.read(reg.offset)
+        if index == boundary_count - 1 and env.cycle >= cycle0 + FIRST_INTERVAL - 1:
+            check.fail("test too slow: boundary-sensitive registers not read before the first boundary")
+
+    for reg in tables:
+        await check.read(reg.offset)
+    check.finish()
+
+
+# =============================================================================
+# Register classes
+# =============================================================================
+
+
+@cocotb.test()
+async def read_write_classes(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(11)
+    await set_interval(env, check, 65536)
+
+    # RW: random, all ones, zero
+    for reg in model.REGISTERS:
+        if reg.table is not None or reg.access != model.RW or reg.name == "CTRL":
+            continue
+        for value in (random_value(generator, reg), MASK32, 0, random_value(generator, reg)):
+            await check.write(reg.offset, value)
+            await check.read(reg.offset)
+
+    # clamps of N, T and H
+    for name, values in (("PWE_INTERVAL", (0, 1, 255, 256, 65536, 65537, 0x1FFFF)),
+                         ("PWE_TICK", (0, 1, 256, 257, 0x1FF)),
+                         ("PWE_THERMAL", (0, 1, 256, 257, 0x1FF))):
+        for value in values:
+            await check.write(name, value)
+            await check.read(name)
+    await check.write("PWE_INTERVAL", 65536)
+
+    # CTRL.ENABLE is RW, LOCK stays clear here
+    for value in (1, 0):
+        await check.write("CTRL", value)
+        await check.read("CTRL")
+
+    # W1C and W1S with nothing set, WO
+    for reg in model.REGISTERS:
+        if reg.access == model.W1C:
+            await check.write(reg.offset, 0)
+            await check.read(reg.offset, mask=reg.mask & ~_hardware_bits(reg.name))
+        elif reg.access == model.W1S:
+            await check.write(reg.offset, 0)
+            await check.read(reg.offset)
+        elif reg.access == model.WO:
+            for value in (0, 1, MASK32):
+                await check.write(reg.offset, value)
+                await check.read(reg.offset)
+
+    # table words
+    for reg in sample_tables(generator):
+        for value in (generator.getrandbits(32), MASK32):
+            await check.write(reg.offset, value)
+            await check.read(reg.offset)
+
+    # address bits [1:0] are ignored
+    for low in (1, 2, 3):
+        await check.read(regmap.PMC_GLB_ID + low)
+        await check.write(regmap.PMC_GLB_INT_ENABLE + low, 0x15A5A + low)
+        await check.read(regmap.PMC_GLB_INT_ENABLE)
+    check.finish()
+
+
+def _hardware_bits(name: str) -> int:
+    """Status bits that units may set without the test asking, masked from compares."""
+    if name == "INT_STATUS":
+        return model.INT_MASK & ~COMMIT_INT_MASK & ~ALERT_BIT
+    return 0
+
+
+# =============================================================================
+# Access errors
+# =============================================================================
+
+
+@cocotb.test()
+async def access_errors(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(12)
+    await set_interval(env, check, 65536)
+
+    # unmapped holes, read and write
+    sample = holes(generator, 48)
+    for address in sample:
+        seen = await check.read(address)
+        if seen.rdata not in (0,):
+            check.fail(f"read of hole 0x{address:04X} returned 0x{seen.rdata:08X}, expected zero with the error")
+        await check.write(address, generator.getrandbits(32))
+
+    # read-only registers refuse writes and keep their value
+    for reg in model.REGISTERS:
+        if reg.access != model.RO:
+            continue
+        before = await env.apb.read(reg.offset)
+        await check.write(reg.offset, generator.getrandbits(32))
+        after = await env.apb.read(reg.offset)
+        if reg.name.startswith(BOUNDARY_PREFIXES) or reg.name.startswith("CPM_"):
+            if after.rdata != before.rdata:
+                check.fail(f"{reg.name} moved from 0x{before.rdata:08X} to 0x{after.rdata:08X} across a refused write")
+        else:
+            await check.read(reg.offset)
+
+    # bad strobes on every writable class
+    targets = ["INT_ENABLE", "PWE_UNCORE_DYN", "LIM_PL1", "SEQ_REQUEST[3]", "DRP_HOLD", "TBL_COMMIT", "CTRL",
+               "MON_OFFSET[7]", "SENSOR_CAL[9]", "LEAK[3]", "BUD_CAP[2]"]
+    for name in targets:
+        for strobe in range(0xF):
+            await check.write(name, generator.getrandbits(32), strobe)
+            await check.read(name)
+    for strobe in (0x0, 0x1, 0x7):
+        await check.write("INT_STATUS", MASK32, strobe)
+        await check.write("SNAPSHOT", 1, strobe)
+
+    # the hole writes left every register alone
+    for reg in model.REGISTERS:
+        if reg.table is None and reg.access == model.RW:
+            await check.read(reg.offset)
+    check.finish()
+
+
+# =============================================================================
+# Lock
+# =============================================================================
+
+
+@cocotb.test()
+async def lock_refuses_configuration(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(13)
+    await set_interval(env, check, 65536)
+
+    await check.write("CTRL", 1)
+    await check.write("CTRL", regmap.PMC_CTRL_LOCK)
+    await check.read("CTRL")
+
+    # every locked register and a sample of every table refuses
+    table_sample = sample_tables(random.Random(3), 4)
+    for reg in model.REGISTERS:
+        if not reg.lock or (reg.table is not None and reg not in table_sample):
+            continue
+        value = generator.getrandbits(32)
+        await check.write_expect(reg.offset, value, error=True)
+        await check.read(reg.offset)
+
+    # CTRL can change neither bit
+    for value in (0, 1, 3):
+        await check.write_expect("CTRL", value, error=True)
+        await check.read("CTRL")
+
+    # every register without the lock mark stays writable
+    for reg in model.REGISTERS:
+        if reg.lock or reg.access == model.RO:
+            continue
+        value = generator.getrandbits(32) & reg.mask
+        if reg.access == model.W1C:
+            value = MASK32
+        elif reg.access == model.WO:
+            value = 1
+        await check.write_expect(reg.offset, value, error=False)
+        if reg.access in (model.RW, model.W1C):
+            await check.read(reg.offset, mask=reg.mask & ~_hardware_bits(reg.name))
+
+    # a reset clears the lock
+    await env.clock_reset.reset()
+    check.registers.reset()
+    await check.read("CTRL")
+    await check.write_expect("LIM_PL1", 0x1234, error=False)
+    await check.read("LIM_PL1")
+    check.finish()
+
+
+# =============================================================================
+# Commits
+# =============================================================================
+
+
+async def poll_until(env: TopEnv, check: Checker, name: str, mask: int, value: int, limit: int) -> int:
+    """Read a register until (read & mask) == value; return the completion cycle."""
+    start = env.cycle
+    while env.cycle - start < limit:
+        seen = await env.apb.read(model.BY_NAME[name].offset)
+        if not seen.error and (seen.rdata & mask) == value:
+            return seen.cycle
+    raise AssertionError(f"{name} & 0x{mask:X} never read 0x{value:X} within {limit} cycles")
+
+
+async def check_commit_state(check: Checker) -> None:
+    for name in ("PST_COMMIT", "PST_DONE", "PST_REFUSED", "PST_FAILED", "COEF_COMMIT", "COEF_DONE",
+                 "TBL_COMMIT", "TBL_DONE", "TBL_REFUSED", "TABLE_VALID"):
+        await check.read(name)
+    await check.read("INT_STATUS", mask=COMMIT_INT_MASK)
+
+
+def pstate_rows(base_vid: int, base_divider: int) -> list[tuple[int, int]]:
+    return [(min(base_vid + entry * 2, 150), base_divider + entry * 4) for entry in range(regmap.NUM_PSTATES)]
+
+
+async def write_pstate_table(check: Checker, domain: int, rows: list[tuple[int, int]]) -> None:
+    for entry, (vid, divider) in enumerate(rows):
+        power = 0x0200 + entry * 0x40
+        await check.write(regmap.PMC_PSTATE_W0(domain, entry), (power << 16) | (divider << 8) | vid)
+        await check.write(regmap.PMC_PSTATE_W1(domain, entry), (0x4000 << 16) | 0x4000)
+
+
+@cocotb.test()
+async def commit_flows(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(14)
+    length = 2048
+    await set_interval(env, check, length)
+    await check.write("INT_ENABLE", COMMIT_INT_MASK)
+    irq = env.trace("irq_o")
+
+    # leakage table: pending shadow refuses writes, done at a boundary
+    for point in range(regmap.NUM_LEAK_POINTS):
+        await check.write(f"LEAK[{point}]", generator.getrandbits(16))
+    await wait_strobe(env, length + 10)
+    await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+    await check.read("TBL_COMMIT")
+    await check.write_expect("LEAK[5]", 0xBEEF, error=True)
+    await check.read("LEAK[5]")
+    await check.write_expect("BUD_CAP[0]", 0x0100, error=False)
+    strobe = await wait_strobe(env, length + 10)
+    done = await poll_until(env, check, "TBL_COMMIT", regmap.PMC_TBL_LEAK, 0, 400)
+    if done <= strobe:
+        check.fail(f"leakage commit answered in cycle {done}, before the boundary in cycle {strobe}")
+    check.registers.answer("TBL", 0, "done")
+    await check_commit_state(check)
+    await check.write_expect("LEAK[5]", 0x1234, error=False)
+    await check.read("LEAK[5]")
+
+    # budget table with a floor above its cap is refused, then done once fixed
+    for domain in range(regmap.NUM_DOMAINS):
+        await check.write(f"BUD_WEIGHT[{domain}]", 0x1C71)
+        await check.write(f"BUD_CAP[{domain}]", 0x1000)
+        await check.write(f"BUD_FLOOR[{domain}]", 0x0200)
+    await check.write("BUD_FLOOR[6]", 0x1001)
+    assert check.registers.budget_outcome() == "refused"
+    await check.write("TBL_COMMIT", regmap.PMC_TBL_BUDGET)
+    await check.write_expect("BUD_FLOOR[6]", 0x0100, error=True)
+    await poll_until(env, check, "TBL_COMMIT", regmap.PMC_TBL_BUDGET, 0, 2 * length + 400)
+    check.registers.answer("TBL", 1, "refused")
+    await check_commit_state(check)
+    await check_budget_table(env, check)
+
+    await check.write("BUD_FLOOR[6]", 0x1000)
+    assert check.registers.budget_outcome() == "done"
+    await check.write("TBL_COMMIT", regmap.PMC_TBL_BUDGET)
+    await poll_until(env, check, "TBL_COMMIT", regmap.PMC_TBL_BUDGET, 0, 2 * length + 400)
+    check.registers.answer("TBL", 1, "done")
+    await check_commit_state(check)
+    await check_budget_table(env, check)
+
+    # coefficients of cluster 2, other clusters stay writable
+    cluster = 2
+    for core in range(cluster * 8, cluster * 8 + 8):
+        for event in range(regmap.NUM_EVENTS):
+            await check.write(regmap.PMC_COEF(core, event), generator.getrandbits(16))
+    await wait_strobe(env, length + 10)
+    await check.write("COEF_COMMIT", 1 << cluster)
+    await check.write_expect(regmap.PMC_COEF(cluster * 8 + 3, 5), 0x55, error=True)
+    await check.write_expect(regmap.PMC_COEF((cluster + 1) * 8, 0), 0x55, error=False)
+    strobe = await wait_strobe(env, length + 10)
+    done = await poll_until(env, check, "COEF_COMMIT", 1 << cluster, 0, 400)
+    if done <= strobe:
+        check.fail(f"coefficient commit answered in cycle {done}, before the boundary in cycle {strobe}")
+    check.registers.answer("COEF", cluster, "done")
+    await check_commit_state(check)
+
+    # P-state tables with ENABLE low: the point is unknown, so a checked commit flips at once
+    await write_pstate_table(check, 4, pstate_rows(20, 8))
+    await check.write("PST_COMMIT", 1 << 4)
+    await poll_until(env, check, "PST_COMMIT", 1 << 4, 0, 2000)
+    check.registers.answer("PST", 4, "done")
+    await check_commit_state(check)
+
+    refused_tables = {
+        5: [(40, 8)] + pstate_rows(20, 8)[1:],                       # VID falls after entry 0
+        6: pstate_rows(20, 8)[:31] + [(151, 200)],                    # VID above 150
+        7: [(20, 0)] + pstate_rows(20, 8)[1:],                       # divider 0
+    }
+    for domain, rows in refused_tables.items():
+        await write_pstate_table(check, domain, rows)
+        await check.write("PST_COMMIT", 1 << domain)
+        await poll_until(env, check, "PST_COMMIT", 1 << domain, 0, 2000)
+        check.registers.answer("PST", domain, "refused")
+        await check_commit_state(check)
+
+    if env.regulator.acks or env.clock_generator.requests or any(r.requests for r in env.regulator.rails):
+        check.fail("a regulator or divider request was raised while ENABLE was low")
+
+    # irq follows the enabled commit bits, then W1C clears every answer
+    await env.cycles(2)
+    if irq.values.get(env.cycle - 1) != 1:
+        check.fail("irq_o low with enabled commit status bits set")
+    for name in ("PST_DONE", "PST_REFUSED", "COEF_DONE", "TBL_DONE", "TBL_REFUSED"):
+        await check.write(name, MASK32)
+    cleared = (await check.write("INT_STATUS", COMMIT_INT_MASK)).cycle
+    await check_commit_state(check)
+    await env.cycles(4)
+    if irq.values.get(cleared + 2) != 0:
+        check.fail(f"irq_o still high two cycles after the last status clear in cycle {cleared}")
+
+    # shadows read back what was written, committed or refused
+    for domain in (4, 5):
+        for entry in (0, 1, 31):
+            await check.read(regmap.PMC_PSTATE_W0(domain, entry))
+            await check.read(regmap.PMC_PSTATE_W1(domain, entry))
+
+    # only reset clears TABLE_VALID
+    await check.write("TBL_DONE", MASK32)
+    await check_commit_state(check)
+    await env.clock_reset.reset()
+    check.registers.reset()
+    await check_commit_state(check)
+    check.finish()
+
+
+async def check_budget_table(env: TopEnv, check: Checker) -> None:
+    """Shadow words read back as written, and BUD_FLOOR_SUM shows the committed floors."""
+    for domain in range(regmap.NUM_DOMAINS):
+        for name in ("BUD_WEIGHT", "BUD_CAP", "BUD_FLOOR"):
+            await check.read(f"{name}[{domain}]")
+    await env.cycles(8)
+    await check.read("BUD_FLOOR_SUM", expect=check.registers.committed_floor_sum())
+
+
+@cocotb.test()
+async def pstate_commit_with_models(dut):
+    env, check, _ = await bring_up(dut)
+    domain = 0
+    await set_interval(env, check, 1024)
+    await check.write("SEQ_ACK_TIMEOUT", 400)
+    await check.write("SEQ_DIV_TIMEOUT", 400)
+    await check.write("SEQ_READY_TIMEOUT", 400)
+
+    # first commit with ENABLE low, then enable and let the domain find its point
+    await write_pstate_table(check, domain, pstate_rows(30, 8))
+    await check.write("PST_COMMIT", 1 << domain)
+    await poll_until(env, check, "PST_COMMIT", 1 << domain, 0, 2000)
+    check.registers.answer("PST", domain, "done")
+    await check_commit_state(check)
+    await check.write("SEQ_REQUEST[0]", 31)
+    await check.write("CTRL", regmap.PMC_CTRL_ENABLE)
+
+    # Assumption: with no valid budget table the domain still settles at some entry and its point becomes known
+    await poll_until(env, check, "SEQ_STATE[0]", regmap.PMC_SEQ_STATE_KNOWN | regmap.PMC_SEQ_STATE_BUSY,
+                     regmap.PMC_SEQ_STATE_KNOWN, 20_000)
+
+    # a table raising entry 0's VID needs the rail first; a withheld acknowledge fails the commit
+    env.regulator.withhold_ack.add(domain)
+    await write_pstate_table(check, domain, pstate_rows(50, 8))
+    await check.write("PST_COMMIT", 1 << domain)
+    await env.cycles(20)
+    await check.read("PST_COMMIT")
+    await check.write_expect(regmap.PMC_PSTATE_W0(domain, 3), 0x12345678, error=True)
+    await poll_until(env, check, "PST_COMMIT", 1 << domain, 0, 5000)
+    check.registers.answer("PST", domain, "failed")
+    await check_commit_state(check)
+    seen = await env.apb.read(regmap.PMC_SEQ_ERROR)
+    if not seen.rdata & (1 << (regmap.PMC_SEQ_ERR_ACK_LSB + domain)):
+        check.fail(f"SEQ_ERROR 0x{seen.rdata:08X} lacks the acknowledge timeout of domain {domain}")
+    status = await env.apb.read(regmap.PMC_GLB_INT_STATUS)
+    if not status.rdata & (1 << model.INT["VR_TIMEOUT"]):
+        check.fail("INT_STATUS.VR_TIMEOUT not set by the acknowledge timeout")
+
+    # the same commit succeeds once the regulator answers and the error is cleared
+    env.regulator.withhold_ack.discard(domain)
+    await check.write("SEQ_ERROR", MASK32)
+    await check.write("PST_FAILED", MASK32)
+    await check.write("PST_COMMIT", 1 << domain)
+    await poll_until(env, check, "PST_COMMIT", 1 << domain, 0, 5000)
+    check.registers.answer("PST", domain, "done")
+    await check_commit_state(check)
+    check.finish()
+
+
+# =============================================================================
+# Hardware set against W1C, and irq timing
+# =============================================================================
+
+
+async def alert_rise(env: TopEnv, cycle: int) -> None:
+    """Raise vr_alert_i inside the given cycle so the first sync flop takes it at its end."""
+    await env.clock_reset.to_cycle(cycle)
+    await Timer(1000, unit="ps")
+    env.dut.vr_alert_i.value = 1
+
+
+async def alert_drop(env: TopEnv) -> None:
+    await RisingEdge(env.dut.clk_i)
+    await Timer(1000, unit="ps")
+    env.dut.vr_alert_i.value = 0
+    await env.cycles(6)
+
+
+async def w1c_completing_in(env: TopEnv, cycle: int, address: int, data: int):
+    """Queue a write so that its access phase, with no wait state, is the given cycle."""
+    await env.clock_reset.to_cycle(cycle - 2)
+    await FallingEdge(env.dut.clk_i)
+    env.apb.completions.clear()
+    env.apb.write_nowait(address, data)
+    while not env.apb.completions:
+        await FallingEdge(env.dut.clk_i)
+    return env.apb.completions.popleft()
+
+
+async def sensor_record(env: TopEnv, cycle: int, sensor: int = 200) -> None:
+    """Drive one thermal record by hand so that it is accepted in the given cycle."""
+    dut = env.dut
+    await env.clock_reset.to_cycle(cycle)
+    dut.ths_tdata_i.value = (sensor << 16) | 0x123
+    dut.ths_tvalid_i.value = 1
+    await FallingEdge(dut.clk_i)
+    accepted = as_int(dut.ths_tready_o) == 1
+    await RisingEdge(dut.clk_i)
+    dut.ths_tvalid_i.value = 0
+    if not accepted:
+        raise AssertionError(f"thermal record not accepted in cycle {cycle}: ths_tready_o low")
+
+
+class AlertEvent:
+    """INT_STATUS.ALERT from a rising edge of vr_alert_i."""
+
+    bit = ALERT_BIT
+
+    def __init__(self, env: TopEnv) -> None:
+        self.env = env
+
+    def align(self, cycle: int) -> int:
+        return cycle
+
+    async def fire(self, cycle: int) -> None:
+        await alert_rise(self.env, cycle)
+
+    async def settle(self) -> None:
+        await alert_drop(self.env)
+
+
+class SensorErrorEvent:
+    """INT_STATUS.SENSOR_ERROR from a record with sensor index 200."""
+
+    bit = 1 << model.INT["SENSOR_ERROR"]
+
+    def __init__(self, env: TopEnv) -> None:
+        self.env = env
+
+    def align(self, cycle: int) -> int:
+        # ths_tready_o is high in the even cycles after reset
+        return cycle + ((cycle - self.env.clock_reset.release_cycle) & 1)
+
+    async def fire(self, cycle: int) -> None:
+        await sensor_record(self.env, cycle)
+
+    async def settle(self) -> None:
+        await self.env.cycles(6)
+
+
+async def w1c_meets_hardware_set(dut, event_type) -> None:
+    env, check, _ = await bring_up(dut)
+    event = event_type(env)
+    await set_interval(env, check, 65536)
+    await check.write("INT_ENABLE", event.bit)
+    irq = env.trace("irq_o")
+
+    # measure the set cycle from irq_o, which follows the status by exactly one cycle
+    start = event.align(env.cycle + 4)
+    await event.fire(start)
+    await env.cycles(12)
+    rise = irq.first(1, start)
+    if rise is None:
+        check.fail(f"{event_type.__name__} never set its INT_STATUS bit")
+        check.finish()
+    latency = rise - 1 - start
+    LOG.info("%s in cycle %d, status set from cycle %d", event_type.__name__, start, start + latency)
+    await event.settle()
+
+    for previous in (0, 1):
+        for offset in range(-3, 4):
+            await check.write("INT_STATUS", event.bit)
+            if previous:
+                # an earlier event leaves the bit set before the collision
+                await event.fire(event.align(env.cycle + 3))
+                await event.settle()
+            begin = event.align(env.cycle + 6)
+            set_cycle = begin + latency
+            fire_task = cocotb.start_soon(event.fire(begin))
+            completion = await w1c_completing_in(env, set_cycle - 1 + offset, regmap.PMC_GLB_INT_STATUS, event.bit)
+            await fire_task
+
+            # the clear takes effect in the cycle after its access phase, and a set in the same cycle wins
+            clear_cycle = completion.cycle + 1
+            expected = 1 if clear_cycle <= set_cycle else 0
+            await env.clock_reset.to_cycle(max(set_cycle, clear_cycle) + 2)
+            seen = await env.apb.read(regmap.PMC_GLB_INT_STATUS)
+            if bool(seen.rdata & event.bit) != bool(expected):
+                check.fail(f"{event_type.__name__}, bit before {previous}, clear effective in cycle {clear_cycle}, "
+                           f"set in cycle {set_cycle}: bit reads {int(bool(seen.rdata & event.bit))}, expected {expected}")
+            await event.settle()
+    check.finish()
+
+
+@cocotb.test()
+async def w1c_meets_alert_set(dut):
+    await w1c_meets_hardware_set(dut, AlertEvent)
+
+
+@cocotb.test()
+async def w1c_meets_sensor_error_set(dut):
+    await w1c_meets_hardware_set(dut, SensorErrorEvent)
+
+
+@cocotb.test()
+async def commit_write_meets_answer(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(16)
+    length = 512
+    done_bit = 1 << model.INT["TBL_DONE"]
+    await set_interval(env, check, length)
+    for point in range(regmap.NUM_LEAK_POINTS):
+        await check.write(f"LEAK[{point}]", generator.getrandbits(16))
+    await check.write("INT_ENABLE", done_bit)
+    irq = env.trace("irq_o")
+
+    # measure the answer cycle against the boundary; the pending bit clears one cycle after it
+    start = await wait_strobe(env, length + 10)
+    await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+    boundary = await wait_strobe(env, length + 10)
+    await env.cycles(300)
+    rise = irq.first(1, boundary)
+    if rise is None or start is None:
+        check.fail("leakage commit never answered")
+        check.finish()
+    delay = rise - 2 - boundary
+    LOG.info("leakage commit answered %d cycles after the boundary", delay)
+    check.registers.answer("TBL", 0, "done")
+
+    for offset in range(-2, 3):
+        await check.write("TBL_DONE", MASK32)
+        await check.write("INT_STATUS", done_bit)
+        base = await wait_strobe(env, length + 10)
+        await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+        answer = base + length + delay
+        completion = await w1c_completing_in(env, answer + offset, regmap.PMC_GLB_TBL_COMMIT, regmap.PMC_TBL_LEAK)
+        check.registers.answer("TBL", 0, "done")
+
+        # a write in the answer cycle or before it has no effect, a later one starts a new commit
+        pending = 1 if completion.cycle > answer else 0
+        if pending:
+            check.registers.write(regmap.PMC_GLB_TBL_COMMIT, regmap.PMC_TBL_LEAK)
+        await env.clock_reset.to_cycle(answer + 4)
+        await check.read("TBL_COMMIT")
+        await check.read("TBL_DONE")
+        if pending:
+            await poll_until(env, check, "TBL_COMMIT", regmap.PMC_TBL_LEAK, 0, length + 400)
+            check.registers.answer("TBL", 0, "done")
+    check.finish()
+
+
+@cocotb.test()
+async def irq_timing(dut):
+    env, check, _ = await bring_up(dut)
+    await set_interval(env, check, 65536)
+    irq = env.trace("irq_o")
+
+    # status set with the enable clear keeps irq_o low
+    await alert_rise(env, env.cycle + 2)
+    await env.cycles(10)
+    if any(irq.values.get(c) for c in range(env.cycle - 8, env.cycle)):
+        check.fail("irq_o high with INT_ENABLE clear")
+
+    # enable written: irq_o rises two cycles after the access phase
+    seen = await check.write("INT_ENABLE", ALERT_BIT)
+    await env.cycles(4)
+    if (irq.values.get(seen.cycle + 1), irq.values.get(seen.cycle + 2)) != (0, 1):
+        check.fail(f"enable in cycle {seen.cycle}: irq_o {irq.values.get(seen.cycle + 1)}, {irq.values.get(seen.cycle + 2)}, expected 0, 1")
+
+    # clear with the alert level still high: no new rising edge, so the bit clears
+    seen = await check.write("INT_STATUS", ALERT_BIT)
+    await env.cycles(4)
+    if (irq.values.get(seen.cycle + 1), irq.values.get(seen.cycle + 2)) != (1, 0):
+        check.fail(f"clear in cycle {seen.cycle}: irq_o {irq.values.get(seen.cycle + 1)}, {irq.values.get(seen.cycle + 2)}, expected 1, 0")
+
+    # a new alert edge with the enable set, then the enable cleared
+    await alert_drop(env)
+    await alert_rise(env, env.cycle + 2)
+    await env.cycles(10)
+    seen = await check.write("INT_ENABLE", 0)
+    await env.cycles(4)
+    if (irq.values.get(seen.cycle + 1), irq.values.get(seen.cycle + 2)) != (1, 0):
+        check.fail(f"disable in cycle {seen.cycle}: irq_o {irq.values.get(seen.cycle + 1)}, {irq.values.get(seen.cycle + 2)}, expected 1, 0")
+    await alert_drop(env)
+    check.finish()
+
+
+# =============================================================================
+# Reset in mid-traffic and the first cycle after it
+# =============================================================================
+
+
+async def telemetry_traffic(env: TopEnv, generator: random.Random, stop: list[bool]) -> None:
+    interval = 0
+    while not stop[0]:
+        for core in generator.sample(range(regmap.NUM_CORES), 8):
+            env.telemetry.send_nowait(core, interval, [generator.getrandbits(12) for _ in range(16)])
+        interval = (interval + 1) & 0xFF
+        await env.cycles(generator.randint(10, 40))
+
+
+async def thermal_traffic(env: TopEnv, generator: random.Random, stop: list[bool]) -> None:
+    while not stop[0]:
+        sensor = generator.randrange(160)
+        env.thermal.send_nowait(sensor, generator.randint(0x200, 0x300))
+        await env.cycles(generator.randint(1, 6))
+
+
+async def apb_traffic(env: TopEnv, generator: random.Random, stop: list[bool]) -> None:
+    while not stop[0]:
+        if generator.random() < 0.5:
+            await env.apb.host.write(regmap.PMC_LIM_PL2, generator.getrandbits(16))
+        else:
+            await env.apb.host.read(regmap.PMC_GLB_ID)
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    env, check, _ = await bring_up(dut, TopConfig(telemetry_gap_probability=0.3, thermal_gap_probability=0.3))
+    generator = random.Random(15)
+    names = OUTPUTS_LOW_IN_RESET + ("tlm_tvalid_i", "ths_tvalid_i", "ths_tdata_i", "interval_number_o")
+    traces = {name: env.trace(name) for name in names}
+
+    for round_index in range(3):
+        await check.write("CTRL", regmap.PMC_CTRL_LOCK)
+        await check.write("INT_ENABLE", 0x3FFFF)
+        stop = [False]
+        tasks = [cocotb.start_soon(telemetry_traffic(env, generator, stop)),
+                 cocotb.start_soon(thermal_traffic(env, generator, stop)),
+                 cocotb.start_soon(apb_traffic(env, generator, stop))]
+        await env.cycles(generator.randint(150, 600))
+
+        # pull reset at a random phase while every port is busy
+        await env.clock_reset.assert_reset()
+        asserted = env.cycle
+        stop[0] = True
+        await env.cycles(generator.randint(3, 10))
+        cycle0 = await env.clock_reset.release_reset()
+        check.registers.reset()
+        await env.cycles(3)
+
+        for cycle in range(asserted + 1, cycle0):
+            for name in OUTPUTS_LOW_IN_RESET:
+                value = traces[name].values.get(cycle)
+                if value != 0:
+                    check.fail(f"round {round_index}: {name} = {value} in cycle {cycle - cycle0} during reset")
+
+        # the sources kept valid through reset, so cycle 0 carries a transfer when one was waiting
+        for valid, ready in (("tlm_tvalid_i", "tlm_tready_o"), ("ths_tvalid_i", "ths_tready_o")):
+            if traces[valid].values.get(cycle0) == 1 and traces[ready].values.get(cycle0) != 1:
+                check.fail(f"round {round_index}: {ready} low in cycle 0 with {valid} high")
+
+        for task in tasks:
+            await task
+        await env.apb.idle()
+        await env.thermal.idle()
+        await env.cycles(8)
+
+        # registers are back at reset values and the lock is gone; LIM_PL2 is left out
+        # because a write held across the release may legally land in cycle 0
+        for name in ("CTRL", "INT_ENABLE", "PWE_INTERVAL", "TABLE_VALID"):
+            await check.read(name)
+
+        # the bad index count restarts at reset and counts the records taken since, two cycles late
+        seen = await env.apb.read(regmap.PMC_TSN_BAD_INDEX)
+        bad = 0
+        for cycle in range(cycle0, seen.cycle):
+            if traces["ths_tvalid_i"].values.get(cycle) == 1 and traces["ths_tready_o"].values.get(cycle) == 1:
+                bad += (traces["ths_tdata_i"].values.get(cycle, 0) >> 16 & 0xFF) >= regmap.NUM_SENSORS
+        if seen.error or seen.rdata != bad:
+            check.fail(f"round {round_index}: TSN_BAD_INDEX reads {seen.rdata} after reset, expected {bad}")
+
+        # first boundary after the release ends in cycle N-1 with number 0
+        await env.clock_reset.to_cycle(cycle0 + FIRST_INTERVAL + 2)
+        strobes = [c for c in sorted(traces["interval_strobe_o"].values) if c >= cycle0 and traces["interval_strobe_o"].values[c] == 1]
+        first = strobes[0] if strobes else None
+        if first != cycle0 + FIRST_INTERVAL - 1 or traces["interval_number_o"].values.get(first) != 0:
+            relative = None if first is None else first - cycle0
+            check.fail(f"round {round_index}: first strobe in cycle {relative} number "
+                       f"{traces['interval_number_o'].values.get(first)}, expected cycle {FIRST_INTERVAL - 1} number 0")
+        await env.telemetry.idle()
+    check.finish()
+
+
+async def raw_apb(env: TopEnv, setup_cycle: int, address: int, write: bool, data: int = 0) -> tuple[int, int, int]:
+    """Drive one APB transfer by hand with its setup phase in the given cycle.
+
+    Returns the access-phase cycle that completed, PSLVERR and PRDATA.
+    """
+    dut = env.dut
+    await env.clock_reset.to_cycle(setup_cycle)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = int(write)
+    dut.paddr_i.value = address
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF if write else 0
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+        if as_int(dut.pready_o) == 1:
+            result = (env.cycle, as_int(dut.pslverr_o), as_int(dut.prdata_o))
+            await RisingEdge(dut.clk_i)
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            dut.pwrite_i.value = 0
+            return result
+    raise AssertionError("raw APB transfer never completed")
+
+
+async def first_cycle_access(dut, phase: int) -> None:
+    env, check, _ = await bring_up(dut)
+    traces = {name: env.trace(name) for name in ("tlm_tready_o", "ths_tready_o", "pready_o")}
+
+    for _ in range(2):
+        await env.clock_reset.assert_reset()
+        await env.cycles(5)
+        await RisingEdge(dut.clk_i)
+        await Timer(200, unit="ps")
+        cycle0 = env.clock_reset.begin_release()
+
+        # a telemetry beat and a sensor record waiting from cycle -1, taken in cycle 0
+        env.telemetry.send_nowait(1, 0, [1] * 16)
+        env.thermal.send_nowait(3, 0x280)
+
+        access_cycle, error, data = await raw_apb(env, cycle0 + phase, regmap.PMC_GLB_ID, write=False)
+        if access_cycle != cycle0 + phase + 1 or error != 0 or data != regmap.PMC_GLB_ID_VALUE:
+            check.fail(f"APB with setup in cycle {phase}: completed in cycle {access_cycle - cycle0}, "
+                       f"PSLVERR {error}, data 0x{data & MASK32:08X}, expected cycle {phase + 1}")
+        if traces["pready_o"].values.get(cycle0 - 1) != 0:
+            check.fail(f"pready_o {traces['pready_o'].values.get(cycle0 - 1)} in the last reset cycle")
+        for name in ("tlm_tready_o", "ths_tready_o"):
+            if traces[name].values.get(cycle0 - 1) != 0 or traces[name].values.get(cycle0) != 1:
+                check.fail(f"{name}: {traces[name].values.get(cycle0 - 1)} in cycle -1 and "
+                           f"{traces[name].values.get(cycle0)} in cycle 0, expected 0 then 1")
+        await env.telemetry.idle()
+        await env.thermal.idle()
+        await env.cycles(20)
+    check.finish()
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    # setup phase in cycle 0, access phase in cycle 1
+    await first_cycle_access(dut, 0)
+
+
+@cocotb.test()
+async def access_phase_in_cycle_zero(dut):
+    # Assumption: a setup phase in the last reset cycle is legal, because rst_ni is already
+    # high for the master, so the access phase in cycle 0 completes in cycle 0
+    await first_cycle_access(dut, -1)

@@ -1,0 +1,5 @@
++incdir+rtl/common
+-f rtl/cpm/pmc_cpm.f
+rtl/drp/pmc_drp_cluster.sv
+rtl/drp/pmc_drp.sv
+dv/unit/droop/pmc_droop_tb.sv

@@ -1,0 +1,218 @@
+# =============================================================================
+# droop_model.py : cycle model of the monitors and droop response
+# =============================================================================
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+
+NUM_MONITORS = 128
+NUM_CORES = 64
+NUM_CLUSTERS = 8
+MONITORS_PER_CLUSTER = 16
+CORES_PER_CLUSTER = 8
+CODE_MAX = 255
+SKIP_MAX = 15
+
+IDLE = 0
+HOLD = 1
+RELEASE = 2
+
+
+def signed8(value: int) -> int:
+    value &= 0xFF
+    return value - 256 if value & 0x80 else value
+
+
+def calibrate(code: int, offset: int) -> int:
+    return min(CODE_MAX, max(0, code + offset))
+
+
+@dataclass
+class DrpConfig:
+    emergency_level: int = 8
+    hold: int = 64
+    release_step: int = 1
+    dwell: int = 16
+    escalate_step: int = 2
+    emergency_throttle: int = 4
+    warning_throttle: int = 2
+    fallback: int = 4
+
+
+@dataclass
+class Inputs:
+    """Everything presented to the pair during one cycle."""
+
+    codes: list[int]
+    warning: list[int]
+    emergency: list[int]
+    drp: DrpConfig
+    table_valid: int = 0
+    table_write: int = 0
+    table_address: int = 0
+    table_data: int = 0
+    min_clear: int = 0
+    div_failed: list[int] = field(default_factory=lambda: [0] * NUM_CLUSTERS)
+
+
+@dataclass
+class Cluster:
+    state: int = IDLE
+    level: int = 0
+    peak: int = 0
+    timer: int = 0
+    skip: int = 0
+
+
+class DroopModel:
+    """Register state of pmc_cpm and pmc_drp, one call to step() per cycle."""
+
+    def __init__(self) -> None:
+        self.reset()
+
+    # ---- Reset --------------------------------------------------------------
+
+    def reset(self) -> None:
+        self.code = [CODE_MAX] * NUM_MONITORS
+        self.thr_warning = [0] * NUM_CLUSTERS
+        self.thr_emergency = [0] * NUM_CLUSTERS
+        self.offset = [0] * NUM_MONITORS
+        self.ready = 0
+        self.read_data = 0
+        self.emergency_flag = [0] * NUM_MONITORS
+        self.warning_flag = [0] * NUM_MONITORS
+        self.calibrated = [CODE_MAX] * NUM_MONITORS
+        self.core_live = [CODE_MAX] * NUM_CORES
+        self.core_lowest = [CODE_MAX] * NUM_CORES
+        self.cluster_live = [CODE_MAX] * NUM_CLUSTERS
+        self.cluster_lowest = [CODE_MAX] * NUM_CLUSTERS
+        self.clusters = [Cluster() for _ in range(NUM_CLUSTERS)]
+        self.throttle = [0] * NUM_CORES
+        self.droop_event = 0
+
+    # ---- Combinational values of the current cycle ----------------------------
+
+    def crossing(self) -> tuple[list[int], list[int]]:
+        """Emergency and warning compare of the input flops in this cycle."""
+        emergency, warning = [], []
+        for m in range(NUM_MONITORS):
+            c = m // MONITORS_PER_CLUSTER
+            cal = calibrate(self.code[m], self.offset[m])
+            emergency.append(int(cal <= self.thr_emergency[c]))
+            warning.append(int(cal <= self.thr_warning[c]))
+        return emergency, warning
+
+    def emergency_now(self) -> list[int]:
+        emergency, _ = self.crossing()
+        return [
+            int(any(emergency[c * MONITORS_PER_CLUSTER:(c + 1) * MONITORS_PER_CLUSTER]))
+            for c in range(NUM_CLUSTERS)
+        ]
+
+    def skip(self) -> list[int]:
+        return [cl.skip for cl in self.clusters]
+
+    def state(self) -> list[int]:
+        return [cl.state for cl in self.clusters]
+
+    # ---- One clock edge ------------------------------------------------------------
+
+    def step(self, inp: Inputs) -> None:
+        emergency, warning = self.crossing()
+        now = [
+            int(any(emergency[c * MONITORS_PER_CLUSTER:(c + 1) * MONITORS_PER_CLUSTER]))
+            for c in range(NUM_CLUSTERS)
+        ]
+
+        # offset table
+        take = inp.table_valid and not self.ready
+        offset = list(self.offset)
+        ready, read_data = 0, self.read_data
+        if take:
+            ready = 1
+            hit = inp.table_address < NUM_MONITORS
+            read_data = (self.offset[inp.table_address] & 0xFF) if hit else 0
+            if inp.table_write and hit:
+                offset[inp.table_address] = signed8(inp.table_data)
+
+        # minima
+        calibrated = [calibrate(self.code[m], self.offset[m]) for m in range(NUM_MONITORS)]
+        core_live = [min(self.calibrated[2 * k], self.calibrated[2 * k + 1]) for k in range(NUM_CORES)]
+        cluster_live = [
+            min(self.core_live[c * CORES_PER_CLUSTER:(c + 1) * CORES_PER_CLUSTER])
+            for c in range(NUM_CLUSTERS)
+        ]
+        if inp.min_clear:
+            core_lowest = list(core_live)
+            cluster_lowest = list(cluster_live)
+        else:
+            core_lowest = [min(a, b) for a, b in zip(self.core_lowest, core_live)]
+            cluster_lowest = [min(a, b) for a, b in zip(self.cluster_lowest, cluster_live)]
+
+        # droop response
+        cfg = inp.drp
+        clusters = []
+        throttle = [0] * NUM_CORES
+        leave_idle = False
+        for c, old in enumerate(self.clusters):
+            flags = self.emergency_flag[c * MONITORS_PER_CLUSTER:(c + 1) * MONITORS_PER_CLUSTER]
+            new = self._cluster_step(old, any(flags), now[c], inp.div_failed[c], cfg)
+            leave_idle |= old.state == IDLE and new.state != IDLE
+            clusters.append(new)
+            for j in range(CORES_PER_CLUSTER):
+                k = c * CORES_PER_CLUSTER + j
+                if new.state != IDLE:
+                    throttle[k] = cfg.emergency_throttle
+                elif self.warning_flag[2 * k] or self.warning_flag[2 * k + 1]:
+                    throttle[k] = cfg.warning_throttle
+
+        # register update
+        self.code = list(inp.codes)
+        self.thr_warning = list(inp.warning)
+        self.thr_emergency = list(inp.emergency)
+        self.offset = offset
+        self.ready = ready
+        self.read_data = read_data
+        self.emergency_flag = emergency
+        self.warning_flag = warning
+        self.calibrated = calibrated
+        self.core_live = core_live
+        self.core_lowest = core_lowest
+        self.cluster_live = cluster_live
+        self.cluster_lowest = cluster_lowest
+        self.clusters = clusters
+        self.throttle = throttle
+        self.droop_event = int(leave_idle)
+
+    @staticmethod
+    def _cluster_step(old: Cluster, flag: bool, now: int, failed: int, cfg: DrpConfig) -> Cluster:
+        new = Cluster(old.state, old.level, old.peak, old.timer, old.skip)
+        expired = old.timer <= 1
+        if flag:
+            base = min(SKIP_MAX, old.peak + cfg.escalate_step) if old.state == RELEASE else old.level
+            new.level = max(base, cfg.emergency_level)
+            new.peak = new.level
+            new.timer = cfg.hold
+            new.state = HOLD
+        elif old.state == HOLD:
+            if expired:
+                new.state = RELEASE
+                new.timer = cfg.dwell
+            else:
+                new.timer = old.timer - 1
+        elif old.state == RELEASE:
+            if not expired:
+                new.timer = old.timer - 1
+            elif not now:
+                new.level = max(0, old.level - cfg.release_step)
+                if new.level == 0:
+                    new.state = IDLE
+                    new.peak = 0
+                    new.timer = 0
+                else:
+                    new.timer = cfg.dwell
+
+        candidate = max(new.level, cfg.fallback if failed else 0)
+        new.skip = old.skip if (now and candidate < old.skip) else candidate
+        return new

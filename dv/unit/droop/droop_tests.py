@@ -1,0 +1,565 @@
+# =============================================================================
+# droop_tests.py : cocotb tests of the monitor and droop response pair
+# =============================================================================
+
+from __future__ import annotations
+
+import json
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from droop_model import (
+    CORES_PER_CLUSTER,
+    HOLD,
+    IDLE,
+    MONITORS_PER_CLUSTER,
+    NUM_CLUSTERS,
+    NUM_CORES,
+    NUM_MONITORS,
+    RELEASE,
+    DroopModel,
+    DrpConfig,
+    Inputs,
+)
+
+LATENCY_LIMIT = 3
+SEED = int(os.environ.get("PMC_SEED", "1"))
+
+
+def pack(values: list[int], width: int) -> int:
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (width * index)
+    return word
+
+
+def unpack(word: int, width: int, count: int) -> list[int]:
+    mask = (1 << width) - 1
+    return [(word >> (width * index)) & mask for index in range(count)]
+
+
+def bits(word: int, count: int) -> list[int]:
+    return [(word >> index) & 1 for index in range(count)]
+
+
+# ---- Bench -----------------------------------------------------------------------
+
+
+class Bench:
+    """Drives the pair once per cycle and checks every output against the model."""
+
+    def __init__(self, dut, seed: int) -> None:
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = DroopModel()
+        self.codes = [255] * NUM_MONITORS
+        self.warning = [0] * NUM_CLUSTERS
+        self.emergency = [0] * NUM_CLUSTERS
+        self.drp = DrpConfig()
+        self.div_failed = [0] * NUM_CLUSTERS
+        self.min_clear = 0
+        self.table = {"valid": 0, "write": 0, "address": 0, "data": 0}
+        self.table_answered = 0
+        self.cycle = 0
+        self.in_reset = True
+        self.checks = 0
+        # target 1 bookkeeping
+        self.pending: list[tuple[int, int, int]] = []
+        self.latencies: list[int] = []
+
+    # ---- Clock and reset ----------------------------------------------------------
+
+    async def start(self) -> None:
+        cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        self.drive()
+        await self.reset(4)
+
+    async def reset(self, cycles: int) -> None:
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        self.pending.clear()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+            self.expect_reset_outputs()
+        self.model.reset()
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        self.check()
+
+    def expect_reset_outputs(self) -> None:
+        dut = self.dut
+        assert int(dut.skip_ratio_o.value) == 0, "skip ratio not zero in reset"
+        assert int(dut.throttle_o.value) == 0, "throttle not zero in reset"
+        assert int(dut.busy_o.value) == 0, "busy in reset"
+        assert int(dut.table_ready_o.value) == 0, "table ready in reset"
+        assert int(dut.emergency_now_o.value) == 0, "emergency in reset"
+
+    # ---- One cycle -----------------------------------------------------------------------
+
+    def inputs(self) -> Inputs:
+        return Inputs(
+            codes=list(self.codes),
+            warning=list(self.warning),
+            emergency=list(self.emergency),
+            drp=DrpConfig(**vars(self.drp)),
+            table_valid=self.table["valid"],
+            table_write=self.table["write"],
+            table_address=self.table["address"],
+            table_data=self.table["data"],
+            min_clear=self.min_clear,
+            div_failed=list(self.div_failed),
+        )
+
+    def drive(self) -> None:
+        dut = self.dut
+        dut.mon_code_i.value = pack(self.codes, 8)
+        dut.warning_threshold_i.value = pack(self.warning, 8)
+        dut.emergency_threshold_i.value = pack(self.emergency, 8)
+        dut.emergency_level_i.value = self.drp.emergency_level
+        dut.hold_i.value = self.drp.hold
+        dut.release_step_i.value = self.drp.release_step
+        dut.dwell_i.value = self.drp.dwell
+        dut.escalate_step_i.value = self.drp.escalate_step
+        dut.emergency_throttle_i.value = self.drp.emergency_throttle
+        dut.warning_throttle_i.value = self.drp.warning_throttle
+        dut.fallback_i.value = self.drp.fallback
+        dut.table_valid_i.value = self.table["valid"]
+        dut.table_write_i.value = self.table["write"]
+        dut.table_address_i.value = self.table["address"]
+        dut.table_write_data_i.value = self.table["data"]
+        dut.min_clear_i.value = self.min_clear
+        dut.div_failed_i.value = pack(self.div_failed, 1)
+
+    async def tick(self, cycles: int = 1) -> None:
+        """Present the current inputs for one cycle, clock, then check."""
+        for _ in range(cycles):
+            self.drive()
+            snapshot = self.inputs()
+            await RisingEdge(self.dut.clk_i)
+            await FallingEdge(self.dut.clk_i)
+            self.model.step(snapshot)
+            self.cycle += 1
+            self.check()
+
+    def check(self) -> None:
+        dut, model = self.dut, self.model
+        self.checks += 1
+        where = f"cycle {self.cycle}"
+
+        def same(name: str, got, want) -> None:
+            assert got == want, f"{where}: {name} is {got}, model {want}"
+
+        skip = unpack(int(dut.skip_ratio_o.value), 4, NUM_CLUSTERS)
+        same("skip_ratio_o", skip, model.skip())
+        same("status skip", unpack(int(dut.status_skip_o.value), 4, NUM_CLUSTERS), model.skip())
+        same("state", unpack(int(dut.state_o.value), 2, NUM_CLUSTERS), model.state())
+        same("busy_o", bits(int(dut.busy_o.value), NUM_CLUSTERS), [int(s != IDLE) for s in model.state()])
+        same("throttle_o", unpack(int(dut.throttle_o.value), 3, NUM_CORES), model.throttle)
+        same("droop_event", int(dut.droop_event_o.value), model.droop_event)
+        same("emergency_o", bits(int(dut.emergency_o.value), NUM_MONITORS), model.emergency_flag)
+        same("warning_o", bits(int(dut.warning_o.value), NUM_MONITORS), model.warning_flag)
+        now = model.emergency_now()
+        same("emergency_now_o", bits(int(dut.emergency_now_o.value), NUM_CLUSTERS), now)
+        same("core_live", unpack(int(dut.core_live_o.value), 8, NUM_CORES), model.core_live)
+        same("core_lowest", unpack(int(dut.core_lowest_o.value), 8, NUM_CORES), model.core_lowest)
+        same("cluster_live", unpack(int(dut.cluster_live_o.value), 8, NUM_CLUSTERS), model.cluster_live)
+        same(
+            "cluster_lowest",
+            unpack(int(dut.cluster_lowest_o.value), 8, NUM_CLUSTERS),
+            model.cluster_lowest,
+        )
+        same("table ready", int(dut.table_ready_o.value), model.ready)
+        if model.ready:
+            same("table read data", int(dut.table_read_data_o.value), model.read_data)
+
+        self.track_latency(skip, now)
+
+    # ---- Target 1 ---------------------------------------------------------------------------
+
+    def track_latency(self, skip: list[int], now: list[int]) -> None:
+        """Cycles from a crossing at the input flop to the skip ratio at its output flop.
+
+        The crossing comes from the model's own compare, and the skip ratio is
+        read from the design.  The level to reach is the one presented in the
+        next cycle, which the storms keep constant.
+        """
+        still = []
+        for start, cluster, level in self.pending:
+            if skip[cluster] >= level:
+                self.latencies.append(self.cycle - start)
+            elif self.cycle - start > LATENCY_LIMIT:
+                raise AssertionError(
+                    f"cycle {self.cycle}: cluster {cluster} crossed in cycle {start} "
+                    f"and its skip ratio is still {skip[cluster]} < {level}"
+                )
+            else:
+                still.append((start, cluster, level))
+        self.pending = still
+        for cluster in range(NUM_CLUSTERS):
+            if now[cluster]:
+                level = self.drp.emergency_level
+                if skip[cluster] >= level:
+                    self.latencies.append(0)
+                else:
+                    self.pending.append((self.cycle, cluster, level))
+
+    # ---- Helpers --------------------------------------------------------------------------
+
+    def code_at(self, monitor: int, calibrated: int) -> int:
+        """Raw code whose calibrated value is calibrated, with the model's offset."""
+        return max(0, min(255, calibrated - self.model.offset[monitor]))
+
+    async def table_access(self, write: int, address: int, data: int = 0, hold_in_ready: bool = False) -> int:
+        self.table.update(valid=1, write=write, address=address, data=data)
+        for _ in range(8):
+            await self.tick()
+            if self.model.ready:
+                value = int(self.dut.table_read_data_o.value)
+                if not hold_in_ready:
+                    self.table["valid"] = 0
+                else:
+                    await self.tick()
+                    self.table["valid"] = 0
+                return value
+        raise AssertionError("table request not answered within 8 cycles")
+
+    def quiet(self) -> None:
+        self.codes = [255] * NUM_MONITORS
+
+
+async def setup(dut, seed_offset: int = 0) -> Bench:
+    bench = Bench(dut, SEED * 1000 + seed_offset)
+    bench.warning = [100] * NUM_CLUSTERS
+    bench.emergency = [60] * NUM_CLUSTERS
+    await bench.start()
+    await bench.tick(2)
+    return bench
+
+
+# ---- Directed tests --------------------------------------------------------------------
+
+
+@cocotb.test()
+async def threshold_exact(dut):
+    """A calibrated code exactly at a threshold crosses it, one above does not."""
+    bench = await setup(dut, 1)
+    await bench.table_access(1, 5, 0xF6)  # monitor 5 offset -10
+    await bench.table_access(1, 20, 0x07)  # monitor 20 offset +7
+    await bench.tick(2)
+
+    for monitor, cluster in ((5, 0), (20, 1)):
+        threshold = bench.emergency[cluster]
+        bench.codes[monitor] = bench.code_at(monitor, threshold + 1)
+        await bench.tick(4)
+        assert bench.model.emergency_now()[cluster] == 0
+        assert int(bench.dut.busy_o.value) == 0, "one above threshold started a droop"
+
+        bench.codes[monitor] = bench.code_at(monitor, threshold)
+        await bench.tick()  # code now in its input flop
+        assert (int(bench.dut.emergency_now_o.value) >> cluster) & 1, "code at threshold not seen"
+        await bench.tick(2)  # two edges later
+        skip = unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)
+        assert skip[cluster] == bench.drp.emergency_level, f"skip {skip[cluster]} two cycles after crossing"
+        bench.quiet()
+        await bench.tick(bench.drp.hold + bench.drp.dwell * 16 + 8)
+
+    # warning threshold, exactly at and one above
+    bench.codes[33] = bench.code_at(33, bench.warning[2])
+    await bench.tick(3)
+    throttle = unpack(int(bench.dut.throttle_o.value), 3, NUM_CORES)
+    assert throttle[16] == bench.drp.warning_throttle, "warning at threshold gave no throttle"
+    bench.codes[33] = bench.code_at(33, bench.warning[2] + 1)
+    await bench.tick(3)
+    throttle = unpack(int(bench.dut.throttle_o.value), 3, NUM_CORES)
+    assert throttle[16] == 0
+
+
+@cocotb.test()
+async def saturating_offsets(dut):
+    """Offsets that saturate the sum, thresholds of 0 and 255."""
+    bench = await setup(dut, 2)
+    cases = [
+        # offset, emergency threshold, raw code, expect crossing
+        (-128, 0, 128, True),
+        (-128, 0, 129, False),
+        (127, 254, 127, True),
+        (127, 254, 128, False),
+        (127, 0, 0, False),
+        (-5, 255, 255, True),
+        (100, 255, 255, True),
+        (-128, 0, 0, True),
+        (127, 200, 73, True),
+        (127, 200, 74, False),
+    ]
+    for offset, threshold, code, crossing in cases:
+        bench.emergency[0] = threshold
+        await bench.table_access(1, 3, offset & 0xFF)
+        bench.codes[3] = code
+        await bench.tick(2)
+        got = int(bench.dut.emergency_now_o.value) & 1
+        assert got == int(crossing), f"offset {offset} threshold {threshold} code {code}: now {got}"
+        bench.codes[3] = 255
+        bench.emergency[0] = 0
+        await bench.tick(2)
+    # reads return the offset in bits [7:0], unmapped words read zero
+    assert await bench.table_access(0, 3) == (127 & 0xFF)
+    await bench.table_access(1, 200, 0x55)
+    assert await bench.table_access(0, 200) == 0
+    assert await bench.table_access(0, 3, hold_in_ready=True) == 127
+
+
+@cocotb.test()
+async def emergency_on_dwell_expiry(dut):
+    """A code at emergency in the cycle a dwell expires blocks the step-down."""
+    bench = await setup(dut, 3)
+    bench.drp = DrpConfig(emergency_level=6, hold=5, release_step=2, dwell=4, escalate_step=3)
+    monitor, cluster = 70, 4
+    expected_peak = 6
+
+    async def droop_on_expiry(last_step: bool) -> None:
+        # present the code one cycle ahead, so it is in the input flop in the
+        # cycle in which the dwell timer expires
+        for _ in range(400):
+            state = bench.model.clusters[cluster]
+            if (
+                state.state == RELEASE
+                and state.timer == 2
+                and (state.level <= bench.drp.release_step) == last_step
+            ):
+                break
+            await bench.tick()
+        else:
+            raise AssertionError("cluster never reached the dwell expiry wanted")
+        before = bench.model.skip()[cluster]
+        bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster])
+        await bench.tick()
+        bench.quiet()
+        state = bench.model.clusters[cluster]
+        assert state.state == RELEASE and state.timer <= 1, "not at the dwell expiry"
+        assert (int(bench.dut.emergency_now_o.value) >> cluster) & 1, "code not at emergency"
+        for _ in range(2):
+            await bench.tick()
+            skip = unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[cluster]
+            assert skip >= before, f"skip fell from {before} to {skip} during an emergency"
+            assert (int(bench.dut.busy_o.value) >> cluster) & 1, "cluster went idle during an emergency"
+            throttle = unpack(int(bench.dut.throttle_o.value), 3, NUM_CORES)[cluster * CORES_PER_CLUSTER]
+            assert throttle == bench.drp.emergency_throttle
+        assert skip == expected_peak + 3, f"escalation from the peak gave {skip}"
+
+    bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster] - 3)
+    await bench.tick()
+    bench.quiet()
+    await droop_on_expiry(last_step=False)
+    expected_peak = 9
+    await droop_on_expiry(last_step=True)
+
+
+@cocotb.test()
+async def escalation_saturates(dut):
+    """Repeated droops during release escalate from the peak and stop at 15."""
+    bench = await setup(dut, 4)
+    bench.drp = DrpConfig(emergency_level=9, hold=2, release_step=1, dwell=3, escalate_step=4)
+    monitor, cluster = 127, 7
+    expected = [13, 15, 15]
+    bench.codes[monitor] = bench.code_at(monitor, 0)
+    await bench.tick()
+    bench.quiet()
+    await bench.tick(2)
+    assert bench.model.skip()[cluster] == 9
+    for want in expected:
+        # let one step-down happen, then droop again in release
+        for _ in range(100):
+            await bench.tick()
+            if bench.model.clusters[cluster].state == RELEASE and bench.model.clusters[cluster].level < bench.model.clusters[cluster].peak:
+                break
+        bench.codes[monitor] = bench.code_at(monitor, 0)
+        await bench.tick()
+        bench.quiet()
+        await bench.tick(2)
+        got = unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[cluster]
+        assert got == want, f"escalated skip {got}, expected {want}"
+    await bench.tick(200)
+    assert bench.model.clusters[cluster].state == IDLE
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[cluster] == 0
+
+
+@cocotb.test()
+async def all_clusters_at_once(dut):
+    """Every cluster crosses in the same cycle and every skip ratio rises two edges later."""
+    bench = await setup(dut, 5)
+    bench.drp.emergency_level = 11
+    for cluster in range(NUM_CLUSTERS):
+        monitor = cluster * MONITORS_PER_CLUSTER + bench.rng.randrange(MONITORS_PER_CLUSTER)
+        bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster])
+    await bench.tick()
+    assert int(bench.dut.emergency_now_o.value) == 0xFF
+    bench.quiet()
+    await bench.tick()
+    assert int(bench.dut.skip_ratio_o.value) == 0
+    await bench.tick()
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS) == [11] * NUM_CLUSTERS
+    assert unpack(int(bench.dut.throttle_o.value), 3, NUM_CORES) == [bench.drp.emergency_throttle] * NUM_CORES
+    assert int(bench.dut.droop_event_o.value) == 1
+    await bench.tick()
+    assert int(bench.dut.droop_event_o.value) == 0
+
+
+@cocotb.test()
+async def divider_fallback(dut):
+    """A failed divider handshake holds the cluster at the fallback ratio."""
+    bench = await setup(dut, 6)
+    bench.drp.fallback = 5
+    bench.div_failed[2] = 1
+    await bench.tick(2)
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[2] == 5
+    assert int(bench.dut.busy_o.value) == 0
+    # a droop above the fallback level, then release back to the fallback
+    bench.drp.emergency_level = 12
+    bench.codes[40] = bench.code_at(40, 0)
+    await bench.tick()
+    bench.quiet()
+    await bench.tick(2)
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[2] == 12
+    await bench.tick(bench.drp.hold + 16 * bench.drp.dwell + 20)
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[2] == 5
+    # clearing the failure while a code is at emergency does not lower the ratio
+    bench.drp.emergency_level = 2
+    bench.codes[40] = bench.code_at(40, bench.emergency[2])
+    await bench.tick()
+    bench.div_failed[2] = 0
+    await bench.tick()
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[2] == 5
+    bench.quiet()
+    await bench.tick(bench.drp.hold + 16 * bench.drp.dwell + 20)
+    assert unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[2] == 0
+
+
+@cocotb.test()
+async def minima_and_clear(dut):
+    """Live and lowest minima per core and cluster, and their clear."""
+    bench = await setup(dut, 7)
+    bench.emergency = [0] * NUM_CLUSTERS
+    bench.warning = [0] * NUM_CLUSTERS
+    bench.codes[9] = 90
+    await bench.tick(5)
+    assert unpack(int(bench.dut.core_lowest_o.value), 8, NUM_CORES)[4] == 90
+    bench.codes[9] = 200
+    await bench.tick(5)
+    assert unpack(int(bench.dut.core_live_o.value), 8, NUM_CORES)[4] == 200
+    assert unpack(int(bench.dut.cluster_lowest_o.value), 8, NUM_CLUSTERS)[0] == 90
+    bench.min_clear = 1
+    await bench.tick()
+    bench.min_clear = 0
+    await bench.tick(4)
+    assert unpack(int(bench.dut.cluster_lowest_o.value), 8, NUM_CLUSTERS)[0] == 200
+
+
+# ---- Random droop storms ----------------------------------------------------------------
+
+
+def random_config(rng: random.Random) -> DrpConfig:
+    return DrpConfig(
+        emergency_level=rng.randrange(1, 16),
+        hold=rng.choice([0, 1, 2, rng.randrange(3, 40)]),
+        release_step=rng.choice([0, 1, 1, 2, 3, rng.randrange(4, 16)]) if rng.random() < 0.95 else 1,
+        dwell=rng.choice([0, 1, 2, rng.randrange(3, 24)]),
+        escalate_step=rng.randrange(0, 8),
+        emergency_throttle=rng.randrange(8),
+        warning_throttle=rng.randrange(8),
+        fallback=rng.randrange(16),
+    )
+
+
+async def storm(bench: Bench, cycles: int) -> None:
+    rng = bench.rng
+    droops: dict[int, int] = {}  # monitor -> cycles left
+    for _ in range(cycles):
+        # new droops: any monitor, any mix of clusters at once
+        if rng.random() < 0.08:
+            clusters = rng.sample(range(NUM_CLUSTERS), rng.choice([1, 1, 2, 3, 8]))
+            for cluster in clusters:
+                for _ in range(rng.choice([1, 1, 2, 5, 16])):
+                    monitor = cluster * MONITORS_PER_CLUSTER + rng.randrange(MONITORS_PER_CLUSTER)
+                    droops[monitor] = rng.randrange(1, 30)
+        for monitor in range(NUM_MONITORS):
+            cluster = monitor // MONITORS_PER_CLUSTER
+            if monitor in droops:
+                target = bench.emergency[cluster] + rng.choice([-20, -3, -1, 0, 0, 1, 2])
+                bench.codes[monitor] = bench.code_at(monitor, max(0, min(255, target)))
+                droops[monitor] -= 1
+                if droops[monitor] == 0:
+                    del droops[monitor]
+            elif rng.random() < 0.02:
+                target = bench.warning[cluster] + rng.choice([-2, 0, 0, 1, 5])
+                bench.codes[monitor] = bench.code_at(monitor, max(0, min(255, target)))
+            else:
+                bench.codes[monitor] = rng.randrange(max(bench.warning[cluster] + 2, 150), 256) if bench.warning[cluster] < 253 else 255
+
+        # offset writes and reads in traffic; a request is sometimes held
+        # through its ready cycle, which the unit must ignore
+        if bench.table["valid"] and bench.model.ready:
+            if rng.random() < 0.7:
+                bench.table["valid"] = 0
+        elif bench.table["valid"] and bench.table_answered:
+            bench.table["valid"] = 0
+        elif not bench.table["valid"] and rng.random() < 0.05:
+            address = rng.randrange(NUM_MONITORS) if rng.random() < 0.95 else rng.randrange(128, 4096)
+            bench.table.update(
+                valid=1, write=int(rng.random() < 0.7), address=address, data=rng.randrange(-12, 13) & 0xFF
+            )
+        bench.table_answered = bench.model.ready
+
+        bench.min_clear = int(rng.random() < 0.01)
+        if rng.random() < 0.003:
+            cluster = rng.randrange(NUM_CLUSTERS)
+            bench.div_failed[cluster] ^= 1
+        await bench.tick()
+
+
+def storm_thresholds(bench: Bench) -> None:
+    rng = bench.rng
+    for cluster in range(NUM_CLUSTERS):
+        bench.emergency[cluster] = rng.randrange(30, 140)
+        bench.warning[cluster] = min(254, bench.emergency[cluster] + rng.randrange(0, 50))
+
+
+@cocotb.test()
+async def droop_storms(dut):
+    """Random droop storms over every monitor and cluster, target 1 measured."""
+    bench = await setup(dut, 8)
+    segments = int(os.environ.get("PMC_STORM_SEGMENTS", "12"))
+    cycles = int(os.environ.get("PMC_STORM_CYCLES", "1500"))
+    for segment in range(segments):
+        bench.drp = random_config(bench.rng)
+        storm_thresholds(bench)
+        await storm(bench, cycles)
+        if segment == segments // 2:
+            # reset in the middle of traffic, with droops in flight
+            await bench.reset(3)
+
+    crossings = len(bench.latencies) + len(bench.pending)
+    fresh = [lat for lat in bench.latencies if lat > 0]
+    worst = max(bench.latencies, default=-1)
+    dut._log.info(
+        "target 1: %d crossings, %d from below the emergency level, maximum latency %d cycles",
+        crossings,
+        len(fresh),
+        worst,
+    )
+    assert len(fresh) > 100, "too few fresh droops to measure target 1"
+    assert 0 <= worst <= LATENCY_LIMIT
+    result = {
+        "crossings": crossings,
+        "fresh_crossings": len(fresh),
+        "max_latency_cycles": worst,
+        "limit_cycles": LATENCY_LIMIT,
+        "cycles": bench.cycle,
+        "seed": SEED,
+    }
+    out = Path(os.environ.get("PMC_RESULT_DIR", ".")) / "target1.json"
+    out.write_text(json.dumps(result, indent=2) + "\n")

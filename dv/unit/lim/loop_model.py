@@ -1,0 +1,82 @@
+# =============================================================================
+# loop_model.py : float models of the limit loops and of their plants
+# =============================================================================
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+import numpy as np
+from scipy import signal
+
+MAX_BUDGET_W = 500.0
+
+
+@dataclass
+class LoopGains:
+    kp: float
+    ki: float
+
+
+class FloatLimiter:
+    """Averages, PI loops with clamps and tracking, min-select, in float64."""
+
+    def __init__(self, alphas: tuple[float, float], gains: list[LoopGains], min_w: float,
+                 max_w: float = MAX_BUDGET_W) -> None:
+        self.alphas = alphas
+        self.gains = gains
+        self.min_w, self.max_w = min_w, max_w
+        self.average = np.zeros(2)
+        self.integ = np.full(len(gains), max_w)
+
+    def average_power(self, power_w: float) -> np.ndarray:
+        self.average += np.array(self.alphas) * (power_w - self.average)
+        return self.average
+
+    def tick(self, errors_w: np.ndarray) -> float:
+        """One tick on errors already scaled to watts of budget per unit of gain."""
+        errors = np.asarray(errors_w, dtype=np.float64)
+        clamp = lambda v: np.clip(v, self.min_w, self.max_w)  # noqa: E731
+        props = np.array([g.kp * e for g, e in zip(self.gains, errors)])
+        integ1 = clamp(self.integ + np.array([g.ki * e for g, e in zip(self.gains, errors)]))
+        budget = float(np.min(clamp(props + integ1)))
+        self.integ = np.where(errors < 0, np.minimum(integ1, budget - props), integ1)
+        return budget
+
+
+class ActivityPlant:
+    """Nine domains, 32 P-states each, power = nominal power of the P-state x activity."""
+
+    def __init__(self, rng: np.random.Generator, activity: float, domains: int = 9) -> None:
+        self.rng = rng
+        self.domains = domains
+        self.nominal = np.linspace(MAX_BUDGET_W / domains / 32, MAX_BUDGET_W / domains, 32)
+        self.activity = np.full(domains, activity)
+        self.base_activity = activity
+
+    def power(self, budget_w: float) -> float:
+        grant = budget_w / self.domains
+        index = np.searchsorted(self.nominal, grant, side="right") - 1
+        nominal = self.nominal[max(index, 0)]
+        # slow random walk around the base activity
+        self.activity += 0.02 * (self.base_activity - self.activity) + self.rng.normal(0, 0.002, self.domains)
+        return float(np.sum(nominal * self.activity))
+
+
+class ThermalPlant:
+    """First-order thermal response, discretized with SciPy."""
+
+    def __init__(self, tau_intervals: float, resistance_c_per_w: float, ambient_c: float) -> None:
+        system = signal.cont2discrete(([resistance_c_per_w], [tau_intervals, 1.0]), 1.0, method="zoh")
+        self.b = float(np.ravel(system[0])[-1])
+        self.a = float(-system[1][-1])
+        self.ambient = ambient_c
+        self.rise = 0.0
+
+    def step(self, power_w: float) -> float:
+        self.rise = self.a * self.rise + self.b * power_w
+        return self.ambient + self.rise
+
+
+# One gain of one in the thermal loop means 8 W per degree Celsius
+THERMAL_W_PER_C = 8.0

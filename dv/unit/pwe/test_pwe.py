@@ -1,0 +1,34 @@
+# =============================================================================
+# test_pwe.py : pytest entry for the power estimator unit bench
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+
+from runner import run_cocotb  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+
+TESTS = [
+    "random_traffic",
+    "interval_changes",
+    "commit_at_every_phase",
+    "enable_and_unknown_point",
+    "reset_mid_traffic",
+    "accuracy",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_pwe(testcase):
+    run_cocotb(
+        toplevel="pmc_pwe",
+        filelist="rtl/pwe/pmc_pwe.f",
+        test_module=HERE / "pwe_tests.py",
+        testcase=testcase,
+        build_name="unit_pwe",
+    )

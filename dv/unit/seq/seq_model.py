@@ -1,0 +1,100 @@
+# =============================================================================
+# seq_model.py : reference rules of the sequencer and accounting units
+# =============================================================================
+
+from dataclasses import dataclass, field
+import random
+
+ENTRIES = 32
+VID_MAX = 150
+DIV_UNKNOWN = 255
+
+
+@dataclass
+class Row:
+    vid: int
+    divider: int
+    nominal: int
+    vsq: int
+    vinv: int
+
+    def word0(self) -> int:
+        return (self.nominal << 16) | (self.divider << 8) | self.vid
+
+    def word1(self) -> int:
+        return (self.vinv << 16) | self.vsq
+
+
+def volts(vid: int) -> float:
+    return 0.45 + 0.005 * vid
+
+
+def make_row(vid: int, divider: int, nominal: int) -> Row:
+    v = volts(vid)
+    return Row(vid, divider, nominal, min(0xFFFF, round(v * v * 2**15)), min(0xFFFF, round(2**14 / v)))
+
+
+def random_table(rng: random.Random, vid_low: int = 10, vid_high: int = 150) -> list[Row]:
+    vids = sorted(rng.randint(vid_low, vid_high) for _ in range(ENTRIES))
+    divs = sorted(rng.randint(1, 255) for _ in range(ENTRIES))
+    nominal = sorted(rng.randint(0x0100, 0x8000) for _ in range(ENTRIES))
+    return [make_row(vids[e], divs[e], nominal[e]) for e in range(ENTRIES)]
+
+
+# ---- Commit check -------------------------------------------------------------
+
+
+def check_table(rows: list[Row]) -> bool:
+    """True when a commit of these rows is accepted (section Commits)."""
+    for e, row in enumerate(rows):
+        if row.vid > VID_MAX or row.divider == 0:
+            return False
+        if e and (row.vid < rows[e - 1].vid or row.divider < rows[e - 1].divider):
+            return False
+    return True
+
+
+# ---- Selection ------------------------------------------------------------------
+
+
+def select(rows: list[Row], request: int, grant: int) -> int:
+    """Highest entry at or below the request whose nominal power fits the grant."""
+    best = 0
+    for e in range(1, request + 1):
+        if rows[e].nominal <= grant:
+            best = e
+    return best
+
+
+def minimum_vid(rows: list[Row], divider: int) -> int:
+    """Table minimum VID for a divider value, 256 when no entry reaches it."""
+    for row in rows:
+        if row.divider >= divider:
+            return row.vid
+    return 256
+
+
+# ---- Accounting -----------------------------------------------------------------
+
+
+@dataclass
+class AccModel:
+    domains: int = 9
+    energy: list = field(default_factory=lambda: [0] * 9)
+    residency: list = field(default_factory=lambda: [0] * 8)
+    snap_energy: list = field(default_factory=lambda: [0] * 9)
+    snap_residency: list = field(default_factory=lambda: [0] * 8)
+
+    def step(self, enable, valid, energies, reason, floor_bind, droop, hot, snapshot):
+        """One cycle. The snapshot copies the values before this cycle's increment."""
+        if snapshot:
+            self.snap_energy = list(self.energy)
+            self.snap_residency = list(self.residency)
+        if not enable:
+            return
+        mask = (1 << 64) - 1
+        if valid:
+            self.energy = [(a + e) & mask for a, e in zip(self.energy, energies)]
+        hits = [reason == 1, reason == 2, reason == 3, reason == 4, reason == 5,
+                droop != 0, hot != 0, bool(floor_bind)]
+        self.residency = [(r + int(h)) & mask for r, h in zip(self.residency, hits)]

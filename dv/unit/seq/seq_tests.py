@@ -1,0 +1,636 @@
+# =============================================================================
+# seq_tests.py : cocotb tests of the sequencer with regulator and clock models
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from seq_model import ENTRIES, Row, check_table, make_row, minimum_vid, random_table, select
+
+N = 9
+TABLE_WAIT_MAX = 96
+
+
+def field(value: int, index: int, width: int) -> int:
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def pack(values, width: int) -> int:
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+# ---- Regulator model -------------------------------------------------------------
+
+
+class Regulator:
+    """Serves two rails at a time, moves a rail one VID per cycle, acknowledges
+    the newest request after the ramp delay. Checks the request rules."""
+
+    def __init__(self, dut, ramp=20):
+        self.dut = dut
+        self.ramp = ramp
+        self.service = {}
+        self.vid = [0] * N
+        self.withhold = set()
+        self.extra_delay = {}
+        self.stall = False
+        self.expected_tag = [0] * N
+        self.held = None
+        self.accepted = []
+        self.rogue = []
+        self.acks = 0
+
+    def reset_seen(self):
+        self.expected_tag = [0] * N
+        self.held = None
+
+    def cycle(self):
+        dut = self.dut
+        valid = int(dut.vr_req_valid_o.value)
+        rail = int(dut.vr_req_rail_o.value)
+        vid = int(dut.vr_req_vid_o.value)
+        tag = int(dut.vr_req_tag_o.value)
+        ready = int(len(self.service) < 2 and not self.stall)
+
+        # request channel rules
+        if self.held is not None:
+            assert valid and (rail, vid, tag) == self.held, "regulator request changed before acceptance"
+        if valid:
+            assert rail < N and vid <= 150, f"bad request rail {rail} vid {vid}"
+        self.held = (rail, vid, tag) if valid and not ready else None
+
+        if valid and ready:
+            assert tag == self.expected_tag[rail], f"rail {rail} tag {tag} expected {self.expected_tag[rail]}"
+            self.expected_tag[rail] = (tag + 1) % 16
+            self.service[rail] = {"tag": tag, "vid": vid, "left": self.ramp + self.extra_delay.get(rail, 0)}
+            self.accepted.append((rail, vid, tag))
+
+        # ramps and acknowledges
+        ack = None
+        for r in list(self.service):
+            job = self.service[r]
+            if self.vid[r] < job["vid"]:
+                self.vid[r] += 1
+            elif self.vid[r] > job["vid"]:
+                self.vid[r] -= 1
+            job["left"] -= 1
+            if job["left"] <= 0 and self.vid[r] == job["vid"] and ack is None:
+                del self.service[r]
+                if r not in self.withhold:
+                    ack = (r, job["tag"])
+        if ack is None and self.rogue:
+            ack = self.rogue.pop(0)
+        dut.vr_req_ready_i.value = ready
+        if ack:
+            self.acks += 1
+            dut.vr_ack_valid_i.value = 1
+            dut.vr_ack_rail_i.value = ack[0]
+            dut.vr_ack_tag_i.value = ack[1]
+        else:
+            dut.vr_ack_valid_i.value = 0
+
+
+# ---- Clock generator model --------------------------------------------------------
+
+
+class ClockGen:
+    """Applies a requested divider after a delay and echoes it. A newer request
+    supersedes an older one. Checks that the value only changes with a request."""
+
+    def __init__(self, dut, delay=3):
+        self.dut = dut
+        self.delay = delay
+        self.div = [0] * N
+        self.pending = [None] * N
+        self.withhold = set()
+        self.last_value = None
+        self.requests = [[] for _ in range(N)]
+
+    def reset_seen(self):
+        self.last_value = None
+
+    def cycle(self, cycle_number):
+        dut = self.dut
+        req = int(dut.div_req_o.value)
+        values = int(dut.div_value_o.value)
+        acks = 0
+        ack_values = [0] * N
+        for d in range(N):
+            value = field(values, d, 8)
+            if self.last_value is not None and not (req >> d) & 1:
+                assert value == self.last_value[d], f"divider {d} value changed without a request"
+            if (req >> d) & 1:
+                self.pending[d] = [value, self.delay]
+                self.requests[d].append((cycle_number, value))
+            if self.pending[d] is not None:
+                self.pending[d][1] -= 1
+                if self.pending[d][1] <= 0:
+                    self.div[d] = self.pending[d][0]
+                    if d not in self.withhold:
+                        acks |= 1 << d
+                        ack_values[d] = self.pending[d][0]
+                    self.pending[d] = None
+        self.last_value = [field(values, d, 8) for d in range(N)]
+        dut.div_ack_i.value = acks
+        dut.div_ack_value_i.value = pack(ack_values, 8)
+
+
+# ---- Bench ------------------------------------------------------------------------
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.reg = Regulator(dut)
+        self.clk = ClockGen(dut)
+        self.tables = [None] * N
+        self.shadow = [None] * N
+        self.cycle_number = 0
+        self.in_reset = False
+        self.answers = [[] for _ in range(N)]
+        self.violations = []
+        self.timeout_events = 0
+        self.bad_events = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
+        for name in ("enable_i", "grant_valid_i", "grant_drop_i", "grant_i", "droop_busy_i",
+                     "table_i", "commit_i", "error_clear_i", "clear_i", "div_ack_i",
+                     "div_ack_value_i", "vr_req_ready_i", "vr_ack_valid_i", "vr_ack_rail_i",
+                     "vr_ack_tag_i"):
+            getattr(dut, name).value = 0
+        dut.request_i.value = pack([31] * N, 5)
+        self.set_timeouts(4000, 4000, 4000)
+        await self.reset()
+        cocotb.start_soon(self.models())
+
+    def set_timeouts(self, ack, ready, div):
+        self.dut.ack_timeout_i.value = ack
+        self.dut.ready_timeout_i.value = ready
+        self.dut.div_timeout_i.value = div
+
+    async def reset(self, cycles=3):
+        self.in_reset = True
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.reg.reset_seen()
+        self.clk.reset_seen()
+        self.tables = [None] * N
+        self.shadow = [None] * N
+        self.in_reset = False
+
+    async def models(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle_number += 1
+            if self.in_reset:
+                dut.vr_ack_valid_i.value = 0
+                dut.div_ack_i.value = 0
+                continue
+            self.reg.cycle()
+            self.clk.cycle(self.cycle_number)
+            self.check_safety()
+            commit = int(dut.commit_o.value)
+            for d in range(N):
+                done, refused, failed = (commit >> (3 * d + 2)) & 1, (commit >> (3 * d + 1)) & 1, (commit >> (3 * d)) & 1
+                assert done + refused + failed <= 1, "commit answer not one-hot"
+                if done:
+                    self.tables[d] = self.shadow[d]
+                    self.answers[d].append("done")
+                if refused:
+                    self.answers[d].append("refused")
+                if failed:
+                    self.answers[d].append("failed")
+            self.timeout_events += int(dut.timeout_event_o.value)
+            self.bad_events += int(dut.bad_ack_event_o.value)
+
+    def oppoint(self, d):
+        value = field(int(self.dut.oppoint_o.value), d, 41)
+        return {"known": value >> 40, "vid_high": (value >> 32) & 0xFF, "vsq": (value >> 16) & 0xFFFF,
+                "vinv": value & 0xFFFF}
+
+    def status(self, d):
+        value = field(int(self.dut.domain_status_o.value), d, 28)
+        return {"applied": value >> 23, "target": (value >> 18) & 31, "busy": (value >> 17) & 1,
+                "known": (value >> 16) & 1, "vid_low": (value >> 8) & 0xFF, "vid_high": value & 0xFF}
+
+    def check_safety(self):
+        """Rail VID of the regulator model against the table minimum for the
+        divider applied by the clock model, for every domain with a known point."""
+        for d in range(N):
+            rows = self.tables[d]
+            if rows is None or not self.oppoint(d)["known"]:
+                continue
+            need = minimum_vid(rows, self.clk.div[d])
+            if self.reg.vid[d] < need:
+                self.violations.append((self.cycle_number, d, self.reg.vid[d], self.clk.div[d]))
+        assert not self.violations, f"voltage below table minimum: {self.violations[:3]}"
+
+    # table bus
+    async def table_access(self, address, write, data=0):
+        dut = self.dut
+        dut.table_i.value = (1 << 45) | (write << 44) | (address << 32) | data
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            waited += 1
+            response = int(dut.table_o.value)
+            if response >> 32:
+                break
+            assert waited <= TABLE_WAIT_MAX, "table bus wait over the limit"
+        # valid stays high up to the edge that ends the ready cycle
+        await FallingEdge(dut.clk_i)
+        dut.table_i.value = 0
+        return response & 0xFFFFFFFF, waited
+
+    async def write_table(self, d, rows):
+        for e, row in enumerate(rows):
+            base = (d << 6) | (e << 1)
+            await self.table_access(base, 1, row.word0())
+            await self.table_access(base | 1, 1, row.word1())
+        self.shadow[d] = list(rows)
+
+    async def commit(self, mask, timeout=20000):
+        dut = self.dut
+        start = [len(a) for a in self.answers]
+        pending = mask
+        dut.commit_i.value = pending
+        for _ in range(timeout):
+            await FallingEdge(dut.clk_i)
+            for d in range(N):
+                if (pending >> d) & 1 and len(self.answers[d]) > start[d]:
+                    pending &= ~(1 << d)
+            dut.commit_i.value = pending
+            if not pending:
+                break
+        assert not pending, f"commits {pending:#x} not answered"
+        return {d: self.answers[d][-1] for d in range(N) if (mask >> d) & 1}
+
+    async def grant(self, grants, drop=False):
+        dut = self.dut
+        dut.grant_i.value = pack(grants, 16)
+        if drop:
+            dut.grant_drop_i.value = 1
+        else:
+            dut.grant_valid_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.grant_valid_i.value = 0
+        dut.grant_drop_i.value = 0
+
+    async def settle(self, domains, limit=20000):
+        for _ in range(6):
+            await FallingEdge(self.dut.clk_i)
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk_i)
+            if all(not self.status(d)["busy"] for d in domains):
+                return
+        raise AssertionError(f"domains {domains} did not settle")
+
+    def check_point(self, d, entry):
+        row = self.tables[d][entry]
+        status = self.status(d)
+        op = self.oppoint(d)
+        assert status["applied"] == entry, f"domain {d} applied {status['applied']} expected {entry}"
+        assert self.clk.div[d] == row.divider, f"domain {d} divider {self.clk.div[d]} expected {row.divider}"
+        assert self.reg.vid[d] == row.vid, f"domain {d} rail {self.reg.vid[d]} expected {row.vid}"
+        assert status["vid_low"] == status["vid_high"] == row.vid
+        assert op["known"] and op["vid_high"] == row.vid and op["vsq"] == row.vsq and op["vinv"] == row.vinv
+
+    async def bring_up(self, domains=range(N)):
+        for d in domains:
+            await self.write_table(d, random_table(self.rng))
+        mask = sum(1 << d for d in domains)
+        answers = await self.commit(mask)
+        assert all(a == "done" for a in answers.values()), answers
+        self.dut.enable_i.value = 1
+        await FallingEdge(self.dut.clk_i)
+
+
+async def new_bench(dut, seed=1):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+# ---- Tests ------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def selection_and_demand(dut):
+    """Random grants and requests. Every domain settles at the model's entry."""
+    bench = await new_bench(dut, 11)
+    await bench.bring_up()
+    requests = [31] * N
+    for step in range(6):
+        requests = [bench.rng.randint(0, 31) for _ in range(N)]
+        dut.request_i.value = pack(requests, 5)
+        await FallingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        demand = int(dut.demand_o.value)
+        for d in range(N):
+            assert field(demand, d, 16) == bench.tables[d][requests[d]].nominal
+        grants = [bench.rng.randint(0, 0x9000) for _ in range(N)]
+        await bench.grant(grants, drop=(step == 3))
+        await bench.settle(range(N))
+        for d in range(N):
+            bench.check_point(d, select(bench.tables[d], requests[d], grants[d]))
+
+
+@cocotb.test()
+async def first_transition_order(dut):
+    """After reset the divider goes to entry 0 first, then the rail, then the target."""
+    bench = await new_bench(dut, 12)
+    bench.clk.div = [200] * N
+    bench.reg.vid = [60] * N
+    await bench.bring_up([0])
+    await bench.grant([0xFFFF] * N)
+    await bench.settle([0])
+    requests = bench.clk.requests[0]
+    assert requests[0][1] == bench.tables[0][0].divider, requests
+    bench.check_point(0, 31)
+
+
+@cocotb.test()
+async def ack_never_arrives(dut):
+    """A withheld acknowledge times out, blocks the rail, and divider decreases still run."""
+    bench = await new_bench(dut, 13)
+    bench.set_timeouts(200, 4000, 4000)
+    await bench.bring_up([0])
+    await bench.grant([bench.tables[0][5].nominal] + [0] * (N - 1))
+    await bench.settle([0])
+    bench.check_point(0, 5)
+    bench.reg.withhold.add(0)
+    await bench.grant([0xFFFF] * N)
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.ack_timeout_o.value) & 1, "acknowledge timeout not set"
+    assert bench.timeout_events >= 1
+    status = bench.status(0)
+    assert status["vid_low"] == bench.tables[0][5].vid and status["vid_high"] == bench.tables[0][31].vid
+    assert bench.clk.div[0] == bench.tables[0][5].divider, "divider raised without an acknowledge"
+    accepted = len(bench.reg.accepted)
+    # a lower grant still lowers the divider while the rail is blocked
+    await bench.grant([0] * N)
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    assert bench.clk.div[0] == bench.tables[0][0].divider
+    assert len(bench.reg.accepted) == accepted, "rail request while blocked"
+    # clear the error and let the regulator answer
+    bench.reg.withhold.clear()
+    dut.error_clear_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([0])
+    bench.check_point(0, 0)
+    assert not int(dut.ack_timeout_o.value) & 1
+
+
+@cocotb.test()
+async def late_ack_after_timeout(dut):
+    """An acknowledge after the timeout still collapses the range; stale tags are dropped."""
+    bench = await new_bench(dut, 14)
+    bench.set_timeouts(30, 4000, 4000)
+    await bench.bring_up([1])
+    bench.reg.extra_delay[1] = 200
+    await bench.grant([0xFFFF] * N)
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    assert (int(dut.ack_timeout_o.value) >> 1) & 1
+    status = bench.status(1)
+    assert status["vid_low"] != status["vid_high"]
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    status = bench.status(1)
+    assert status["vid_low"] == status["vid_high"] == bench.tables[1][31].vid, status
+    # a stale acknowledge with an old tag is dropped and counted
+    before = int(dut.bad_ack_o.value)
+    bench.reg.rogue.append((1, (bench.reg.expected_tag[1] + 7) % 16))
+    bench.reg.rogue.append((12, 0))
+    for _ in range(5):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.bad_ack_o.value) == before + 2
+    # newer request after the clear supersedes and completes
+    bench.reg.extra_delay.clear()
+    dut.error_clear_i.value = 1 << 1
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([1])
+    bench.check_point(1, 31)
+    dut.clear_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.clear_i.value = 0
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bad_ack_o.value) == 0
+
+
+@cocotb.test()
+async def ready_timeout(dut):
+    """Ready held low: queued requests time out with the ready error and are accepted later."""
+    bench = await new_bench(dut, 15)
+    bench.set_timeouts(4000, 50, 4000)
+    await bench.bring_up([2, 3])
+    bench.reg.stall = True
+    await bench.grant([0xFFFF] * N)
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    assert (int(dut.ready_timeout_o.value) >> 2) & 3 == 3
+    bench.reg.stall = False
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = (0b1100 << N)
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([2, 3])
+    bench.check_point(2, 31)
+    bench.check_point(3, 31)
+
+
+@cocotb.test()
+async def lower_grant_during_raise(dut):
+    """A lower grant during a rail ramp lowers the divider at once."""
+    bench = await new_bench(dut, 16)
+    await bench.bring_up([4])
+    await bench.grant([bench.tables[4][12].nominal] + [0] * 3 + [bench.tables[4][12].nominal] + [0] * 4)
+    await bench.settle([4])
+    bench.check_point(4, 12)
+    bench.reg.extra_delay[4] = 400
+    grants = [0] * N
+    grants[4] = 0xFFFF
+    await bench.grant(grants)
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    grants[4] = bench.tables[4][2].nominal
+    await bench.grant(grants)
+    start = bench.cycle_number
+    for _ in range(40):
+        await FallingEdge(dut.clk_i)
+        if bench.clk.div[4] == bench.tables[4][2].divider:
+            break
+    assert bench.clk.div[4] == bench.tables[4][2].divider, "divider not lowered at once"
+    assert bench.cycle_number - start < 40
+    bench.reg.extra_delay.clear()
+    await bench.settle([4])
+    bench.check_point(4, 2)
+
+
+@cocotb.test()
+async def commit_during_transition(dut):
+    """A commit requested while a transition is in flight completes after it, safely."""
+    bench = await new_bench(dut, 17)
+    await bench.bring_up([5])
+    bench.reg.extra_delay[5] = 150
+    grants = [0] * N
+    grants[5] = 0xFFFF
+    await bench.grant(grants)
+    for _ in range(10):
+        await FallingEdge(dut.clk_i)
+    assert bench.status(5)["busy"]
+    new_rows = random_table(bench.rng)
+    await bench.write_table(5, new_rows)
+    answers = await bench.commit(1 << 5)
+    assert answers[5] == "done"
+    bench.reg.extra_delay.clear()
+    await bench.settle([5])
+    bench.check_point(5, 31)
+
+
+@cocotb.test()
+async def commit_changes_entry(dut):
+    """A commit that changes the entry in force runs divider down, rail up, flip, divider up, rail down."""
+    bench = await new_bench(dut, 18)
+    await bench.bring_up([6])
+    grants = [0] * N
+    grants[6] = bench.tables[6][10].nominal
+    await bench.grant(grants)
+    await bench.settle([6])
+    bench.check_point(6, 10)
+    old = bench.tables[6][10]
+    new_rows = list(bench.tables[6])
+    new_rows[10] = make_row(min(150, old.vid + 10), max(1, new_rows[9].divider), old.nominal)
+    for e in range(11, ENTRIES):
+        if new_rows[e].vid < new_rows[10].vid:
+            new_rows[e] = make_row(new_rows[10].vid, new_rows[e].divider, new_rows[e].nominal)
+    assert check_table(new_rows)
+    await bench.write_table(6, new_rows)
+    answers = await bench.commit(1 << 6)
+    assert answers[6] == "done"
+    await bench.settle([6])
+    bench.check_point(6, 10)
+    # a non-monotonic table is refused and changes nothing
+    bad = list(new_rows)
+    bad[3], bad[4] = bad[4], bad[3]
+    bad[3] = make_row(bad[4].vid + 1, bad[3].divider, bad[3].nominal)
+    await bench.write_table(6, bad)
+    bench.shadow[6] = new_rows
+    answers = await bench.commit(1 << 6)
+    assert answers[6] == "refused"
+    bench.check_point(6, 10)
+
+
+@cocotb.test()
+async def commit_fails_on_timeout(dut):
+    """A commit whose rail request times out before the flip fails and keeps the old table."""
+    bench = await new_bench(dut, 19)
+    bench.set_timeouts(100, 4000, 4000)
+    await bench.bring_up([7])
+    grants = [0] * N
+    grants[7] = bench.tables[7][8].nominal
+    await bench.grant(grants)
+    await bench.settle([7])
+    old_tables = list(bench.tables[7])
+    new_rows = [make_row(150, r.divider, r.nominal) for r in old_tables]
+    await bench.write_table(7, new_rows)
+    bench.shadow[7] = old_tables
+    bench.reg.withhold.add(7)
+    answers = await bench.commit(1 << 7)
+    assert answers[7] == "failed", answers
+    assert (int(dut.ack_timeout_o.value) >> 7) & 1
+    # the shadow can be written again and reads back
+    data, _ = await bench.table_access((7 << 6) | (8 << 1), 0)
+    assert data == new_rows[8].word0()
+    bench.reg.withhold.clear()
+    dut.error_clear_i.value = 1 << 7
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([7])
+    bench.check_point(7, 8)
+
+
+@cocotb.test()
+async def reset_mid_transition(dut):
+    """A reset in mid-transition with the models keeping their state."""
+    bench = await new_bench(dut, 20)
+    await bench.bring_up([0, 8])
+    await bench.grant([0xFFFF] * N)
+    for _ in range(15):
+        await FallingEdge(dut.clk_i)
+    rows = [bench.tables[0], bench.tables[8]]
+    await bench.reset()
+    for _ in range(2):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.vr_req_valid_o.value) == 0
+    for index, d in enumerate([0, 8]):
+        await bench.write_table(d, rows[index])
+    answers = await bench.commit((1 << 0) | (1 << 8))
+    assert answers[0] == answers[8] == "done"
+    dut.enable_i.value = 1
+    first = [len(bench.clk.requests[d]) for d in (0, 8)]
+    grants = [bench.tables[0][3].nominal] + [0] * 7 + [bench.tables[8][3].nominal]
+    await bench.grant(grants)
+    await bench.settle([0, 8])
+    for index, d in enumerate((0, 8)):
+        assert bench.clk.requests[d][first[index]][1] == bench.tables[d][0].divider
+        bench.check_point(d, 3)
+
+
+@cocotb.test()
+async def divider_timeout(dut):
+    """A withheld divider acknowledge sets the divider error and stops raises."""
+    bench = await new_bench(dut, 21)
+    bench.set_timeouts(4000, 4000, 50)
+    await bench.bring_up([3])
+    grants = [0] * N
+    grants[3] = bench.tables[3][4].nominal
+    await bench.grant(grants)
+    await bench.settle([3])
+    bench.clk.withhold.add(3)
+    grants[3] = 0xFFFF
+    await bench.grant(grants)
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    assert (int(dut.div_timeout_o.value) >> 3) & 1
+    assert (int(dut.div_failed_o.value) >> 3) & 1
+    bench.clk.withhold.clear()
+    dut.error_clear_i.value = 1 << (2 * N + 3)
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([3])
+    bench.check_point(3, 31)
+
+
+@cocotb.test()
+async def table_readback_under_load(dut):
+    """Shadow reads return what was written, within the wait limit, during copies and checks."""
+    bench = await new_bench(dut, 22)
+    await bench.bring_up([0, 1, 2])
+    rows = random_table(bench.rng)
+    await bench.write_table(1, rows)
+    dut.commit_i.value = 0b001
+    worst = 0
+    for e in range(ENTRIES):
+        data, waited = await bench.table_access((1 << 6) | (e << 1) | 1, 0)
+        worst = max(worst, waited)
+        assert data == rows[e].word1()
+    dut.commit_i.value = 0
+    assert worst <= TABLE_WAIT_MAX

@@ -1,0 +1,164 @@
+// =============================================================================
+// pmc_cpm.sv : monitor capture, calibration and threshold compare
+// =============================================================================
+
+module pmc_cpm
+  import pmc_pkg::*;
+  import pmc_cpm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     [NumMonitors-1:0][MonCodeW-1:0] mon_code_i,
+    input cfg_cpm_t                                 cfg_i,
+
+    input  table_req_t table_i,
+    output table_rsp_t table_o,
+
+    input logic min_clear_i,
+
+    output logic        [NumMonitors-1:0] emergency_o,
+    output logic        [NumMonitors-1:0] warning_o,
+    output logic        [NumClusters-1:0] emergency_now_o,
+    output cpm_status_t                   status_o
+);
+
+  `include "pmc_assert.svh"
+
+  // ===========================================================================
+  // Input flops and threshold copy
+  // ===========================================================================
+
+  mon_code_t      [NumMonitors-1:0] code_q;
+  cpm_threshold_t [NumClusters-1:0] threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q      <= {NumMonitors{CodeMax}};
+      threshold_q <= '0;
+    end else begin
+      code_q      <= mon_code_i;
+      threshold_q <= cfg_i.threshold;
+    end
+  end
+
+  // ===========================================================================
+  // Offset table
+  // ===========================================================================
+
+  logic                          table_take;
+  logic                          table_hit;
+  logic        [MonitorIdxW-1:0] table_index;
+  logic                          ready_q;
+  data_t                         read_data_q;
+  mon_offset_t [NumMonitors-1:0] offset_d;
+  mon_offset_t [NumMonitors-1:0] offset_q;
+
+  assign table_take  = table_i.valid && !ready_q;
+  assign table_hit   = table_i.address < TableAddrW'(NumMonitors);
+  assign table_index = table_i.address[MonitorIdxW-1:0];
+
+  always_comb begin
+    offset_d = offset_q;
+    if (table_take && table_i.write && table_hit) begin
+      offset_d[table_index] = mon_offset_t'(table_i.write_data[MonOffsetW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q    <= '0;
+      ready_q     <= 1'b0;
+      read_data_q <= '0;
+    end else begin
+      offset_q <= offset_d;
+      ready_q  <= table_take;
+      if (table_take) begin
+        read_data_q <= table_hit ? DataW'(unsigned'(offset_q[table_index])) : '0;
+      end
+    end
+  end
+
+  assign table_o.ready     = ready_q;
+  assign table_o.read_data = read_data_q;
+
+  // ===========================================================================
+  // Raw emergency thresholds
+  // ===========================================================================
+
+  // Registered from the next offset and the threshold that threshold_q takes
+  // on the same edge, so the fast compare never lags a write.
+  raw_threshold_t [NumMonitors-1:0] raw_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_q <= {NumMonitors{raw_threshold(mon_code_t'(0), mon_offset_t'(0))}};
+    end else begin
+      for (int m = 0; m < NumMonitors; m++) begin
+        raw_q[m] <= raw_threshold(cfg_i.threshold[m/MonitorsPerCluster].emergency, offset_d[m]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Calibration and compare
+  // ===========================================================================
+
+  mon_code_t [NumMonitors-1:0] calibrated;
+  logic      [NumMonitors-1:0] emergency_d;
+  logic      [NumMonitors-1:0] warning_d;
+  logic      [NumMonitors-1:0] emergency_fast;
+  logic      [NumMonitors-1:0] emergency_q;
+  logic      [NumMonitors-1:0] warning_q;
+
+  always_comb begin
+    for (int m = 0; m < NumMonitors; m++) begin
+      calibrated[m]     = calibrate(code_q[m], offset_q[m]);
+      emergency_d[m]    = calibrated[m] <= threshold_q[m/MonitorsPerCluster].emergency;
+      warning_d[m]      = calibrated[m] <= threshold_q[m/MonitorsPerCluster].warning;
+      emergency_fast[m] = !raw_q[m].never && (code_q[m] <= raw_q[m].value);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emergency_q <= '0;
+      warning_q   <= '0;
+    end else begin
+      emergency_q <= emergency_d;
+      warning_q   <= warning_d;
+    end
+  end
+
+  assign emergency_o = emergency_q;
+  assign warning_o   = warning_q;
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_now
+    assign emergency_now_o[c] = |emergency_fast[c*MonitorsPerCluster+:MonitorsPerCluster];
+  end
+
+  // ===========================================================================
+  // Minima
+  // ===========================================================================
+
+  pmc_cpm_min u_min (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .calibrated_i(calibrated),
+      .clear_i     (min_clear_i),
+      .status_o    (status_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PMC_ASSERT(fast_compare_exact, emergency_fast == emergency_d)
+  `PMC_ASSERT_SEQ(table_ready_pulse, ready_q |=> !ready_q)
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_lead
+    `PMC_ASSERT_SEQ(now_leads_flags,
+                    emergency_now_o[c] |=> |emergency_o[c*MonitorsPerCluster+:MonitorsPerCluster])
+  end
+
+endmodule

@@ -1,0 +1,378 @@
+// =============================================================================
+// pmc_lim.sv : package power, current and thermal limiter
+// =============================================================================
+
+module pmc_lim
+  import pmc_pkg::*;
+  import pmc_lim_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        enable_i,
+    input cfg_lim_t    cfg_i,
+    // interval number and domain energies are not used by the loops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input estimate_t   estimate_i,
+    input thermal_t    thermal_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        alert_i,
+    input budget_sum_t floor_sum_i,
+
+    output budget_req_t budget_o,
+    output lim_status_t status_o
+);
+
+  `include "pmc_assert.svh"
+
+  localparam budget_t BudgetMax = '1;
+
+  function automatic budget_t max_budget(input budget_t a, input budget_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic error_t to_error(input logic [BudgetW-1:0] value);
+    return $signed(ErrorW'(value));
+  endfunction
+
+  function automatic fine_t to_fine(input budget_t value);
+    return {value, FineExtraW'(0)};
+  endfunction
+
+  // ===========================================================================
+  // Alert synchronizer
+  // ===========================================================================
+
+  logic alert_sync;
+  logic alert_prev_q;
+  logic alert_edge;
+
+  pmc_sync #(
+      .Width(1)
+  ) u_alert_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(alert_i),
+      .data_o(alert_sync)
+  );
+
+  assign alert_edge = alert_sync & ~alert_prev_q;
+
+  // ===========================================================================
+  // Run schedule and sampled inputs
+  // ===========================================================================
+
+  logic                   sample;
+  logic     [RunStages:1] run_q;
+  logic                   tick_q;
+  // alert level and minimum are read live at issue
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_lim_t               cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  temp_t                  hottest_q;
+
+  assign sample = estimate_i.valid & enable_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q     <= '0;
+      tick_q    <= 1'b0;
+      cfg_q     <= '0;
+      hottest_q <= '0;
+    end else if (!enable_i) begin
+      run_q <= '0;
+    end else begin
+      run_q <= {run_q[RunStages-1:1], sample};
+      if (sample) begin
+        tick_q    <= estimate_i.tick;
+        cfg_q     <= cfg_i;
+        hottest_q <= thermal_i.hottest;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Averages and current
+  // ===========================================================================
+
+  budget_t  pl1_average;
+  budget_t  pl2_average;
+  current_t current;
+
+  pmc_lim_ewma u_pl1_average (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (~enable_i),
+      .sample_i(sample),
+      .power_i (estimate_i.package_power),
+      .alpha_i (cfg_i.pl1_alpha),
+      .avg_o   (pl1_average)
+  );
+
+  pmc_lim_ewma u_pl2_average (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (~enable_i),
+      .sample_i(sample),
+      .power_i (estimate_i.package_power),
+      .alpha_i (cfg_i.pl2_alpha),
+      .avg_o   (pl2_average)
+  );
+
+  pmc_lim_current u_current (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (~enable_i),
+      .sample_i (sample),
+      .power_i  (estimate_i.power),
+      .vinv_i   (estimate_i.vinv),
+      .current_o(current)
+  );
+
+  // ===========================================================================
+  // Loop errors and clamp bounds
+  // ===========================================================================
+
+  logic                       loop_start;
+  error_t      [NumLoops-1:0] error;
+  pi_gain_t    [NumLoops-1:0] gain;
+  budget_t                    floor_sum_sat;
+  budget_t                    emin_tick;
+  fine_t                      low_q;
+  fine_t                      high_q;
+  logic signed [     TempW:0] temp_error;
+
+  assign loop_start = run_q[StageError] & tick_q;
+  assign floor_sum_sat = (floor_sum_i > budget_sum_t'(BudgetMax)) ? BudgetMax
+                                                                  : budget_t'(floor_sum_i);
+  assign emin_tick = max_budget(cfg_q.min_budget, floor_sum_sat);
+
+  assign temp_error = $signed(
+      {cfg_q.temp[TempW-1], cfg_q.temp}
+  ) - $signed(
+      {hottest_q[TempW-1], hottest_q}
+  );
+
+  assign error[LoopPl1] = to_error(cfg_q.pl1) - to_error(pl1_average);
+  assign error[LoopPl2] = to_error(cfg_q.pl2) - to_error(pl2_average);
+  assign error[LoopCurrent] = (to_error(cfg_q.current) - to_error(current)) <<< CurrentErrShift;
+  assign error[LoopThermal] = error_t'(temp_error) <<< ThermalErrShift;
+
+  assign gain[LoopPl1] = cfg_q.pl1_gain;
+  assign gain[LoopPl2] = cfg_q.pl2_gain;
+  assign gain[LoopCurrent] = cfg_q.current_gain;
+  assign gain[LoopThermal] = cfg_q.thermal_gain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q  <= '0;
+      high_q <= '0;
+    end else if (loop_start) begin
+      low_q  <= to_fine(emin_tick);
+      high_q <= to_fine(max_budget(cfg_q.max_budget, emin_tick));
+    end
+  end
+
+  // ===========================================================================
+  // PI loops
+  // ===========================================================================
+
+  fine_t [NumLoops-1:0] proposal;
+  logic                 track;
+  fine_t                issued_q;
+
+  assign track = run_q[StageTrack] & tick_q;
+
+  for (genvar i = 0; i < NumLoops; i++) begin : g_loop
+    pmc_lim_pi u_pi (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (~enable_i),
+        .clear_value_i(to_fine(cfg_i.max_budget)),
+        .start_i      (loop_start),
+        .error_i      (error[i]),
+        .gain_i       (gain[i]),
+        .low_i        (low_q),
+        .high_i       (high_q),
+        .track_i      (track),
+        .budget_i     (issued_q),
+        .proposal_o   (proposal[i])
+    );
+  end
+
+  // ===========================================================================
+  // Min-select, ties toward the higher reason code
+  // ===========================================================================
+
+  fine_t   pair_low_value;
+  reason_e pair_low_reason;
+  fine_t   pair_high_value;
+  reason_e pair_high_reason;
+  fine_t   smallest_q;
+  reason_e selected_q;
+
+  always_comb begin
+    if (proposal[LoopPl2] <= proposal[LoopPl1]) begin
+      pair_low_value  = proposal[LoopPl2];
+      pair_low_reason = ReasonPl2;
+    end else begin
+      pair_low_value  = proposal[LoopPl1];
+      pair_low_reason = ReasonPl1;
+    end
+    if (proposal[LoopThermal] <= proposal[LoopCurrent]) begin
+      pair_high_value  = proposal[LoopThermal];
+      pair_high_reason = ReasonThermal;
+    end else begin
+      pair_high_value  = proposal[LoopCurrent];
+      pair_high_reason = ReasonCurrent;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      smallest_q <= '0;
+      selected_q <= ReasonNone;
+    end else if (run_q[StageSelect]) begin
+      if (pair_high_value <= pair_low_value) begin
+        smallest_q <= pair_high_value;
+        selected_q <= pair_high_reason;
+      end else begin
+        smallest_q <= pair_low_value;
+        selected_q <= pair_low_reason;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Issue of tick and alert passes
+  // ===========================================================================
+
+  logic    issue_tick;
+  logic    issue_alert;
+  budget_t emin_now_q;
+  budget_t alert_eff_q;
+  fine_t   tick_clamped;
+  fine_t   tick_fine;
+  logic    tick_alert;
+  budget_t alert_budget;
+  logic    floors_above_q;
+  logic    issue_floor_bind;
+  budget_t issue_budget;
+  reason_e issue_reason;
+
+  logic    start_q;
+  logic    pass_alert_q;
+  budget_t budget_q;
+  reason_e reason_q;
+  logic    floor_bind_q;
+  logic    floor_event_q;
+  logic    alert_event_q;
+
+  assign issue_tick  = run_q[StageIssue] & tick_q & enable_i;
+  assign issue_alert = alert_edge & enable_i & ~issue_tick;
+
+
+  // Bounds are registered from the previous cycle to keep the issue step short
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emin_now_q     <= '0;
+      alert_eff_q    <= '0;
+      floors_above_q <= 1'b0;
+    end else begin
+      emin_now_q     <= max_budget(cfg_i.min_budget, floor_sum_sat);
+      alert_eff_q    <= max_budget(cfg_i.alert_level, max_budget(cfg_i.min_budget, floor_sum_sat));
+      floors_above_q <= floor_sum_sat > cfg_i.min_budget;
+    end
+  end
+
+  // tick result
+  assign tick_alert   = alert_sync && to_fine(alert_eff_q) <= smallest_q;
+  assign tick_clamped = tick_alert ? to_fine(alert_eff_q) : smallest_q;
+  assign tick_fine    = (tick_clamped < to_fine(emin_now_q)) ? to_fine(emin_now_q) : tick_clamped;
+
+  // alert result
+  assign alert_budget = max_budget((alert_eff_q < budget_q) ? alert_eff_q : budget_q, emin_now_q);
+
+  always_comb begin
+    if (issue_tick) begin
+      issue_budget     = tick_fine[FineExtraW+:BudgetW];
+      issue_floor_bind = tick_fine == to_fine(emin_now_q) && floors_above_q;
+      if (issue_floor_bind) issue_reason = ReasonFloor;
+      else if (tick_alert) issue_reason = ReasonAlert;
+      else if (smallest_q < to_fine(cfg_q.max_budget)) issue_reason = selected_q;
+      else issue_reason = ReasonNone;
+    end else begin
+      issue_budget     = alert_budget;
+      issue_floor_bind = alert_budget == emin_now_q && floors_above_q;
+      if (issue_floor_bind) issue_reason = ReasonFloor;
+      else if (alert_eff_q <= budget_q) issue_reason = ReasonAlert;
+      else issue_reason = reason_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_prev_q  <= 1'b0;
+      start_q       <= 1'b0;
+      pass_alert_q  <= 1'b0;
+      budget_q      <= '0;
+      reason_q      <= ReasonNone;
+      floor_bind_q  <= 1'b0;
+      floor_event_q <= 1'b0;
+      alert_event_q <= 1'b0;
+      issued_q      <= '0;
+    end else begin
+      alert_prev_q  <= alert_sync;
+      alert_event_q <= alert_edge;
+      start_q       <= issue_tick | issue_alert;
+      floor_event_q <= 1'b0;
+      if (issue_tick || issue_alert) begin
+        pass_alert_q  <= issue_alert;
+        budget_q      <= issue_budget;
+        reason_q      <= issue_reason;
+        floor_bind_q  <= issue_floor_bind;
+        floor_event_q <= issue_floor_bind & ~floor_bind_q;
+      end
+      if (issue_tick) issued_q <= tick_fine;
+    end
+  end
+
+  assign budget_o.start        = start_q;
+  assign budget_o.alert        = pass_alert_q;
+  assign budget_o.budget       = budget_q;
+  assign budget_o.reason       = reason_q;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  assign status_o.reason       = reason_q;
+  assign status_o.floor_bind   = floor_bind_q;
+  assign status_o.alert_active = alert_sync;
+  assign status_o.budget       = budget_q;
+  assign status_o.pl1_average  = pl1_average;
+  assign status_o.pl2_average  = pl2_average;
+  assign status_o.current      = current;
+  assign status_o.alert_event  = alert_event_q;
+  assign status_o.floor_event  = floor_event_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic proposals_in_bounds;
+
+  always_comb begin
+    proposals_in_bounds = 1'b1;
+    for (int i = 0; i < NumLoops; i++) begin
+      if (proposal[i] < low_q || proposal[i] > high_q) proposals_in_bounds = 1'b0;
+    end
+  end
+
+  `PMC_ASSERT(IssueCoversMinimum, !(issue_tick || issue_alert) || issue_budget >= emin_now_q)
+  `PMC_ASSERT(ProposalsInBounds, !(run_q[StageSelect] && tick_q) || proposals_in_bounds)
+  `PMC_ASSERT(EstimateNotInFlight, !(sample && |run_q))
+  `PMC_ASSERT_SEQ(BudgetCoversMinimum, budget_o.start |-> budget_o.budget >= $past(emin_now_q))
+  `PMC_ASSERT_SEQ(BudgetHeld, !budget_o.start |-> $stable(budget_o.budget))
+
+endmodule

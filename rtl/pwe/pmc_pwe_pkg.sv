@@ -1,0 +1,78 @@
+// =============================================================================
+// pmc_pwe_pkg.sv : power estimator constants and local types
+// =============================================================================
+
+package pmc_pwe_pkg;
+
+  import pmc_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // 400e6 x 2^11, so R = floor(RecipNumerator / N) is 2^11 x the interval rate
+  localparam int unsigned RecipNumW = 40;
+  localparam int unsigned RecipW = 32;
+  localparam logic [RecipNumW-1:0] RecipNumerator = 40'd819_200_000_000;
+  localparam logic [RecipW-1:0] RecipReset = 32'd2_048_000_000;
+
+  // clock period in units of 2^-52 s
+  localparam int unsigned PeriodConstW = 24;
+  localparam logic [PeriodConstW-1:0] PeriodConst = 24'd11_258_999;
+
+  // operating point charged when it was unknown at any cycle of the interval
+  localparam vsq_t VsqUnknown = 16'd47186;
+  localparam vid_t VidUnknown = 8'd150;
+  localparam vinv_t VinvUnknown = 16'd36409;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned CoreEnergyW = 32;
+  localparam int unsigned ClusterEnergyW = 35;
+  localparam int unsigned DynEnergyW = 40;
+  localparam int unsigned ScaledEnergyW = 56;
+  localparam int unsigned LeakPowerW = 51;
+  localparam int unsigned PeriodW = 28;
+  localparam int unsigned WeightFracW = 16;
+  localparam int unsigned LeakIdxW = 3;
+
+  // boundary to pass start: the last record of the summed interval is in its slot
+  localparam int unsigned PassStartDelay = 9;
+  // RAM row address
+  localparam int unsigned RowW = 8;
+  localparam int unsigned RowBits = 128;
+  localparam int unsigned RamWords = 256;
+  localparam int unsigned LanesW = 8;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef logic [CoreEnergyW-1:0] core_energy_t;
+  typedef logic [ClusterEnergyW-1:0] cluster_energy_t;
+  typedef logic [RecipW-1:0] recip_t;
+
+  // operating point stored per interval
+  typedef struct packed {
+    vsq_t  vsq;
+    vid_t  vid;
+    vinv_t vinv;
+  } interval_point_t;
+
+  // interval length and reciprocal stored per interval
+  typedef struct packed {
+    interval_len_t len;
+    recip_t        recip;
+  } interval_rate_t;
+
+  // energy slot write from the MAC lanes
+  typedef struct packed {
+    logic                valid;
+    logic [CoreIdxW-1:0] core;
+    logic                parity;
+    core_energy_t        energy;
+  } energy_write_t;
+
+endpackage

@@ -1,0 +1,39 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for pmc_top on ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = pmc_top
+export DESIGN_NICKNAME     = pmc_top
+
+export PMC_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+export VERILOG_FILES       = $(shell sed -n '/^[^+#]/s|^|$(PMC_ROOT)/|p' $(PMC_ROOT)/rtl/pmc_top.f)
+export VERILOG_INCLUDE_DIRS = $(PMC_ROOT)/rtl/common
+export VERILOG_DEFINES     = -DSYNTHESIS -DPMC_ASAP7
+export SDC_FILE            = $(PMC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+# RAM macros
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                             $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+
+# corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
