@@ -45,8 +45,7 @@ mutants: | $(PY)
 	$(PY) scripts/mutants.py run
 
 synth:
-	@echo "synth: not yet configured"
-	@exit 1
+	scripts/synth.sh
 
 # ---- Housekeeping -----------------------------------------------------------------
 

@@ -102,7 +102,8 @@ refused if any floor is above its cap or if the sum of the floors exceeds
 ``16'hFFFF``. A refused commit leaves the active table unchanged. Otherwise
 the active table and ``floor_sum_o`` take the shadow at the end of cycle b.
 ``commit_o.done`` or ``commit_o.refused`` is high in cycle b+1 only. A pass
-that is running at the commit keeps the inputs it latched.
+that is running at the commit keeps the inputs it latched, and a pass that
+starts in cycle b itself latches the old table and the old floor sum.
 
 The estimator's pass for boundary b ends at least one cycle after b, so the
 limiter's next tick computation already sees the new floor sum and requests a

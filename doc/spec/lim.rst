@@ -97,9 +97,9 @@ pipeline below. The unit samples ``cfg_i``, ``estimate_i.package_power``,
 of that run uses the sampled copies, except the issue step, which uses
 ``cfg_i.alert_level``, ``cfg_i.min_budget`` and ``floor_sum_i`` of the cycle
 before it. ``estimate_i.power`` and ``estimate_i.vinv`` are read in cycles e
-to e+8 and must be held, as the estimator does. The averages and the current are updated
-on every estimate. The PI loops, the min-select and a budget pass follow only
-when ``estimate_i.tick`` was high.
+to e+8 and must be held, as the estimator does. The averages and the current
+are updated on every estimate. The PI loops, the min-select and a budget pass
+follow only when ``estimate_i.tick`` was high.
 
 .. list-table::
    :header-rows: 1
@@ -161,8 +161,10 @@ The current of the interval is the sum over the nine domains of power times
 Loop errors
 -----------
 
-On a tick each loop forms a signed error, positive while its measurement is
-below its limit. The current and thermal errors are scaled by a fixed power of
+On a tick each loop forms a signed error in cycle e+12, positive while its
+measurement is below its limit. The averages and the current are those of the
+same estimate (the status values of cycle e+12), and the temperature is
+``thermal_i.hottest`` as sampled in cycle e. The current and thermal errors are scaled by a fixed power of
 two so that a gain of one means 8 W per ampere and 8 W per degree Celsius.
 Every error fits in 21 signed bits.
 

@@ -199,9 +199,10 @@ has a coefficient valid bit CV[c], which reset clears, and a core energy is
 zero while CV of its cluster is clear.
 
 The RAM port serves, in order of priority, the MAC lanes, the table bus and
-the background copy. A record occupies the port in the two cycles after it
-is taken (below), and records are at least three cycles apart, so the table
-bus and the copy always find a free cycle within three cycles.
+the background copy. A record occupies the port in the cycle in which it is
+taken and the next (below), and records are at least three cycles apart, so
+the table bus always finds a free cycle within three cycles. The copy uses the
+cycles that neither records nor the table bus use.
 
 Core energy
 -----------
@@ -369,10 +370,14 @@ is high and the unit is not serving one. A read is issued to the shadow row
 of the cluster, or to the active row while the cluster's copy runs, in the
 first free port cycle, and ``table_o.ready`` is high two cycles later with
 the data. A write reads the shadow row in the first free port cycle, replaces
-the 16-bit field and writes the row back in the next free port cycle, and
-``table_o.ready`` is high in the cycle after the write. The port is free in
-at least one of any three cycles, so ``table_o.ready`` comes at most 9 cycles
-after the first cycle of ``valid``, well inside ``TableWaitMax``.
+the 16-bit field and writes the row back in the first free port cycle at
+least two cycles after the read, and ``table_o.ready`` is high in the cycle
+after the write. The request is registered in the cycle in which it is taken
+(cycle a), so the first read can be issued in cycle a+1. The port is free in
+at least one of any three cycles, so ``table_o.ready`` is high in cycle a+8 at
+the latest, well inside ``TableWaitMax``. The request must stay valid through
+its ready cycle and be low in the cycle after it, as the table bus section
+requires.
 
 Reset
 -----

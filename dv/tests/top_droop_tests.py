@@ -22,9 +22,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
-from pmc_model.droop import (  # noqa: E402
-    CLUSTERS, CORES, HOLD, IDLE, MONITORS, MONITORS_PER_CLUSTER, RELEASE, DroopPathModel, signed8,
-)
+from pmc_model.droop import CLUSTERS, CORES, IDLE, MONITORS, MONITORS_PER_CLUSTER, RELEASE, DroopPathModel  # noqa: E402
 
 LOG = logging.getLogger("cocotb.top_droop")
 LOG.setLevel(logging.INFO)
@@ -765,6 +763,10 @@ async def divider_failure_fallback(dut):
     if not error >> (DIV_ERROR_LSB + cluster) & 1:
         bench.fail(f"SEQ_ERROR 0x{error:08X} lacks the divider timeout of domain {cluster}")
     LOG.info("divider request seen in cycle %d", request)
+
+    requests = [c for c, d, _ in env.clock_generator.requests if d == cluster]
+    rise = next((c for c in sorted(bench.observed_skip) if skip_of(bench.observed_skip[c], cluster) == fallback), None)
+    LOG.info("divider request in cycle %s, fallback skip from cycle %s, timeout 60", requests[:2], rise)
 
     # a droop below the fallback level, then the clear while a monitor still crosses
     monitor = MONITORS_PER_CLUSTER * cluster

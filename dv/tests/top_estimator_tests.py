@@ -34,6 +34,7 @@ TELEMETRY_INTERRUPTS = (1 << regmap.PMC_INT_TLM_ERROR.bit_length() - 1
                         | 1 << regmap.PMC_INT_TLM_GAP.bit_length() - 1
                         | 1 << regmap.PMC_INT_TLM_STALE.bit_length() - 1)
 MAX_FAILURES = 200
+COPY_CYCLES_PER_CLUSTER = 96
 LOG = logging.getLogger("cocotb.estimator")
 
 R = regmap
@@ -137,6 +138,7 @@ class Harness:
         self.cycle0: int | None = None
         self.interrupt_since = 0
         self.checked_intervals: set[int] = set()
+        self.apb_latency = 2
         self.coefficients = [None] * (NUM_CORES * NUM_EVENTS)
         self.recorder = None
 
@@ -234,9 +236,11 @@ class Harness:
             self.fail(f"read 0x{offset:04X}: PSLVERR")
         return completion
 
-    async def configure(self, offset: int, data: int) -> None:
+    async def configure(self, offset: int, data: int):
         """Write an estimator register and apply it to the model from cycle A+1."""
+        called = self.now
         completion = await self.write(offset, data)
+        self.apb_latency = self.model_cycle(completion) - called
         if completion.error:
             return
         start = self.model_cycle(completion) + 1
@@ -263,6 +267,22 @@ class Harness:
         else:
             raise ValueError(f"0x{offset:04X} is not an estimator register")
         self.model.schedule(start, action)
+        return completion
+
+    async def configure_before_boundary(self, offset: int, data: int, lead: int) -> int:
+        """Write so that the new value is seen lead cycles before a boundary.
+
+        Returns the boundary minus the first cycle that sees the value.
+        """
+        self.advance()
+        boundary = self.upcoming_boundary()
+        if boundary - lead - self.apb_latency - 1 <= self.now + 2:
+            await strobe(self)
+            self.advance()
+            boundary = self.upcoming_boundary()
+        await self.env.clock_reset.to_cycle(self.cycle0 + boundary - lead - self.apb_latency - 1)
+        completion = await self.configure(offset, data)
+        return boundary - (self.model_cycle(completion) + 1)
 
     async def write_coefficient(self, address: int, value: int) -> None:
         completion = await self.write(R.PMC_TBL_COEF_BASE + 4 * address, value)
@@ -357,6 +377,7 @@ class Harness:
         reads.append(("stale", 1, 0, await self.read(R.PMC_EVT_STALE_HI)))
         reads.append(("collecting", None, 0, await self.read(R.PMC_EVT_STATUS)))
         reads.append(("interrupts", None, 0, await self.read(R.PMC_GLB_INT_STATUS)))
+        reads.append(("table valid", None, 0, await self.read(R.PMC_GLB_TABLE_VALID)))
         for domain in range(NUM_DOMAINS):
             reads.append(("temperature", domain, 0, await self.read(R.PMC_TSN_DOMAIN_TEMP(domain))))
         clear = await self.write(R.PMC_GLB_INT_STATUS, TELEMETRY_INTERRUPTS)
@@ -403,6 +424,9 @@ class Harness:
                 expected = self.model.interrupt_bits(self.interrupt_since, setup)
                 seen &= TELEMETRY_INTERRUPTS
                 label = "INT_STATUS telemetry bits"
+            elif kind == "table valid":
+                expected, seen = self.table_valid(setup, seen)
+                label = "TABLE_VALID leakage and coefficient bits"
             elif kind == "temperature":
                 expected = self.thermal_published_at(setup, index) & 0xFFF
                 seen &= 0xFFF
@@ -416,6 +440,30 @@ class Harness:
                 self.fail(f"cycle {setup}: {label} 0x{seen & MASK32:08X}, expected 0x{expected:08X}")
         self.interrupt_since = self.model_cycle(clear) + 1
         self.env.watchdog.kick()
+
+    def table_valid(self, cycle: int, seen: int) -> tuple[int, int]:
+        """Leakage bit from done + 1; a coefficient bit once its copy must be over.
+
+        The copy takes two free port cycles per row and the port is free in
+        one of any three cycles, so cluster k of a boundary's rising order is
+        done within 96 k cycles of b + 2. Before that the bit is not compared.
+        """
+        estimator = self.model.estimator
+        leak = any(done + 1 <= cycle for done in estimator.leak_done_cycles)
+        expected = int(leak) << (R.PMC_VALID_LEAK.bit_length() - 1)
+        mask = R.PMC_VALID_LEAK
+        for cluster in range(NUM_CLUSTERS):
+            bit = 1 << (R.PMC_VALID_COEF_LSB + cluster)
+            applied = [b for b, c in estimator.coef_applied if c == cluster and b <= cycle]
+            if not applied:
+                mask |= bit
+                continue
+            first = min(applied)
+            rank = sum(1 for b, c in estimator.coef_applied if b == first and c <= cluster)
+            if cycle >= first + 2 + COPY_CYCLES_PER_CLUSTER * rank + 2:
+                expected |= bit
+                mask |= bit
+        return expected, seen & mask
 
     def thermal_published_at(self, cycle: int, domain: int) -> int:
         value = self.thermal.log[0][1]
@@ -489,9 +537,7 @@ class Harness:
         source = self.env.telemetry
         shot = 0
         while True:
-            await FallingEdge(dut.clk_i)
-            if self.cycle0 is None or as_int(dut.interval_strobe_o) != 1:
-                continue
+            await strobe(self)
             number = as_int(dut.interval_number_o)
             self.advance()
             length = self.upcoming_boundary() - self.now
@@ -560,13 +606,19 @@ def random_axis(generator: random.Random) -> int:
     return temp_base | temp_shift << 12 | vid_base << 16 | vid_shift << 24
 
 
-async def next_strobe(harness: Harness, skip: int = 0) -> None:
+async def strobe(harness: Harness) -> None:
+    """Return at the falling edge of the next interval strobe out of reset."""
     dut = harness.dut
+    while True:
+        await RisingEdge(dut.interval_strobe_o)
+        await FallingEdge(dut.clk_i)
+        if harness.cycle0 is not None and as_int(dut.interval_strobe_o) == 1:
+            return
+
+
+async def next_strobe(harness: Harness, skip: int = 0) -> None:
     for _ in range(skip + 1):
-        while True:
-            await FallingEdge(dut.clk_i)
-            if harness.cycle0 is not None and as_int(dut.interval_strobe_o) == 1:
-                break
+        await strobe(harness)
 
 
 async def after_publish(harness: Harness) -> None:
@@ -583,11 +635,12 @@ async def after_publish(harness: Harness) -> None:
 @cocotb.test()
 async def estimator_random_traffic(dut):
     """Random records with backpressure, every record class, N, commits and temperatures under traffic."""
-    harness = await bring_up(dut, seed=11)
+    harness = await bring_up(dut, seed=13)
     generator = harness.random
     traffic = cocotb.start_soon(harness.traffic())
 
     lengths = [256, 1000, 300, 777, 256, 2048, 400]
+    distances: set[int] = set()
     for step in range(36):
         await after_publish(harness)
         await harness.check_interval(energy=step % 4 == 3)
@@ -595,7 +648,14 @@ async def estimator_random_traffic(dut):
         action = step % 6
         if action == 0:
             length = lengths[(step // 6) % len(lengths)]
-            await harness.configure(R.PMC_PWE_INTERVAL, length)
+            if step % 12 == 0:
+                # new N seen 43, 42 or 41 cycles before a boundary, around the w+42 rule
+                lead = harness.configure_before_boundary
+                distance = await lead(R.PMC_PWE_INTERVAL, length, 43 - (step // 12) % 3)
+                harness.stats[f"interval write seen {distance} cycles before a boundary"] += 1
+                distances.add(distance)
+            else:
+                await harness.configure(R.PMC_PWE_INTERVAL, length)
             if step % 12 == 6:
                 # a second value while the divider is still busy
                 await harness.configure(R.PMC_PWE_INTERVAL, generator.randrange(256, 1200))
@@ -613,6 +673,8 @@ async def estimator_random_traffic(dut):
             await harness.commit_leakage()
         elif action == 3:
             await harness.set_temperatures([generator.randrange(4096) for _ in range(NUM_DOMAINS)])
+            # the energy counters stop while ENABLE is low
+            await harness.configure(R.PMC_GLB_CTRL, 0 if step % 12 == 9 else R.PMC_CTRL_ENABLE)
         elif action == 4:
             await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(generator))
             domain = generator.randrange(NUM_DOMAINS)
@@ -641,9 +703,12 @@ async def estimator_random_traffic(dut):
         harness.fail("no gap counted in the run")
     if not harness.model.stale_boundaries:
         harness.fail("no core went stale in the run")
-    lengths_seen = {p.slot.length for p in harness.model.estimator.history}
-    if len(lengths_seen) < 4:
-        harness.fail(f"interval lengths in force {sorted(lengths_seen)}, expected changes both ways")
+    if not {41, 42} <= distances:
+        harness.fail(f"interval writes seen {sorted(distances)} cycles before a boundary, 41 and 42 wanted")
+    lengths = [p.slot.length for p in harness.model.estimator.history]
+    steps = {(new > old) - (new < old) for old, new in zip(lengths, lengths[1:])}
+    if not {1, -1} <= steps:
+        harness.fail(f"interval lengths in force {lengths}, expected changes both ways")
     harness.finish()
 
 
@@ -662,6 +727,9 @@ async def estimator_reset_mid_traffic(dut):
     traffic.cancel()
     await harness.reset()
     await harness.env.cycles(40)
+    harness.advance()
+    if not harness.model.malformed or harness.model.malformed[0] > 2:
+        harness.fail(f"the tail of the cut record was not framed as malformed: {harness.model.malformed[:2]}")
     await harness.check_interval(energy=True)
     harness.stats["cut records"] += 1
 
@@ -765,7 +833,7 @@ class AccuracyMeter:
         percent = 100 * self.worst
         line = f"target2: worst relative error {percent:.4f} % over {self.samples} samples (make test)"
         print(line)
-        self.LOG.info("%s; %s; worst at %s; %d values below the smallest dynamic estimate",
+        LOG.info("%s; %s; worst at %s; %d values below the smallest dynamic estimate",
                                    self.name, line, self.worst_case, self.below_range)
         RESULTS_DIR.mkdir(parents=True, exist_ok=True)
         (RESULTS_DIR / f"{self.name}.txt").write_text(
@@ -784,9 +852,7 @@ async def directed_traffic(harness: Harness, plan) -> None:
     dut = harness.dut
     source = harness.env.telemetry
     while True:
-        await FallingEdge(dut.clk_i)
-        if harness.cycle0 is None or as_int(dut.interval_strobe_o) != 1:
-            continue
+        await strobe(harness)
         number = as_int(dut.interval_number_o)
         for core, deltas in plan(number).items():
             source.send_nowait(core, number, deltas)
@@ -844,9 +910,9 @@ async def target2_unknown_point(dut):
     harness = await accuracy_setup(dut, seed=31)
     meter = AccuracyMeter(harness, "target2_unknown_point")
     traffic = cocotb.start_soon(directed_traffic(harness, random_plan(harness.random, quiet_cluster=0)))
+    # N = 65,536 is measured in the voltage sweep
     for length in (256, 400, 1000, 4096, 300, 2000):
         await accuracy_round(harness, meter, length, 3, quiet_domain=0)
-    await accuracy_round(harness, meter, 0x20000, 1, quiet_domain=0)
     traffic.cancel()
     meter.report()
     if meter.samples == 0:

@@ -748,6 +748,52 @@ async def commit_write_meets_answer(dut):
 
 
 @cocotb.test()
+async def w1c_meets_commit_answer(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(17)
+    length = 512
+    done_bit = 1 << model.INT["TBL_DONE"]
+    await set_interval(env, check, length)
+    for point in range(regmap.NUM_LEAK_POINTS):
+        await check.write(f"LEAK[{point}]", generator.getrandbits(16))
+    await check.write("INT_ENABLE", done_bit)
+    irq = env.trace("irq_o")
+
+    # measure the answer cycle as in commit_write_meets_answer
+    await wait_strobe(env, length + 10)
+    await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+    boundary = await wait_strobe(env, length + 10)
+    await env.cycles(300)
+    rise = irq.first(1, boundary)
+    if rise is None:
+        check.fail("leakage commit never answered")
+        check.finish()
+    delay = rise - 2 - boundary
+    check.registers.answer("TBL", 0, "done")
+    await check.write("INT_ENABLE", 0)
+
+    # TBL_DONE[0] is already set; clear it around the next answer
+    for offset in range(-2, 3):
+        base = await wait_strobe(env, length + 10)
+        await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+        answer = base + length + delay
+        completion = await w1c_completing_in(env, answer + offset, regmap.PMC_GLB_TBL_DONE, regmap.PMC_TBL_LEAK)
+        check.registers.answer("TBL", 0, "done")
+        if completion.cycle > answer:
+            check.registers.write(regmap.PMC_GLB_TBL_DONE, regmap.PMC_TBL_LEAK)
+        await env.clock_reset.to_cycle(answer + 4)
+        await check.read("TBL_DONE")
+        await check.read("TBL_COMMIT")
+
+        # restore the set bit for the next collision
+        if not check.registers.get("TBL_DONE"):
+            await check.write("TBL_COMMIT", regmap.PMC_TBL_LEAK)
+            await poll_until(env, check, "TBL_COMMIT", regmap.PMC_TBL_LEAK, 0, length + 400)
+            check.registers.answer("TBL", 0, "done")
+    check.finish()
+
+
+@cocotb.test()
 async def irq_timing(dut):
     env, check, _ = await bring_up(dut)
     await set_interval(env, check, 65536)

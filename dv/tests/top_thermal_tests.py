@@ -12,7 +12,7 @@ from collections import defaultdict
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
 DV = Path(__file__).resolve().parents[1]
 for folder in (DV / "common", DV / "model", DV / "tests"):
@@ -353,6 +353,8 @@ async def random_sensor_traffic(dut):
         if phase == 1:
             # back to back, one sensor at a time, no valid gaps
             env.thermal.source.clear_pause_generator()
+            # the source keeps its pause flag when the generator is removed mid-gap
+            env.thermal.source.pause = False
             for sensor in generator.sample(range(SENSORS), 12):
                 for _ in range(generator.randint(2, 9)):
                     send(env, sensor, generator.randint(degrees(70), degrees(110)), generator)
@@ -390,7 +392,11 @@ async def hot_hysteresis_short_period(dut):
             for sensor in sensors:
                 send(env, sensor, raw_for(degrees(temperature)))
         await drain(env)
-        await wait_boundaries(env, 2)
+        await wait_boundaries(env, 1)
+        # back-to-back reads whose setup cycles straddle the publication six cycles after the boundary
+        for _ in range(8):
+            await read(env, "TSN_STATUS")
+        await wait_boundaries(env, 1)
         await env.cycles(8)
         status = await read(env, "TSN_STATUS")
         word = await read(env, f"TSN_DOMAIN_TEMP[{domain}]")
@@ -407,6 +413,40 @@ async def hot_hysteresis_short_period(dut):
     gaps = [b - a for a, b in zip(bench.boundaries, bench.boundaries[1:])][3:]
     if not gaps or set(gaps) != {SHORT_INTERVAL}:
         bench.fail(f"boundaries not {SHORT_INTERVAL} apart: {sorted(set(gaps))}")
+    await bench.settle()
+    env.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def calibration_next_record(dut):
+    """A calibration write lands between back-to-back records of its sensor and applies from the next one."""
+    generator = random.Random(21)
+    env, bench, _ = await bring_up(dut)
+    await short_interval(env)
+    await write(env, "TSN_CRITICAL", TEMP_MAX)
+    for domain in range(DOMAINS):
+        sensor = SENSORS_PER_DOMAIN * domain + generator.randrange(SENSORS_PER_DOMAIN)
+        raw = generator.randint(600, 900)
+        for _ in range(24):
+            send(env, sensor, raw)
+        # the write goes out while a few records are still queued behind it
+        remaining = generator.randint(2, 6)
+        while env.thermal.source.count() > remaining:
+            await RisingEdge(dut.clk_i)
+        gain = generator.choice((0x0800, 0x1800, 0x1C00))
+        offset = generator.randint(-100, 100)
+        await write(env, regmap.PMC_SENSOR_CAL(sensor), ((offset & 0xFFF) << 16) | gain)
+        await read(env, regmap.PMC_SENSOR_CAL(sensor))
+        await drain(env)
+        await wait_boundaries(env, 2)
+        await env.cycles(8)
+        word = await read(env, f"TSN_DOMAIN_TEMP[{domain}]")
+        new = calibrate(raw, gain, offset)
+        LOG.info("sensor %d raw %d: old sample %d, new sample %d, domain temperature %d",
+                 sensor, raw, raw, new, word & 0xFFF)
+        if word & 0xFFF in (raw & 0xFFF, new & 0xFFF):
+            bench.fail(f"sensor {sensor}: the write did not land between records, so the case proves nothing")
     await bench.settle()
     env.finish()
     bench.finish()
@@ -542,10 +582,14 @@ async def unwritten_ram_and_reset(dut):
             for _ in range(2):
                 send(env, sensor, raw_for(degrees(45 + 5 * round_number)))
         await env.cycles(generator.randint(100, 500))
+        # a cool record follows the hot one on the bus, so no hot record crosses the reset
+        env.thermal.clear()
+        send(env, 6, raw_for(degrees(20)))
+        while not env.thermal.source.empty():
+            await RisingEdge(dut.clk_i)
         await env.clock_reset.assert_reset()
         await env.cycles(generator.randint(1, 5))
-        # the source keeps its queue, so a record waits at the port and is taken in cycle 0
-        env.thermal.clear()
+        # the source is not reset, so a record waits at the port and is taken in cycle 0
         send(env, 7, raw_for(degrees(20)))
         await env.clock_reset.release_reset()
         await write(env, "TSN_CRITICAL", degrees(40))

@@ -65,7 +65,7 @@ module pmc_lim
   logic                   sample;
   logic     [RunStages:1] run_q;
   logic                   tick_q;
-  // alert level and minimum are read live at issue
+  // the alphas and the alert level are taken from cfg_i where they are used
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_lim_t               cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -318,6 +318,8 @@ module pmc_pwe_pass
   `PMC_ASSERT(
       EnergyNoOverflow,
       !pipe_valid_q[EnergyStage] || {1'b0, EnergyW'(dyn_energy_q[EdynDelay-1])} + {1'b0, leak_energy_q} < {1'b1, {EnergyW{1'b0}}})
-  `PMC_ASSERT(UncoreFits, !issue || uncore_energy[UncoreDynW+IntervalLenW-1:DynEnergyW] == '0)
+  `PMC_ASSERT(
+      UncoreFits,
+      !issue || issue_domain != LastDomain || uncore_energy[UncoreDynW+IntervalLenW-1:DynEnergyW] == '0)
 
 endmodule

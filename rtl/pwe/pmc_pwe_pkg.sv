@@ -38,7 +38,7 @@ package pmc_pwe_pkg;
   localparam int unsigned WeightFracW = 16;
   localparam int unsigned LeakIdxW = 3;
 
-  // boundary to pass start: the last record of the summed interval is in its slot
+  // pass start after a boundary, when every record of the summed interval is written
   localparam int unsigned PassStartDelay = 9;
   // RAM row address
   localparam int unsigned RowW = 8;

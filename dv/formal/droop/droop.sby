@@ -1,16 +1,28 @@
 [tasks]
-bmc
+compare
+monitors
+response
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+compare: mode bmc
+compare: depth 1
+monitors: mode bmc
+monitors: depth 6
+response: mode bmc
+response: depth 40
 
 [engines]
-abc bmc3
+compare: smtbmc yices
+monitors: smtbmc bitwuzla
+response: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_cpm_pkg.sv pmc_cpm_min.sv pmc_cpm.sv pmc_drp_cluster.sv pmc_drp.sv droop_formal.sv --top droop_formal
-prep -top droop_formal
+compare: read_slang -D FORMAL -I . pmc_pkg.sv pmc_cpm_pkg.sv droop_compare.sv --top droop_compare
+compare: prep -top droop_compare
+monitors: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_cpm_pkg.sv pmc_cpm_min.sv pmc_cpm.sv droop_formal.sv --top droop_formal
+monitors: prep -top droop_formal
+response: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_drp_cluster.sv pmc_drp.sv droop_response.sv --top droop_response
+response: prep -top droop_response
 
 [files]
 ../../../rtl/common/pmc_assert.svh
@@ -21,4 +33,6 @@ prep -top droop_formal
 ../../../rtl/cpm/pmc_cpm.sv
 ../../../rtl/drp/pmc_drp_cluster.sv
 ../../../rtl/drp/pmc_drp.sv
+droop_compare.sv
 droop_formal.sv
+droop_response.sv

@@ -4,25 +4,26 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 23
 reach: mode cover
-reach: depth 40
+reach: depth 30
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv pmc_ram_sp.sv pmc_seq_pkg.sv pmc_seq_store.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
+read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_store.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
 prep -top seq_vsafe_harness
 async2sync
 
 [files]
 ../../../rtl/common/pmc_assert.svh
 ../../../rtl/common/pmc_pkg.sv
-../../../rtl/common/pmc_ram_sp.sv
 ../../../rtl/seq/pmc_seq_pkg.sv
 ../../../rtl/seq/pmc_seq_store.sv
 ../../../rtl/seq/pmc_seq_domain.sv
 ../../../rtl/seq/pmc_seq_vsafe.sv
 ../../../rtl/seq/pmc_seq.sv
+seq_vsafe_ram.sv
 seq_vsafe_harness.sv

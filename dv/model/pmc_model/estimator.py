@@ -13,33 +13,34 @@ from .evt import NUM_CORES, NUM_EVENTS, Beat, TelemetryModel
 # Constants
 # =============================================================================
 
-NUM_DOMAINS = 9
-NUM_CLUSTERS = 8
+NUM_DOMAINS       = 9
+NUM_CLUSTERS      = 8
 CORES_PER_CLUSTER = 8
-NUM_COEFFICIENTS = NUM_CORES * NUM_EVENTS
-NUM_LEAK_POINTS = 64
-UNCORE = 8
+NUM_COEFFICIENTS  = NUM_CORES * NUM_EVENTS
+NUM_LEAK_POINTS   = 64
+UNCORE            = 8
 
-RECIP_NUMERATOR = 819_200_000_000
-PERIOD_CONST    = 11_258_999
-VSQ_UNKNOWN     = 47_186
-VID_UNKNOWN     = 150
-VINV_UNKNOWN    = 36_409
+RECIP_NUMERATOR   = 819_200_000_000
+PERIOD_CONST      = 11_258_999
+VSQ_UNKNOWN       = 47_186
+VID_UNKNOWN       = 150
+VINV_UNKNOWN      = 36_409
 
-INTERVAL_RESET  = 400
-INTERVAL_MIN    = 256
-INTERVAL_MAX    = 65_536
-DIVIDER_CYCLES  = 40
-ENERGY_DELAY    = 7
-FILL_DELAY      = 9
-PUBLISH_DELAY   = 39
-LEAK_SCALE_UNITY = 0x1000
-COPY_WINDOW     = 256
+INTERVAL_RESET    = 400
+INTERVAL_MIN      = 256
+INTERVAL_MAX      = 65_536
+DIVIDER_CYCLES    = 40
+ENERGY_DELAY      = 7
+FILL_DELAY        = 9
+PUBLISH_DELAY     = 39
+LEAK_SCALE_UNITY  = 0x1000
 
-POWER_MAX   = (1 << 52) - 1
-ENERGY_BITS = 64
-NUMBER_MODULO = 256
+# a reset this soon after a bank flip may cut the background copy
+COPY_WINDOW       = 256
 
+POWER_MAX         = (1 << 52) - 1
+ENERGY_BITS       = 64
+NUMBER_MODULO     = 256
 
 def reciprocal(length: int) -> int:
     return RECIP_NUMERATOR // length

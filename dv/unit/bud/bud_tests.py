@@ -279,9 +279,17 @@ async def abort_and_commit_in_flight(dut):
     await bench.idle(1)
     bench.inputs.commit = False
     await bench.idle(PASS_CYCLES)
-    # a request issued in the commit cycle itself, with the old floor sum
-    await bench.run_pass(0x0800)
-    await bench.cycle_with(bench.make(boundary=True, tick=True, commit=False))
+    # a start in the commit cycle latches the old table, one a cycle later the new one
+    bench.inputs.table = [Entry(e.weight, max(e.cap, 0x1400), 0x1400) for e in raised]
+    bench.inputs.commit = True
+    await bench.idle(2)
+    await bench.cycle_with(bench.make(start=True, budget=0x0800, boundary=True, tick=True))
+    assert bench.model.pass_floors == [0x1000] * bench.domains
+    await bench.cycle_with(bench.make(start=True, budget=0x0800, commit=False))
+    bench.inputs.commit = False
+    assert bench.model.pass_floors == [0x1400] * bench.domains
+    assert bench.model.pass_budget == 0x1400 * bench.domains
+    await bench.idle(PASS_CYCLES + 2)
     assert len(bench.published) == 4
 
 

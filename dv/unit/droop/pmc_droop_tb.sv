@@ -5,60 +5,60 @@
 module pmc_droop_tb
   import pmc_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [NumMonitors*MonCodeW-1:0]      mon_code_i,
-  input  logic [NumClusters*MonCodeW-1:0]      warning_threshold_i,
-  input  logic [NumClusters*MonCodeW-1:0]      emergency_threshold_i,
+    input logic [NumMonitors*MonCodeW-1:0] mon_code_i,
+    input logic [NumClusters*MonCodeW-1:0] warning_threshold_i,
+    input logic [NumClusters*MonCodeW-1:0] emergency_threshold_i,
 
-  input  logic [SkipW-1:0]                     emergency_level_i,
-  input  logic [CycleW-1:0]                    hold_i,
-  input  logic [SkipW-1:0]                     release_step_i,
-  input  logic [CycleW-1:0]                    dwell_i,
-  input  logic [SkipW-1:0]                     escalate_step_i,
-  input  logic [ThrottleW-1:0]                 emergency_throttle_i,
-  input  logic [ThrottleW-1:0]                 warning_throttle_i,
-  input  logic [SkipW-1:0]                     fallback_i,
+    input logic [    SkipW-1:0] emergency_level_i,
+    input logic [   CycleW-1:0] hold_i,
+    input logic [    SkipW-1:0] release_step_i,
+    input logic [   CycleW-1:0] dwell_i,
+    input logic [    SkipW-1:0] escalate_step_i,
+    input logic [ThrottleW-1:0] emergency_throttle_i,
+    input logic [ThrottleW-1:0] warning_throttle_i,
+    input logic [    SkipW-1:0] fallback_i,
 
-  input  logic                                 table_valid_i,
-  input  logic                                 table_write_i,
-  input  logic [TableAddrW-1:0]                table_address_i,
-  input  logic [DataW-1:0]                     table_write_data_i,
-  output logic                                 table_ready_o,
-  output logic [DataW-1:0]                     table_read_data_o,
+    input  logic                  table_valid_i,
+    input  logic                  table_write_i,
+    input  logic [TableAddrW-1:0] table_address_i,
+    input  logic [     DataW-1:0] table_write_data_i,
+    output logic                  table_ready_o,
+    output logic [     DataW-1:0] table_read_data_o,
 
-  input  logic                                 min_clear_i,
-  input  logic [NumClusters-1:0]               div_failed_i,
+    input logic                   min_clear_i,
+    input logic [NumClusters-1:0] div_failed_i,
 
-  output logic [NumMonitors-1:0]               emergency_o,
-  output logic [NumMonitors-1:0]               warning_o,
-  output logic [NumClusters-1:0]               emergency_now_o,
-  output logic [NumCores*MonCodeW-1:0]         core_live_o,
-  output logic [NumCores*MonCodeW-1:0]         core_lowest_o,
-  output logic [NumClusters*MonCodeW-1:0]      cluster_live_o,
-  output logic [NumClusters*MonCodeW-1:0]      cluster_lowest_o,
+    output logic [         NumMonitors-1:0] emergency_o,
+    output logic [         NumMonitors-1:0] warning_o,
+    output logic [         NumClusters-1:0] emergency_now_o,
+    output logic [   NumCores*MonCodeW-1:0] core_live_o,
+    output logic [   NumCores*MonCodeW-1:0] core_lowest_o,
+    output logic [NumClusters*MonCodeW-1:0] cluster_live_o,
+    output logic [NumClusters*MonCodeW-1:0] cluster_lowest_o,
 
-  output logic [NumClusters*SkipW-1:0]         skip_ratio_o,
-  output logic [NumCores*ThrottleW-1:0]        throttle_o,
-  output logic [NumClusters-1:0]               busy_o,
-  output logic [NumClusters*2-1:0]             state_o,
-  output logic [NumClusters*SkipW-1:0]         status_skip_o,
-  output logic                                 droop_event_o
+    output logic [ NumClusters*SkipW-1:0] skip_ratio_o,
+    output logic [NumCores*ThrottleW-1:0] throttle_o,
+    output logic [       NumClusters-1:0] busy_o,
+    output logic [     NumClusters*2-1:0] state_o,
+    output logic [ NumClusters*SkipW-1:0] status_skip_o,
+    output logic                          droop_event_o
 );
 
-  cfg_cpm_t    cfg_cpm;
-  cfg_drp_t    cfg_drp;
-  table_req_t  table_req;
-  table_rsp_t  table_rsp;
-  cpm_status_t cpm_status;
-  drp_status_t drp_status;
+  cfg_cpm_t                                     cfg_cpm;
+  cfg_drp_t                                     cfg_drp;
+  table_req_t                                   table_req;
+  table_rsp_t                                   table_rsp;
+  cpm_status_t                                  cpm_status;
+  drp_status_t                                  drp_status;
 
-  logic [NumMonitors-1:0]              mon_emergency;
-  logic [NumMonitors-1:0]              mon_warning;
-  logic [NumClusters-1:0]              cluster_emergency_now;
-  logic [NumClusters-1:0][SkipW-1:0]   skip_ratio;
-  logic [NumCores-1:0][ThrottleW-1:0]  throttle;
+  logic        [NumMonitors-1:0]                mon_emergency;
+  logic        [NumMonitors-1:0]                mon_warning;
+  logic        [NumClusters-1:0]                cluster_emergency_now;
+  logic        [NumClusters-1:0][    SkipW-1:0] skip_ratio;
+  logic        [   NumCores-1:0][ThrottleW-1:0] throttle;
 
   // ===========================================================================
   // Configuration
@@ -78,41 +78,41 @@ module pmc_droop_tb
   assign cfg_drp.warning_throttle   = warning_throttle_i;
   assign cfg_drp.fallback           = fallback_i;
 
-  assign table_req.valid      = table_valid_i;
-  assign table_req.write      = table_write_i;
-  assign table_req.address    = table_address_i;
-  assign table_req.write_data = table_write_data_i;
+  assign table_req.valid            = table_valid_i;
+  assign table_req.write            = table_write_i;
+  assign table_req.address          = table_address_i;
+  assign table_req.write_data       = table_write_data_i;
 
   // ===========================================================================
   // Droop pair, wired as in the top level
   // ===========================================================================
 
   pmc_cpm u_cpm (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .mon_code_i      (mon_code_i),
-    .cfg_i           (cfg_cpm),
-    .table_i         (table_req),
-    .table_o         (table_rsp),
-    .min_clear_i     (min_clear_i),
-    .emergency_o     (mon_emergency),
-    .warning_o       (mon_warning),
-    .emergency_now_o (cluster_emergency_now),
-    .status_o        (cpm_status)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mon_code_i     (mon_code_i),
+      .cfg_i          (cfg_cpm),
+      .table_i        (table_req),
+      .table_o        (table_rsp),
+      .min_clear_i    (min_clear_i),
+      .emergency_o    (mon_emergency),
+      .warning_o      (mon_warning),
+      .emergency_now_o(cluster_emergency_now),
+      .status_o       (cpm_status)
   );
 
   pmc_drp u_drp (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_drp),
-    .emergency_i     (mon_emergency),
-    .warning_i       (mon_warning),
-    .emergency_now_i (cluster_emergency_now),
-    .div_failed_i    (div_failed_i),
-    .skip_ratio_o    (skip_ratio),
-    .throttle_o      (throttle),
-    .busy_o          (busy_o),
-    .status_o        (drp_status)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_drp),
+      .emergency_i    (mon_emergency),
+      .warning_i      (mon_warning),
+      .emergency_now_i(cluster_emergency_now),
+      .div_failed_i   (div_failed_i),
+      .skip_ratio_o   (skip_ratio),
+      .throttle_o     (throttle),
+      .busy_o         (busy_o),
+      .status_o       (drp_status)
   );
 
   // ===========================================================================

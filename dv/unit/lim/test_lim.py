@@ -8,8 +8,6 @@ import os
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
@@ -30,17 +28,17 @@ TESTS = [
 ]
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_lim(testcase: str) -> None:
+def test_lim() -> None:
+    # One build for every test, because the limiter's build dominates its run time
     ran = run_cocotb(
         toplevel="pmc_lim",
         filelist="rtl/lim/pmc_lim.f",
         test_module=HERE / "lim_tests.py",
-        testcase=testcase,
+        testcase=TESTS,
         build_name="unit_lim",
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE)] + sys.path)},
     )
-    assert ran == 1
+    assert ran == len(TESTS)
 
 
 def test_lim_chain() -> None:

@@ -9,7 +9,6 @@ import random
 from pathlib import Path
 
 import cocotb
-import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -20,12 +19,9 @@ from pwe_model import (
     NUM_EVENTS,
     LeakAxis,
     OpPoint,
-    PassInputs,
     PweConfig,
     PweModel,
-    domain_pass,
     float_power,
-    recip,
 )
 
 CLOCK_NS = 2.5
@@ -91,6 +87,10 @@ def field(value: int, lsb: int, bits: int) -> int:
     return (value >> lsb) & ((1 << bits) - 1)
 
 
+def unpack_record(value: int) -> tuple[int, int, list[int]]:
+    return field(value, 200, 6), field(value, 192, 8), [field(value, 12 * e, 12) for e in range(NUM_EVENTS)]
+
+
 def unpack_estimate(value: int) -> dict:
     return {
         "valid": field(value, 1037, 1),
@@ -107,8 +107,10 @@ def unpack_estimate(value: int) -> dict:
 
 
 class Bench:
-    def __init__(self, dut, seed: int) -> None:
+    def __init__(self, dut, seed: int, chain: bool = False) -> None:
         self.dut = dut
+        self.chain = chain
+        self.stream: list[tuple[int, int, int, int]] = []
         self.rng = random.Random(seed)
         self.model = PweModel()
         self.cfg = PweConfig()
@@ -155,6 +157,7 @@ class Bench:
         self.model.reset()
         self.boundary_at = None
         self.record_queue.clear()
+        self.stream.clear()
         self.table_active = None
         self.table_ops.clear()
         self.coef_commit = [0] * NUM_CLUSTERS
@@ -167,8 +170,15 @@ class Bench:
         dut = self.dut
         dut.enable_i.value = self.enable
         dut.cfg_i.value = pack_cfg(self.cfg)
-        dut.record_valid_i.value = 0
-        dut.record_i.value = 0
+        if self.chain:
+            dut.tlm_tvalid_i.value = 0
+            dut.tlm_tdata_i.value = 0
+            dut.tlm_tlast_i.value = 0
+            dut.tlm_tid_i.value = 0
+            dut.tlm_tuser_i.value = 0
+        else:
+            dut.record_valid_i.value = 0
+            dut.record_i.value = 0
         dut.oppoint_i.value = pack_oppoints(self.oppoints)
         dut.thermal_i.value = pack_thermal(self.temps)
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
@@ -177,11 +187,6 @@ class Bench:
         dut.table_i.value = 0
 
     def check(self, condition: bool, message: str) -> None:
-        if not condition and os.environ.get("PWE_DEBUG"):
-            est, inp = self.model.passes[-1]
-            sums = int(self.dut.u_energy.sum_q.value)
-            self.dut._log.error(f"{message}\nmodel energies {inp.energies}\nn {inp.n} r {inp.r} points {inp.points} temps {inp.temps} axis {inp.axis} scales {inp.scales} valid {inp.table_valid} \n dut sums {[(sums >> (35*c)) & ((1<<35)-1) for c in range(8)]} model sums {[sum(inp.energies[8*c:8*c+8]) for c in range(8)]}")
-            raise AssertionError(message)
         if not condition:
             self.errors.append(f"cycle {self.cycle}: {message}")
             assert len(self.errors) < 20, "\n".join(self.errors)
@@ -231,6 +236,28 @@ class Bench:
             deltas = [self.rng.getrandbits(12) for _ in range(NUM_EVENTS)]
         self.record_queue.append((core, self.collecting, deltas))
 
+    def queue_stream(self) -> None:
+        """Cores send their records as three beats, with late and duplicate ones."""
+        if self.collecting is None or len(self.stream) > 6 or self.rng.random() > self.record_rate:
+            return
+        remaining = [k for k in range(NUM_CORES) if k not in self.sent]
+        if not remaining:
+            return
+        core = self.rng.choice(remaining)
+        self.sent.add(core)
+        if self.rng.random() > self.send_fraction:
+            return
+        number = self.collecting
+        roll = self.rng.random()
+        if roll < 0.05:
+            number = (number - 1) & 0xFF
+        elif roll < 0.1:
+            self.sent.discard(core)
+        deltas = [self.rng.getrandbits(12) for _ in range(NUM_EVENTS)]
+        word = pack_array(deltas, 12)
+        for j in range(3):
+            self.stream.append(((word >> (64 * j)) & ((1 << 64) - 1), int(j == 2), core, number))
+
     def queue_single_event(self) -> None:
         """Core 0 reports one event, every other core reports none."""
         self.sent = set(range(NUM_CORES))
@@ -273,12 +300,15 @@ class Bench:
             self.temps[self.rng.randrange(NUM_DOMAINS)] = self.rng.randint(-2048, 2047)
 
         record = None
-        if self.record_gap > 0:
-            self.record_gap -= 1
-        self.queue_records()
-        if self.record_queue and self.record_gap == 0:
-            record = self.record_queue.pop(0)
-            self.record_gap = self.record_spacing
+        if self.chain:
+            self.queue_stream()
+        else:
+            if self.record_gap > 0:
+                self.record_gap -= 1
+            self.queue_records()
+            if self.record_queue and self.record_gap == 0:
+                record = self.record_queue.pop(0)
+                self.record_gap = self.record_spacing
         table_valid, table_write, table_address, table_data = self.next_table_request()
 
         dut.enable_i.value = self.enable
@@ -288,14 +318,27 @@ class Bench:
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
         dut.leak_commit_i.value = self.leak_commit
         dut.coef_commit_i.value = pack_array(self.coef_commit, 1)
-        dut.record_valid_i.value = int(record is not None)
-        dut.record_i.value = pack_record(*record) if record else 0
+        if self.chain:
+            beat = self.stream[0] if self.stream and self.rng.random() < 0.8 else None
+            dut.tlm_tvalid_i.value = int(beat is not None)
+            if beat is not None:
+                dut.tlm_tdata_i.value, dut.tlm_tlast_i.value, dut.tlm_tid_i.value, dut.tlm_tuser_i.value = beat
+        else:
+            dut.record_valid_i.value = int(record is not None)
+            dut.record_i.value = pack_record(*record) if record else 0
         dut.table_i.value = pack_table(table_valid, table_write, table_address, table_data)
 
         await ReadOnly()
 
         # outputs of this cycle
-        ready = int(dut.record_ready_o.value)
+        if self.chain:
+            if beat is not None and int(dut.tlm_tready_o.value):
+                self.stream.pop(0)
+            ready = int(dut.u_pwe.record_ready_o.value)
+            if int(dut.u_pwe.record_valid_i.value) and ready:
+                record = unpack_record(int(dut.u_pwe.record_i.value))
+        else:
+            ready = int(dut.record_ready_o.value)
         timebase = int(dut.timebase_o.value)
         estimate = unpack_estimate(int(dut.estimate_o.value))
         status = int(dut.status_o.value)
@@ -321,16 +364,7 @@ class Bench:
             record if (record is not None and ready) else None,
         )
 
-        if os.environ.get("PWE_DEBUG") and self.cycle > 7000:
-            ew = int(dut.energy_write.value)
-            if ew >> 39:
-                dut._log.info(f"dut write cycle {self.cycle} core {(ew>>33)&63} parity {(ew>>32)&1}")
-            if record is not None:
-                dut._log.info(f"record taken cycle {self.cycle} core {record[0]} number {record[1]}")
-            if out.boundary:
-                dut._log.info(f"boundary cycle {self.cycle} number {out.number}")
-            if self.model.pass_at is not None and self.cycle == self.model.pass_at:
-                dut._log.info(f"pass start {self.cycle}")
+        # time base and status
         self.check(field(timebase, 10, 1) == out.boundary, f"boundary {field(timebase, 10, 1)} != {out.boundary}")
         self.check(field(timebase, 9, 1) == out.tick, "tick")
         self.check(field(timebase, 8, 1) == out.thermal, "thermal")
@@ -389,7 +423,8 @@ class Bench:
         if out.boundary:
             self.boundary_at = self.cycle
             self.boundary_number = out.number
-        if self.boundary_at is not None and self.cycle == self.boundary_at + 1:
+        delay = 0 if self.chain else 1
+        if self.boundary_at is not None and self.cycle == self.boundary_at + delay:
             self.collecting = self.boundary_number
             self.sent.clear()
             self.record_queue = [r for r in self.record_queue if r[1] == self.collecting]
@@ -569,7 +604,6 @@ async def accuracy(dut):
 
     # every case drives passes through the RTL, each compared with float64
     cases = [
-        (65536, "one", VSQ_045),
         (256, "max", VSQ_120),
         (256, "one", VSQ_045),
         (400, "random", None),
@@ -577,21 +611,16 @@ async def accuracy(dut):
         (256, "random", VSQ_120),
         (1000, "one", VSQ_120),
         (16384, "random", None),
+        (65536, "one", VSQ_045),
     ]
     if os.environ.get("PWE_ACCURACY_CASES"):
-        cases = cases[: int(os.environ["PWE_ACCURACY_CASES"])]
+        cases = cases[-int(os.environ["PWE_ACCURACY_CASES"]) :]
 
     bench.point_rate = 0.0
     for n, coef_mode, vsq in cases:
         bench.record_rate = 0.0
         bench.single_event = False
-        bench.cfg.interval_len = n
         bench.random_config()
-        for c in range(NUM_CLUSTERS):
-            bench.queue_coefficients(c, coef_mode)
-        await bench.run_until(lambda: not bench.table_ops and bench.table_active is None, 30000)
-        bench.seed_leak_table()
-        await bench.commit(list(range(NUM_CLUSTERS)), leak=True)
         for d in range(NUM_DOMAINS):
             if vsq is None:
                 bench.oppoints[d] = bench.random_oppoint()
@@ -601,16 +630,23 @@ async def accuracy(dut):
             else:
                 bench.oppoints[d] = OpPoint(1, 150, VSQ_120, VINV_120)
             bench.temps[d] = rng.randint(-2048, 2047)
-        if coef_mode == "one" and vsq == VSQ_045:
-            # the smallest nonzero estimate: no leakage in cluster 0
-            bench.single_event = True
+        single = coef_mode == "one" and vsq == VSQ_045
+        if single:
+            # the smallest nonzero estimate: one event of core 0, no leakage in cluster 0
             bench.cfg.leak_scale[0] = 0
-        else:
-            bench.record_rate = 0.5
+        for c in range(NUM_CLUSTERS):
+            bench.queue_coefficients(c, coef_mode)
+        await bench.run_until(lambda: not bench.table_ops and bench.table_active is None, 30000)
+        bench.seed_leak_table()
+        await bench.commit(list(range(NUM_CLUSTERS)), leak=True)
+
+        # the third pass after N is adopted sums a whole interval of length n
+        bench.cfg.interval_len = n
+        bench.single_event = single
+        bench.record_rate = 0.0 if single else 0.5
         await bench.run_until(lambda: bench.model.n == n, 4 * 65536)
-        # the second pass after adoption sums a whole interval of length n
         count = bench.published
-        await bench.run_until(lambda: bench.published >= count + 2, 4 * 65536)
+        await bench.run_until(lambda: bench.published >= count + 3, 4 * 65536)
 
     for estimate, inputs in bench.model.passes:
         reference = float_power(inputs)
@@ -622,9 +658,6 @@ async def accuracy(dut):
             if reference[d] >= 4096.0:
                 continue
             error = abs(value - reference[d]) / reference[d]
-            if os.environ.get("PWE_DEBUG") and d == 0:
-                with open("/tmp/pwe_debug.txt", "a") as debug:
-                    debug.write(f"pass {estimate.number} n {inputs.n} ref {reference[0]:.4e} e {inputs.energies[:8]} p {inputs.points[0]} s {inputs.scales[0]} {estimate.power[0]}\n")
             if reference[d] >= SMALLEST_ESTIMATE:
                 results.append(error)
                 if smallest is None or reference[d] < smallest[0]:

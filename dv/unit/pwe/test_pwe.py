@@ -32,3 +32,12 @@ def test_pwe(testcase):
         testcase=testcase,
         build_name="unit_pwe",
     )
+
+
+def test_evt_pwe_chain():
+    run_cocotb(
+        toplevel="pmc_evt_pwe_tb",
+        filelist="dv/unit/pwe/chain.f",
+        test_module=HERE / "chain_tests.py",
+        build_name="unit_pwe_chain",
+    )
