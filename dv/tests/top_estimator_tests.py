@@ -139,6 +139,7 @@ class Harness:
         self.interrupt_since = 0
         self.checked_intervals: set[int] = set()
         self.apb_latency = 2
+        self.shot_cluster: int | None = None
         self.coefficients = [None] * (NUM_CORES * NUM_EVENTS)
         self.recorder = None
 
@@ -532,7 +533,13 @@ class Harness:
         return frames[:max(budget, 4)]
 
     async def traffic(self, anomalies: bool = True, boundary_shots: bool = True) -> None:
-        """Each core sends the record of the interval that just ended."""
+        """Each core sends the record of the interval that just ended.
+
+        With boundary shots one reserved core, from the cluster named in
+        shot_cluster when set, sends its record so that the third beat falls
+        two cycles before to two cycles after the next boundary. Shots after
+        the boundary carry the next interval's number.
+        """
         dut = self.dut
         source = self.env.telemetry
         shot = 0
@@ -541,8 +548,11 @@ class Harness:
             number = as_int(dut.interval_number_o)
             self.advance()
             length = self.upcoming_boundary() - self.now
+            cluster = self.shot_cluster if self.shot_cluster is not None else self.random.randrange(NUM_CLUSTERS)
+            reserved = 8 * cluster + self.random.randrange(8) if boundary_shots else None
             for frame in self.interval_frames(number, length, anomalies):
-                source.source.send_nowait(frame)
+                if frame.tid != reserved:
+                    source.source.send_nowait(frame)
             if not boundary_shots:
                 continue
             await source.idle()
@@ -553,11 +563,10 @@ class Harness:
             launch = boundary + offset - 3
             if self.now >= launch - 2:
                 continue
-            while self.now < launch:
-                await RisingEdge(dut.clk_i)
+            await self.env.clock_reset.to_cycle(self.cycle0 + launch)
             await Timer(100, unit="ps")
-            core = self.random.randrange(NUM_CORES)
-            source.send_nowait(core, number, self.deltas())
+            source.send_nowait(reserved, number + (offset > 0), self.deltas())
+            self.stats[f"boundary shot {offset:+d}" + (" on a committing cluster" if self.shot_cluster is not None else "")] += 1
 
     def boundary_coverage(self) -> Counter:
         """Third beats of complete records relative to the nearest boundary."""
@@ -566,6 +575,15 @@ class Harness:
         for cycle, outcome, _ in self.model.outcomes:
             for boundary in boundaries:
                 if abs(cycle - boundary) <= 2:
+                    hits[cycle - boundary] += 1
+        return hits
+
+    def commit_edge_coverage(self) -> Counter:
+        """Accepted records of a cluster completing next to that cluster's commit boundary."""
+        hits: Counter = Counter()
+        for boundary, cluster in self.model.estimator.coef_applied:
+            for cycle, outcome, record in self.model.outcomes:
+                if outcome == "accepted" and record.core // 8 == cluster and abs(cycle - boundary) <= 2:
                     hits[cycle - boundary] += 1
         return hits
 
@@ -635,7 +653,7 @@ async def after_publish(harness: Harness) -> None:
 @cocotb.test()
 async def estimator_random_traffic(dut):
     """Random records with backpressure, every record class, N, commits and temperatures under traffic."""
-    harness = await bring_up(dut, seed=13)
+    harness = await bring_up(dut, seed=11)
     generator = harness.random
     traffic = cocotb.start_soon(harness.traffic())
 
@@ -646,6 +664,12 @@ async def estimator_random_traffic(dut):
         await harness.check_interval(energy=step % 4 == 3)
 
         action = step % 6
+
+        # the interval that starts next commits this cluster, so its boundary shot uses it
+        if action == 0:
+            harness.shot_cluster = generator.randrange(NUM_CLUSTERS)
+        elif action == 2:
+            harness.shot_cluster = None
         if action == 0:
             length = lengths[(step // 6) % len(lengths)]
             if step % 12 == 0:
@@ -661,8 +685,7 @@ async def estimator_random_traffic(dut):
                 await harness.configure(R.PMC_PWE_INTERVAL, generator.randrange(256, 1200))
             harness.stats["interval writes"] += 1
         elif action == 1:
-            cluster = generator.randrange(NUM_CLUSTERS)
-            clusters = sorted({cluster, generator.randrange(NUM_CLUSTERS)})
+            clusters = sorted({harness.shot_cluster, generator.randrange(NUM_CLUSTERS)})
             for target in clusters:
                 for _ in range(4):
                     address = 128 * target + generator.randrange(128)
@@ -694,6 +717,10 @@ async def estimator_random_traffic(dut):
     for offset in (-1, 0, 1):
         if not coverage[offset]:
             harness.fail(f"no record completed at boundary offset {offset}")
+    commit_edges = harness.commit_edge_coverage()
+    LOG.info("records next to their cluster's commit boundary %s", dict(commit_edges))
+    if not any(commit_edges[offset] for offset in (-1, 0)) or not any(commit_edges[offset] for offset in (1, 2)):
+        harness.fail(f"no record on both sides of a coefficient commit boundary: {dict(commit_edges)}")
     for outcome in ("accepted", "duplicate", "late"):
         if not outcomes[outcome]:
             harness.fail(f"no {outcome} record in the run")
