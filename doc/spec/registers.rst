@@ -277,7 +277,7 @@ and HI again, or reads between interval boundaries.
      - PWE_STATUS
      - RO
      -
-     - 0
+     - 0x19000
      - [7:0] number of the last interval summed, [24:8] N in force
    * - 0x220 + 4d
      - PWE_LEAK_SCALE[d]
@@ -373,7 +373,7 @@ zero (no sign extension).
      - TSN_DOMAIN_TEMP[d]
      - RO
      -
-     - 0
+     - 0x08000800
      - [11:0] hottest filtered temperature, [27:16] predicted temperature
 
 Limiter registers
@@ -659,7 +659,7 @@ access.
      - SEQ_STATE[d]
      - RO
      -
-     - 0
+     - 0x96000000
      - [4:0] applied entry, [9:5] target entry, [10] busy, [11] operating
        point known, [23:16] lowest possible VID, [31:24] highest possible
        VID
@@ -740,13 +740,13 @@ read per cluster and per core, k = 0 to 63.
      - CPM_CLUSTER_MIN[c]
      - RO
      -
-     - 0
+     - 0xFFFF
      - [7:0] live minimum, [15:8] lowest since cleared, cluster c
    * - 0xA00 + 4k
      - CPM_CORE_MIN[k]
      - RO
      -
-     - 0
+     - 0xFFFF
      - [7:0] live minimum, [15:8] lowest since cleared, core k
 
 Droop response registers

@@ -953,7 +953,7 @@ async def raw_apb(env: TopEnv, setup_cycle: int, address: int, write: bool, data
     raise AssertionError("raw APB transfer never completed")
 
 
-async def first_cycle_access(dut, phase: int) -> None:
+async def first_cycle_access(dut, phase: int, completion: int) -> None:
     env, check, _ = await bring_up(dut)
     traces = {name: env.trace(name) for name in ("tlm_tready_o", "ths_tready_o", "pready_o")}
 
@@ -969,9 +969,9 @@ async def first_cycle_access(dut, phase: int) -> None:
         env.thermal.send_nowait(3, 0x280)
 
         access_cycle, error, data = await raw_apb(env, cycle0 + phase, regmap.PMC_GLB_ID, write=False)
-        if access_cycle != cycle0 + phase + 1 or error != 0 or data != regmap.PMC_GLB_ID_VALUE:
+        if access_cycle != cycle0 + completion or error != 0 or data != regmap.PMC_GLB_ID_VALUE:
             check.fail(f"APB with setup in cycle {phase}: completed in cycle {access_cycle - cycle0}, "
-                       f"PSLVERR {error}, data 0x{data & MASK32:08X}, expected cycle {phase + 1}")
+                       f"PSLVERR {error}, data 0x{data & MASK32:08X}, expected cycle {completion}")
         if traces["pready_o"].values.get(cycle0 - 1) != 0:
             check.fail(f"pready_o {traces['pready_o'].values.get(cycle0 - 1)} in the last reset cycle")
         for name in ("tlm_tready_o", "ths_tready_o"):
@@ -987,11 +987,11 @@ async def first_cycle_access(dut, phase: int) -> None:
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     # setup phase in cycle 0, access phase in cycle 1
-    await first_cycle_access(dut, 0)
+    await first_cycle_access(dut, 0, 1)
 
 
 @cocotb.test()
 async def access_phase_in_cycle_zero(dut):
-    # Assumption: a setup phase in the last reset cycle is legal, because rst_ni is already
-    # high for the master, so the access phase in cycle 0 completes in cycle 0
-    await first_cycle_access(dut, -1)
+    # A setup phase in the last reset cycle is not seen, so cycle 0 is taken as
+    # the capture cycle and the access completes in cycle 1 (APB timing).
+    await first_cycle_access(dut, -1, 1)

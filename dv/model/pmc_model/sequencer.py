@@ -1,0 +1,110 @@
+# =============================================================================
+# sequencer.py : P-state tables, selection and voltage safety
+# =============================================================================
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+ENTRIES = 32
+VID_MAX = 150
+VOLT_BASE = 0.45
+VOLT_STEP = 0.005
+
+# cycle offset from a grant pulse to the goal shown in SEQ_STATE
+SELECTION_DELAY = 3
+
+
+@dataclass(frozen=True)
+class Row:
+    vid: int
+    divider: int
+    nominal: int
+    vsq: int
+    vinv: int
+
+    def words(self) -> tuple[int, int]:
+        word0 = self.vid | self.divider << 8 | self.nominal << 16
+        word1 = self.vsq | self.vinv << 16
+        return word0, word1
+
+
+def volts(vid: int) -> float:
+    return VOLT_BASE + VOLT_STEP * vid
+
+
+def make_row(vid: int, divider: int, nominal: int) -> Row:
+    voltage = volts(vid)
+    vsq = min(round(voltage * voltage * 2 ** 15), 0xFFFF)
+    vinv = min(round(2 ** 14 / voltage), 0xFFFF)
+    return Row(vid=vid, divider=divider, nominal=nominal, vsq=vsq, vinv=vinv)
+
+
+def make_table(vid_base: int = 20, vid_step: int = 4, divider_base: int = 8, divider_step: int = 7,
+               nominal_base: int = 0x100, nominal_step: int = 0x100) -> list[Row]:
+    """A monotonic 32-entry table."""
+    return [
+        make_row(min(vid_base + vid_step * e, VID_MAX), min(divider_base + divider_step * e, 255),
+                 min(nominal_base + nominal_step * e, 0xFFFF))
+        for e in range(ENTRIES)
+    ]
+
+
+def check_table(rows: list[Row]) -> str:
+    """done or refused, as the commit check reads the shadow."""
+    for e, row in enumerate(rows):
+        if row.vid > VID_MAX or row.divider == 0:
+            return "refused"
+        if e and (row.vid < rows[e - 1].vid or row.divider < rows[e - 1].divider):
+            return "refused"
+    return "done"
+
+
+def select(rows: list[Row], request: int, grant: int) -> int:
+    """Highest entry at or below the request whose nominal power fits the grant."""
+    for e in range(min(request, ENTRIES - 1), -1, -1):
+        if rows[e].nominal <= grant:
+            return e
+    return 0
+
+
+def minimum_vid(rows: list[Row], divider: int) -> int | None:
+    """VID of the lowest entry whose divider reaches the given one, None if none does."""
+    for row in rows:
+        if row.divider >= divider:
+            return row.vid
+    return None
+
+
+def safe(rows: list[Row], vid: int, divider: int) -> bool:
+    """Voltage-safety rule for one rail and its applied divider.
+
+    A divider above every entry has no table minimum, so nothing holds it.
+    """
+    needed = minimum_vid(rows, divider)
+    return needed is None or vid >= needed
+
+
+class SequencerModel:
+    """Active tables per domain and the selection after a budget pass."""
+
+    def __init__(self, domains: int = 9) -> None:
+        self.domains = domains
+        self.active: list[list[Row] | None] = [None] * domains
+
+    def reset(self) -> None:
+        self.active = [None] * self.domains
+
+    def commit(self, domain: int, rows: list[Row]) -> str:
+        outcome = check_table(rows)
+        if outcome == "done":
+            self.active[domain] = list(rows)
+        return outcome
+
+    def demand(self, domain: int, request: int) -> int:
+        rows = self.active[domain]
+        return 0 if rows is None else rows[min(request, ENTRIES - 1)].nominal
+
+    def selection(self, domain: int, request: int, grant: int) -> int | None:
+        rows = self.active[domain]
+        return None if rows is None else select(rows, request, grant)
