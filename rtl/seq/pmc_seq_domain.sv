@@ -404,7 +404,7 @@ module pmc_seq_domain
         div_open_q       <= 1'b1;
         div_prev_value_q <= div_value_q;
         div_prev_open_q  <= div_open_q && !(div_match && !div_req_q);
-        div_timer_q      <= timeout_t'(1);
+        div_timer_q      <= timeout_t'(0);
       end
 
       err_div_q <= (err_div_q && !error_clear_i[2]) || div_fire;

@@ -18,10 +18,10 @@ module pmc_ram_sp #(
 );
 
   logic [Bits-1:0] memory_q[8];
-  logic [2:0]      row;
+  logic [     2:0] row;
   logic            used;
 
-  assign row  = {address_i[5], address_i[1:0]};
+  assign row = {address_i[5], address_i[1:0]};
   assign used = address_i[7:6] == 2'b01 ? address_i[4:2] == '0 && address_i[5] :
                 address_i[7:2] == '0;
 

@@ -577,11 +577,11 @@ async def reset_mid_transition(dut):
         await FallingEdge(dut.clk_i)
     rows = [bench.tables[0], bench.tables[8]]
     await bench.reset()
-    for _ in range(2):
-        await FallingEdge(dut.clk_i)
+    # the first table access starts in the first cycle after reset
     assert int(dut.vr_req_valid_o.value) == 0
     for index, d in enumerate([0, 8]):
         await bench.write_table(d, rows[index])
+    assert bench.status(0)["known"] == 0
     answers = await bench.commit((1 << 0) | (1 << 8))
     assert answers[0] == answers[8] == "done"
     dut.enable_i.value = 1
