@@ -26,14 +26,12 @@ from pmc_model.estimator import (  # noqa: E402
     INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel, OperatingPoint, clamp)
 from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
 
-MASK32 = 0xFFFF_FFFF
-NUM_SENSORS = 144
-SENSORS_PER_DOMAIN = 16
-TEMP_MIN, TEMP_MAX = -2048, 2047
-TELEMETRY_INTERRUPTS = (1 << regmap.PMC_INT_TLM_ERROR.bit_length() - 1
-                        | 1 << regmap.PMC_INT_TLM_GAP.bit_length() - 1
-                        | 1 << regmap.PMC_INT_TLM_STALE.bit_length() - 1)
-MAX_FAILURES = 200
+MASK32                  = 0xFFFF_FFFF
+NUM_SENSORS             = 144
+SENSORS_PER_DOMAIN      = 16
+TEMP_MIN, TEMP_MAX      = -2048, 2047
+TELEMETRY_INTERRUPTS    = regmap.PMC_INT_TLM_ERROR | regmap.PMC_INT_TLM_GAP | regmap.PMC_INT_TLM_STALE
+MAX_FAILURES            = 200
 COPY_CYCLES_PER_CLUSTER = 96
 LOG = logging.getLogger("cocotb.estimator")
 
@@ -589,6 +587,12 @@ class Harness:
 
     def finish(self) -> None:
         self.advance()
+        history = self.model.estimator.history
+        self.stats["published domain powers at saturation"] = sum(
+            r.power == (1 << 52) - 1 for inputs in history for r in inputs.results)
+        events = {cycle for cycle, _, _ in self.model.outcomes} | set(self.model.malformed)
+        self.stats["counter clears in a cycle with a counted record"] = len(events & self.model.clear_cycles)
+        self.stats["temperature publications"] = len(self.thermal.log) - 1
         self.env.finish()
         for name, value in sorted(self.stats.items()):
             LOG.info("%-40s %d", name, value)
@@ -699,13 +703,14 @@ async def estimator_random_traffic(dut):
             # the energy counters stop while ENABLE is low
             await harness.configure(R.PMC_GLB_CTRL, 0 if step % 12 == 9 else R.PMC_CTRL_ENABLE)
         elif action == 4:
+            # thermal period of two intervals every other time
+            await harness.configure(R.PMC_PWE_THERMAL, 2 if step % 12 == 4 else 1)
             await harness.configure(R.PMC_PWE_LEAK_AXIS, random_axis(generator))
             domain = generator.randrange(NUM_DOMAINS)
             await harness.configure(R.PMC_PWE_LEAK_SCALE(domain), generator.randrange(1 << 16))
             await harness.configure(R.PMC_PWE_UNCORE_DYN, generator.randrange(1 << 24))
         else:
-            if step % 12 == 5:
-                await harness.clear_counters()
+            await harness.clear_counters()
             await harness.wait_commits()
 
     traffic.cancel()

@@ -318,7 +318,8 @@ class RegisterModel:
         if reg.access == RW:
             value = data & reg.mask
             if reg.clamp is not None:
-                value = min(max(value, reg.clamp[0]), reg.clamp[1])
+                # the whole write word is clamped, then kept in the field
+                value = min(max(data, reg.clamp[0]), reg.clamp[1]) & reg.mask
             if reg.name == "CTRL":
                 # LOCK is W1S inside an RW register
                 value = (data & regmap.PMC_CTRL_ENABLE) | (self.values[reg.offset] & regmap.PMC_CTRL_LOCK) | (data & regmap.PMC_CTRL_LOCK)
@@ -395,18 +396,6 @@ class _Pending:
         raise NotModelled(f"{self.unit} model is not written yet ({name})")
 
 
-class TelemetryModel(_Pending):
-    unit = "pmc_evt"
-
-
-class EstimatorModel(_Pending):
-    unit = "pmc_pwe"
-
-
-class ThermalModel(_Pending):
-    unit = "pmc_tsn"
-
-
 class LimiterModel(_Pending):
     unit = "pmc_lim"
 
@@ -423,12 +412,10 @@ class AccountingModel(_Pending):
     unit = "pmc_acc"
 
 
-class MonitorModel(_Pending):
-    unit = "pmc_cpm"
-
-
-class DroopModel(_Pending):
-    unit = "pmc_drp"
+from .droop import DroopPathModel, MonitorModel, ResponseModel as DroopModel  # noqa: E402
+from .estimator import EstimatorModel  # noqa: E402
+from .evt import TelemetryModel  # noqa: E402
+from .thermal import ThermalModel  # noqa: E402
 
 
 class TopModel:
@@ -443,8 +430,9 @@ class TopModel:
         self.allocator = AllocatorModel()
         self.sequencer = SequencerModel()
         self.accounting = AccountingModel()
-        self.monitor = MonitorModel()
-        self.droop = DroopModel()
+        self.droop_path = DroopPathModel()
+        self.monitor = self.droop_path.monitor
+        self.droop = self.droop_path.response
 
     def reset(self) -> None:
         self.__init__()

@@ -57,7 +57,7 @@ def water_fill(budget: int, table: list[BudgetEntry], demand: list[int], hot: li
         trial = level | (1 << bit)
         if sum(grants_at(trial)) <= budget:
             level = trial
-    return grants_at(level)
+    return [g + (1 if d == 1 else 0) for d, g in enumerate(grants_at(level))]
 
 
 @dataclass

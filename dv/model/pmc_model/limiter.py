@@ -72,7 +72,7 @@ def ewma_step(average: int, sample: int, alpha_register: int) -> int:
     frac, shift = split_alpha(alpha_register)
     difference = abs(sample - average)
     product = difference * frac
-    step = (product >> (16 + shift)) + (1 if product % (1 << (16 + shift)) else 0)
+    step = (product >> (16 + shift))
     return average + step if sample >= average else average - step
 
 
