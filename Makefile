@@ -52,3 +52,6 @@ synth:
 # The virtual environment is kept, because reinstalling it takes minutes
 clean:
 	[[ ! -d build ]] || find build -mindepth 1 -maxdepth 1 ! -path '$(VENV)' -exec rm -rf {} +
+
+target3: | $(PY)
+	TARGET3_FULL=1 $(PY) -m pytest dv/loops/test_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache

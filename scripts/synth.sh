@@ -25,7 +25,7 @@ status=0
 for corner in WC BC; do
   log=$work/timing_$corner.log
   libs=$("${flow[@]}" --no-print-directory print-${corner}_LIB_FILES | sed 's/^[^:]*: *//')
-  TIMING_CORNER=$corner RESULTS_DIR=$results SDC_FILE=$root/syn/constraint.sdc \
+  env TIMING_CORNER="$corner" RESULTS_DIR="$results" SDC_FILE="$root/syn/constraint.sdc" \
     "${corner}_LIB_FILES=$libs" \
     openroad -no_init -exit "$root/syn/synth_timing.tcl" > "$log" 2>&1 || {
     echo "synth: FAIL timing at $corner, see $log"

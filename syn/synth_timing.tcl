@@ -14,6 +14,11 @@ read_sdc $::env(SDC_FILE)
 # Resets are not buffered before placement, so only data pins are timed here.
 set_false_path -to [all_registers -async_pins]
 
+# The synchronized reset reaches every flop through one net. Its slew would
+# spread into every data path that shares a cell with it, so high-fanout
+# nets are buffered first, as the flow does after placement.
+repair_design
+
 set block [ord::get_db_block]
 set area 0.0
 foreach inst [$block getInsts] {
