@@ -120,7 +120,7 @@ threshold. ``raw[m]`` is registered from the next values of ``offset[m]`` and
 ``thr[m / 16]``, so it changes on the same edge as they do and the two
 compares agree in every cycle, including the cycles around a threshold or
 offset write. The equality is checked by an assertion in every simulation and
-proved by the bounded proof (section `Droop path proof`_).
+proved for every cycle (section `Droop path proof`_).
 
 Offset table
 ------------

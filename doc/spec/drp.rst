@@ -218,17 +218,43 @@ like any other.
 Droop path proof
 ----------------
 
-A bounded SymbiYosys proof covers the pair pmc_cpm and pmc_drp at full size,
-starting from reset, with free monitor codes, thresholds, settings, divider
-failures and offset writes. It checks three properties against a reference
-compare built in the harness from the monitor codes, the offset writes and
-the thresholds as specified above:
+The two rules of section `Skip ratio and fallback`_ are proved with
+SymbiYosys at full size (128 monitors, eight clusters) in three jobs, whose
+results combine as follows.
 
-* ``emergency_now_o[c]`` equals the OR of the saturating compare of the
-  cluster's input-flop codes.
-* A crossing in the input flop in cycle t gives a skip ratio of at least the
-  emergency level of cycle t+1 in cycle t+2.
-* The skip ratio of a cluster does not fall from cycle t to cycle t+1 when
-  one of its monitors crosses in cycle t.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 44
 
-The same properties run as concurrent assertions in every simulation.
+   * - Job
+     - Design
+     - Kind
+     - Property
+   * - compare
+     - raw threshold helpers
+     - exhaustive, every code, offset and threshold
+     - ``code <= raw`` (with "never") equals ``cal <= E``
+   * - monitors
+     - pmc_cpm
+     - unbounded, k-induction of depth 2
+     - ``raw[m]`` equals the raw threshold of the current offset and
+       threshold in every cycle
+   * - response
+     - pmc_drp
+     - bounded, 40 cycles from reset
+     - the two rules, with ``emergency_now_i`` standing for the crossing
+
+The first two jobs show that ``emergency_now_o[c]`` equals the OR of the
+saturating compare of the cluster's input flops in every cycle. The registered
+flags are that compare one cycle later, so a cluster with ``emergency_now_o``
+high in cycle t has an emergency flag in cycle t+1. The response job assumes
+exactly this and proves, for any settings, divider failures and mix of
+clusters, that the skip ratio reaches the emergency level two edges after
+``emergency_now_i`` and never falls in a cycle in which it is high. The same
+rules run as concurrent assertions (``droop_path_two_edges``,
+``skip_holds_in_emergency``, ``now_leads_flags`` and ``fast_compare_exact``)
+in every simulation.
+
+A direct bounded proof of the pair against a reference compare built from the
+ports was tried and stalls the solvers after three cycles, because they must
+equate 128 adders that are built differently. It is not part of the jobs.

@@ -164,6 +164,7 @@ module pmc_cpm
     `PMC_ASSERT(raw_tracks_offset, raw_q[m] == raw_threshold(
                 threshold_q[m/MonitorsPerCluster].emergency, offset_q[m]))
   end
+
   `PMC_ASSERT_SEQ(table_ready_pulse, ready_q |=> !ready_q)
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_lead

@@ -6,15 +6,13 @@ response
 [options]
 compare: mode bmc
 compare: depth 1
-monitors: mode bmc
-monitors: depth 6
+monitors: mode prove
+monitors: depth 2
 response: mode bmc
 response: depth 40
 
 [engines]
-compare: smtbmc yices
-monitors: smtbmc bitwuzla
-response: smtbmc yices
+smtbmc yices
 
 [script]
 compare: read_slang -D FORMAL -I . pmc_pkg.sv pmc_cpm_pkg.sv droop_compare.sv --top droop_compare
