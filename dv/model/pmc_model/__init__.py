@@ -28,10 +28,6 @@ INT = {
 INT_MASK = (1 << regmap.PMC_NUM_INTERRUPTS) - 1
 
 
-class NotModelled(NotImplementedError):
-    """Raised by a unit model that has no prediction yet."""
-
-
 # =============================================================================
 # Register description
 # =============================================================================
@@ -386,35 +382,13 @@ class RegisterModel:
 # =============================================================================
 
 
-class _Pending:
-    """Declared unit model; it predicts nothing until it is written."""
-
-    unit = ""
-    modelled = False
-
-    def __getattr__(self, name):
-        raise NotModelled(f"{self.unit} model is not written yet ({name})")
-
-
-class LimiterModel(_Pending):
-    unit = "pmc_lim"
-
-
-class AllocatorModel(_Pending):
-    unit = "pmc_bud"
-
-
-class SequencerModel(_Pending):
-    unit = "pmc_seq"
-
-
-class AccountingModel(_Pending):
-    unit = "pmc_acc"
-
-
+from . import sequencer  # noqa: E402
+from .accounting import AccountingModel  # noqa: E402
+from .allocator import AllocatorModel  # noqa: E402
 from .droop import DroopPathModel, MonitorModel, ResponseModel as DroopModel  # noqa: E402
 from .estimator import EstimatorModel  # noqa: E402
 from .evt import TelemetryModel  # noqa: E402
+from .limiter import LimiterModel  # noqa: E402
 from .thermal import ThermalModel  # noqa: E402
 
 
@@ -428,7 +402,8 @@ class TopModel:
         self.thermal = ThermalModel()
         self.limiter = LimiterModel()
         self.allocator = AllocatorModel()
-        self.sequencer = SequencerModel()
+        # selection and voltage-safety rules, as functions
+        self.sequencer = sequencer
         self.accounting = AccountingModel()
         self.droop_path = DroopPathModel()
         self.monitor = self.droop_path.monitor

@@ -58,6 +58,9 @@ class AccountingModel:
                 self.residency[index] = (self.residency[index] + count) & MASK64
 
 
+# Spec question: round() of the estimator is taken as round half up
+
+
 def uncore_energy(uncore_dyn: int, interval: int, vsq: int) -> int:
     """U8.32 J of the uncore for one interval with no leakage table."""
     product = uncore_dyn * interval * vsq

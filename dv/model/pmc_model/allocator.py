@@ -10,23 +10,12 @@ NUM_DOMAINS = 9
 FLOOR_SUM_LIMIT = 0xFFFF
 LEVEL_BITS = 32
 
-# cycle offsets from the start of a pass
-DROP_DELAY = 1
-PUBLISH_DELAY = 100
-
 
 @dataclass
 class BudgetEntry:
     weight: int = 0
     cap: int = 0
     floor: int = 0
-
-
-@dataclass
-class Published:
-    budget: int
-    grants: list[int]
-    drop: bool
 
 
 def commit_outcome(table: list[BudgetEntry]) -> str:
@@ -57,7 +46,7 @@ def water_fill(budget: int, table: list[BudgetEntry], demand: list[int], hot: li
         trial = level | (1 << bit)
         if sum(grants_at(trial)) <= budget:
             level = trial
-    return [g + (1 if d == 1 else 0) for d, g in enumerate(grants_at(level))]
+    return grants_at(level)
 
 
 @dataclass
@@ -82,16 +71,3 @@ class AllocatorModel:
         if outcome == "done":
             self.table = [BudgetEntry(e.weight, e.cap, e.floor) for e in shadow]
         return outcome
-
-    def start(self, requested: int, alert: bool, demand: list[int], hot: list[bool]) -> tuple[Published | None, Published]:
-        """A pass: the drop it publishes at once, if any, and its final result."""
-        budget = max(requested, self.floor_sum)
-        drop = None
-        if alert or budget < self.budget:
-            drop = Published(budget=budget, grants=[e.floor for e in self.table], drop=True)
-        grants = water_fill(budget, self.table, demand, hot)
-        return drop, Published(budget=budget, grants=grants, drop=False)
-
-    def publish(self, result: Published) -> None:
-        self.budget = result.budget
-        self.grants = list(result.grants)

@@ -6,7 +6,6 @@ from __future__ import annotations
 
 from dataclasses import dataclass, field
 
-MASK64 = (1 << 64) - 1
 INTEGRATOR_RESET = (1 << 32) - 1
 FINE_SHIFT = 16
 
@@ -20,12 +19,6 @@ REASON_FLOOR = 6
 
 # loop order in the integrator list, with its reason code
 LOOPS = (REASON_PL1, REASON_PL2, REASON_CURRENT, REASON_THERMAL)
-
-# cycle offsets from the estimate
-AVERAGE_STATUS_DELAY = 7
-CURRENT_STATUS_DELAY = 12
-TICK_START_DELAY = 19
-ALERT_START_DELAY = 2
 
 
 def sat16(value: int) -> int:
@@ -72,7 +65,7 @@ def ewma_step(average: int, sample: int, alpha_register: int) -> int:
     frac, shift = split_alpha(alpha_register)
     difference = abs(sample - average)
     product = difference * frac
-    step = (product >> (16 + shift))
+    step = (product >> (16 + shift)) + (1 if product % (1 << (16 + shift)) else 0)
     return average + step if sample >= average else average - step
 
 

@@ -11,9 +11,6 @@ VID_MAX = 150
 VOLT_BASE = 0.45
 VOLT_STEP = 0.005
 
-# cycle offset from a grant pulse to the goal shown in SEQ_STATE
-SELECTION_DELAY = 3
-
 
 @dataclass(frozen=True)
 class Row:
@@ -83,28 +80,3 @@ def safe(rows: list[Row], vid: int, divider: int) -> bool:
     """
     needed = minimum_vid(rows, divider)
     return needed is None or vid >= needed
-
-
-class SequencerModel:
-    """Active tables per domain and the selection after a budget pass."""
-
-    def __init__(self, domains: int = 9) -> None:
-        self.domains = domains
-        self.active: list[list[Row] | None] = [None] * domains
-
-    def reset(self) -> None:
-        self.active = [None] * self.domains
-
-    def commit(self, domain: int, rows: list[Row]) -> str:
-        outcome = check_table(rows)
-        if outcome == "done":
-            self.active[domain] = list(rows)
-        return outcome
-
-    def demand(self, domain: int, request: int) -> int:
-        rows = self.active[domain]
-        return 0 if rows is None else rows[min(request, ENTRIES - 1)].nominal
-
-    def selection(self, domain: int, request: int, grant: int) -> int | None:
-        rows = self.active[domain]
-        return None if rows is None else select(rows, request, grant)
