@@ -8,6 +8,10 @@ VENV   ?= build/venv
 PY     := $(VENV)/bin/python
 
 UNITS      := reg evt pwe tsn lim bud seq acc cpm drp
+
+# Each pytest worker builds and runs one simulator at a time, and a top-level
+# Verilator build takes about 2 GB, so the count is kept below the memory.
+TEST_JOBS  ?= $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
 TOP_LIST   := rtl/pmc_top.f
 UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(unit)/pmc_$(unit).f))
 
@@ -31,7 +35,7 @@ lint:
 # pytest exits non-zero when no test is collected, so an empty run fails too
 test: | $(PY)
 	$(PY) -m pytest dv --rootdir=. -ra -o cache_dir=build/pytest_cache \
-	  --junitxml=build/pytest.xml
+	  -n $(TEST_JOBS) --dist loadgroup --junitxml=build/pytest.xml
 
 elab:
 	scripts/elab.sh $(TOP_LIST) pmc_top

@@ -21,7 +21,7 @@ from pmc_model import estimator_float  # noqa: E402
 from test_top_estimator import cocotb_tests, run  # noqa: E402
 
 TARGET_PERCENT = 0.25
-RESULTS_DIR = REPO_ROOT / "build" / "top"
+RESULTS_DIR = REPO_ROOT / "build" / "top_estimator"
 LINE = re.compile(r"target2: worst relative error ([0-9.]+) % over (\d+) samples")
 
 

@@ -17,7 +17,7 @@ import runner  # noqa: E402
 
 TOP_FILELIST = "rtl/pmc_top.f"
 TEST_MODULE = Path(__file__).with_name("top_estimator_tests.py")
-BUILD_NAME = "top"
+BUILD_NAME = "top_estimator"
 
 
 def cocotb_tests(prefix: str) -> list[str]:

@@ -797,7 +797,7 @@ async def estimator_reset_mid_traffic(dut):
 
 TARGET_PERCENT = 0.25
 SMALLEST_DYNAMIC = 1236
-RESULTS_DIR = DV.parent / "build" / "top"
+RESULTS_DIR = DV.parent / "build" / "top_estimator"
 
 
 class AccuracyMeter:
