@@ -22,3 +22,14 @@ def pytest_collection_modifyitems(config, items):
     for item in items:
         name = item.path.name
         item.add_marker(pytest.mark.xdist_group(SHARED_BUILDS.get(name, name)))
+
+
+def pytest_sessionstart(session):
+    # cocotb imports a test module by its bare name, so one name in two folders
+    # can run the wrong module's tests
+    names = {}
+    for path in DV.rglob("*.py"):
+        if path.name != "__init__.py" and "__pycache__" not in path.parts:
+            if path.name in names:
+                raise pytest.UsageError(f"module name {path.name} is used twice: {names[path.name]} and {path}")
+            names[path.name] = path

@@ -16,7 +16,7 @@ from cocotb.triggers import FallingEdge, Timer
 import bud_model
 import plant
 import scenario
-from chain_tests import pack_table
+from lim_chain_tests import pack_table
 from lim_model import DOMAINS, REASON_NONE, Config, Gain, Inputs, LimModel
 from lim_tests import pack_cfg, pack_estimate, pack_thermal
 from scenario import BUDGET_LSB_W, LoopRun

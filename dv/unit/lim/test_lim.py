@@ -45,7 +45,7 @@ def test_lim_chain() -> None:
     ran = run_cocotb(
         toplevel="pmc_lim_chain_tb",
         filelist="dv/unit/lim/chain.f",
-        test_module=HERE / "chain_tests.py",
+        test_module=HERE / "lim_chain_tests.py",
         testcase="alert_every_phase",
         build_name="unit_lim_chain",
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), str(HERE.parent / "bud")] + sys.path)},

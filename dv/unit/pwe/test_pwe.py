@@ -38,6 +38,6 @@ def test_evt_pwe_chain():
     run_cocotb(
         toplevel="pmc_evt_pwe_tb",
         filelist="dv/unit/pwe/chain.f",
-        test_module=HERE / "chain_tests.py",
+        test_module=HERE / "pwe_chain_tests.py",
         build_name="unit_pwe_chain",
     )

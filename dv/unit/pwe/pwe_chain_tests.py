@@ -1,5 +1,5 @@
 # =============================================================================
-# chain_tests.py : cocotb test of the ingest unit feeding the estimator
+# pwe_chain_tests.py : cocotb test of the ingest unit feeding the estimator
 # =============================================================================
 
 from __future__ import annotations
