@@ -1,0 +1,610 @@
+# =============================================================================
+# top_voltage_scaling_tests.py : per-interval V squared rule at pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import logging
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model", DV / "tests"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import regmap  # noqa: E402
+from env import as_int  # noqa: E402
+from pmc_model import estimator_float  # noqa: E402
+from pmc_model.estimator import (  # noqa: E402
+    NUM_DOMAINS, POWER_MAX, VID_UNKNOWN, VINV_UNKNOWN, VSQ_UNKNOWN, OperatingPoint, domain_result,
+    leakage_power)
+from top_estimator_tests import (  # noqa: E402
+    PSTATE_ENTRIES, SMALLEST_DYNAMIC, TARGET_PERCENT, AccuracyMeter, Harness, accuracy_setup, directed_traffic,
+    pstate_row, random_plan, strobe)
+
+R = regmap
+LOG = logging.getLogger("cocotb.vscale")
+
+INTERVAL_LENGTH = 4096
+VID_LIMIT       = 150
+RESET_VSQ       = 0xB852
+RESET_VINV      = 0x8E39
+
+# cycles an oppoint change may trail its port event; events this close to a boundary are inconclusive
+PORT_MARGIN     = 16
+
+NOMINAL_STEP    = 0x40
+BUDGET_WEIGHT   = 0x1C71
+BUDGET_CAP      = 0xFA00
+
+# LIM_CURRENT_NOW follows the publication by 12 cycles (e+12)
+CURRENT_DELAY   = 12
+
+# leakage over VID: point 0 at VID 0, points every 32 VIDs, temperature point 0
+LEAK_AXIS       = 5 << 24
+
+
+# =============================================================================
+# P-state table
+# =============================================================================
+
+
+@dataclass(frozen=True)
+class Row:
+    vid: int
+    divider: int
+    nominal: int
+    vsq: int
+    vinv: int
+
+
+def scaling_table(entry0_vsq: int | None = None, entry0_vinv: int | None = None) -> list[Row]:
+    """0.45 V at entry 0 to 1.2 V at entry 31, nominal power 0.5 W per entry."""
+    rows = []
+    for entry in range(PSTATE_ENTRIES):
+        vid, divider, vsq, vinv = pstate_row(entry)
+        rows.append(Row(vid, divider, NOMINAL_STEP * (entry + 1), vsq, vinv))
+    if entry0_vsq is not None:
+        first = rows[0]
+        rows[0] = Row(first.vid, first.divider, first.nominal, entry0_vsq, entry0_vinv)
+    return rows
+
+
+async def program_pstates(harness: Harness, rows: list[Row]) -> None:
+    for domain in range(NUM_DOMAINS):
+        for entry, row in enumerate(rows):
+            await harness.write(R.PMC_PSTATE_W0(domain, entry), row.vid | row.divider << 8 | row.nominal << 16)
+            await harness.write(R.PMC_PSTATE_W1(domain, entry), row.vsq | row.vinv << 16)
+        harness.env.watchdog.kick()
+
+
+async def commit_pstates(harness: Harness) -> int:
+    """Commit every domain; return the completion cycle of the commit write."""
+    completion = await harness.write(R.PMC_GLB_PST_COMMIT, (1 << NUM_DOMAINS) - 1)
+    for _ in range(2000):
+        done = await harness.read(R.PMC_GLB_PST_DONE)
+        if done.rdata & 0x1FF == 0x1FF:
+            return harness.model_cycle(completion)
+        await harness.env.cycles(20)
+    raise AssertionError("P-state commits not done")
+
+
+async def program_budget(harness: Harness) -> None:
+    """Equal weights and no floors; the 500 W budget covers every requested entry."""
+    for domain in range(NUM_DOMAINS):
+        await harness.write(R.PMC_BUD_WEIGHT(domain), BUDGET_WEIGHT)
+        await harness.write(R.PMC_BUD_CAP(domain), BUDGET_CAP)
+        await harness.write(R.PMC_BUD_FLOOR(domain), 0)
+    await harness.write(R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_BUDGET)
+    for _ in range(3 * INTERVAL_LENGTH // 16):
+        done = await harness.read(R.PMC_GLB_TBL_DONE)
+        if done.rdata & R.PMC_TBL_BUDGET:
+            return
+        await harness.env.cycles(10)
+    raise AssertionError("budget commit not done")
+
+
+async def wait_settled(harness: Harness, rows: list[Row], entries: list[int], limit: int = 400_000) -> None:
+    """Request entries and poll SEQ_STATE until every domain is idle on its entry."""
+    for domain, entry in enumerate(entries):
+        await harness.write(R.PMC_SEQ_REQUEST(domain), entry)
+    start = harness.now
+    while harness.now - start < limit:
+        await harness.env.cycles(64)
+        settled = True
+        for domain, entry in enumerate(entries):
+            value = (await harness.read(R.PMC_SEQ_STATE(domain))).rdata
+            vid = rows[entry].vid
+            if not (value & R.PMC_SEQ_STATE_KNOWN and not value & R.PMC_SEQ_STATE_BUSY
+                    and value & 0x1F == entry and (value >> 16) & 0xFF == vid and (value >> 24) & 0xFF == vid):
+                settled = False
+                break
+        harness.env.watchdog.kick()
+        if settled:
+            return
+    raise AssertionError(f"domains did not settle on entries {entries} within {limit} cycles")
+
+
+# =============================================================================
+# Operating point seen at the ports
+# =============================================================================
+
+
+@dataclass
+class RailRange:
+    known: bool = False
+    low: int = 0
+    high: int = VID_LIMIT
+    vsq: int = RESET_VSQ
+    vinv: int = RESET_VINV
+
+    def point(self) -> OperatingPoint:
+        return OperatingPoint(self.known, self.vsq, self.high, self.vinv)
+
+
+@dataclass
+class PortEvent:
+    cycle: int
+    kind: str
+    domain: int
+    value: int
+
+
+class OperatingPointTracker:
+    """Rail range of every domain from the regulator and divider ports.
+
+    A rail request widens the range from the cycle its valid rises, and a
+    matching acknowledge collapses it from the next cycle. The first
+    collapse after reset makes the point known, because the sequencer
+    requests no rail while the point is unknown until the divider is settled
+    at entry 0. Each change is applied to the estimator model as it is seen.
+    """
+
+    def __init__(self, harness: Harness, rows: list[Row]) -> None:
+        self.harness = harness
+        self.by_vid = {row.vid: row for row in rows}
+        self.ranges = [RailRange() for _ in range(NUM_DOMAINS)]
+        self.accepted: list[tuple[int, int] | None] = [None] * NUM_DOMAINS
+        self.events: list[PortEvent] = []
+        self.task = cocotb.start_soon(self._run())
+
+    def domain_events(self, domain: int, kinds: tuple[str, ...] | None = None) -> list[PortEvent]:
+        return [e for e in self.events if e.domain == domain and (kinds is None or e.kind in kinds)]
+
+    def oppoint_changes(self) -> list[int]:
+        return [e.cycle for e in self.events if e.kind in ("vr_request", "vr_ack")]
+
+    def _apply(self, cycle: int, domain: int) -> None:
+        point = self.ranges[domain].point()
+        self.harness.model.schedule(cycle, lambda m, d=domain, p=point: m.estimator.set_oppoint(d, p))
+
+    async def _run(self) -> None:
+        dut = self.harness.dut
+        previous_valid = False
+        previous_accepted = False
+        while True:
+            await FallingEdge(dut.clk_i)
+            if self.harness.cycle0 is None or self.harness.env.clock_reset.in_reset:
+                previous_valid = previous_accepted = False
+                continue
+            t = self.harness.now
+
+            # rail request: a new one starts when valid rises or follows an acceptance
+            valid = as_int(dut.vr_req_valid_o) == 1
+            ready = as_int(dut.vr_req_ready_i) == 1
+            rail, vid, tag = as_int(dut.vr_req_rail_o), as_int(dut.vr_req_vid_o), as_int(dut.vr_req_tag_o)
+            # unknown or out-of-range fields are reported by the regulator model
+            if valid and 0 <= rail < NUM_DOMAINS and vid >= 0:
+                if not previous_valid or previous_accepted:
+                    self.events.append(PortEvent(t, "vr_request", rail, vid))
+                    self._widen(t, rail, vid)
+                if ready:
+                    self.events.append(PortEvent(t, "vr_accept", rail, vid))
+                    self.accepted[rail] = (vid, tag)
+            previous_valid, previous_accepted = valid, valid and ready
+
+            # regulator acknowledge of the newest accepted request
+            if as_int(dut.vr_ack_valid_i) == 1:
+                rail, tag = as_int(dut.vr_ack_rail_i), as_int(dut.vr_ack_tag_i)
+                newest = self.accepted[rail] if rail < NUM_DOMAINS else None
+                if newest is not None and newest[1] == tag:
+                    self.events.append(PortEvent(t, "vr_ack", rail, newest[0]))
+                    self._collapse(t + 1, rail, newest[0])
+                    self.accepted[rail] = None
+                else:
+                    self.events.append(PortEvent(t, "vr_ack_dropped", rail, tag))
+
+            # divider handshakes
+            requests, acks = max(as_int(dut.div_req_o), 0), max(as_int(dut.div_ack_i), 0)
+            values, ack_values = as_int(dut.div_value_o), as_int(dut.div_ack_value_i)
+            for domain in range(NUM_DOMAINS):
+                if requests >> domain & 1:
+                    self.events.append(PortEvent(t, "div_request", domain, (values >> 8 * domain) & 0xFF))
+                if acks >> domain & 1:
+                    self.events.append(PortEvent(t, "div_ack", domain, (ack_values >> 8 * domain) & 0xFF))
+
+    def _row(self, domain: int, vid: int) -> Row:
+        row = self.by_vid.get(vid)
+        if row is None:
+            self.harness.fail(f"domain {domain} rail request for VID {vid}, which no table row holds")
+            row = Row(vid, 0, 0, VSQ_UNKNOWN, VINV_UNKNOWN)
+        return row
+
+    def _widen(self, cycle: int, domain: int, vid: int) -> None:
+        span = self.ranges[domain]
+        row = self._row(domain, vid)
+        if vid > span.high:
+            span.high, span.vsq = vid, row.vsq
+        if vid < span.low:
+            span.low, span.vinv = vid, row.vinv
+        self._apply(cycle, domain)
+
+    def _collapse(self, cycle: int, domain: int, vid: int) -> None:
+        row = self._row(domain, vid)
+        self.ranges[domain] = RailRange(True, vid, vid, row.vsq, row.vinv)
+        self._apply(cycle, domain)
+
+
+# =============================================================================
+# Published power of one domain
+# =============================================================================
+
+
+@dataclass
+class Published:
+    interval: int
+    power: int
+    inputs: object
+    reference: float
+
+    @property
+    def watts(self) -> float:
+        return self.power * estimator_float.ENERGY_LSB
+
+
+class Scenario:
+    """Harness, tracker, traffic and meter shared by the cases."""
+
+    def __init__(self, harness: Harness, tracker: OperatingPointTracker, name: str) -> None:
+        self.harness = harness
+        self.tracker = tracker
+        self.meter = AccuracyMeter(harness, name)
+        self.name = name
+        self.published: dict[int, Published] = {}
+        self.worst = 0.0
+        self.currents: dict[int, int] = {}
+
+    def skipped_passes(self) -> set[int]:
+        """Pass boundaries of intervals that end within PORT_MARGIN of an oppoint change."""
+        cycles = [cycle for cycle, _ in self.harness.model.boundaries]
+        changes = self.tracker.oppoint_changes()
+        skipped = set()
+        for index, boundary in enumerate(cycles):
+            if any(abs(change - boundary) <= PORT_MARGIN for change in changes):
+                skipped.update(cycles[index + 1:index + 3])
+        return skipped
+
+    async def measure(self, domain: int) -> Published:
+        """Read and compare all nine powers; keep the named domain's."""
+        harness = self.harness
+        words = []
+        for index in range(NUM_DOMAINS):
+            low = await harness.read(R.PMC_PWE_POWER_LO(index))
+            high = await harness.read(R.PMC_PWE_POWER_HI(index))
+            words.append((index, low, high))
+        harness.advance()
+        skipped = self.skipped_passes()
+        kept = None
+        for index, low, high in words:
+            first = self.meter.pass_at(harness.model_cycle(low) - 1)
+            second = self.meter.pass_at(harness.model_cycle(high) - 1)
+            if first is None or first is not second:
+                if index == domain:
+                    raise AssertionError(f"domain {domain} power read across a publication")
+                continue
+            seen = high.rdata << 32 | low.rdata
+            reference = float(estimator_float.domain_power(first)[index])
+            if index == domain:
+                kept = Published(first.interval, seen, first, reference)
+                self.published[first.interval] = kept
+            if first.boundary in skipped:
+                harness.stats["intervals not compared (oppoint change near a boundary)"] += 1
+                continue
+            expected = first.results[index].power
+            if seen != expected:
+                harness.fail(f"interval {first.interval}: domain {index} power 0x{seen:013X}, "
+                             f"expected 0x{expected:013X}")
+            if reference >= SMALLEST_DYNAMIC * estimator_float.ENERGY_LSB and seen != POWER_MAX:
+                error = abs(seen * estimator_float.ENERGY_LSB - reference) / reference
+                if 100 * error >= TARGET_PERCENT:
+                    harness.fail(f"interval {first.interval}: domain {index} {100 * error:.4f} % from float64")
+                self.worst = max(self.worst, error)
+            harness.stats["domain powers compared"] += 1
+        await self.check_current(skipped)
+        harness.env.watchdog.kick()
+        return kept
+
+    async def check_current(self, skipped: set[int]) -> None:
+        """LIM_CURRENT_NOW from the published powers and the interval's 1/V values."""
+        harness = self.harness
+        completion = await harness.read(R.PMC_LIM_CURRENT_NOW)
+        harness.advance()
+        setup = harness.model_cycle(completion) - 1
+        inputs = self.meter.pass_at(setup - CURRENT_DELAY)
+        if inputs is None or inputs is not self.meter.pass_at(setup) or inputs.boundary in skipped:
+            return
+        total = sum((result.power >> 24) * vinv for result, vinv in zip(inputs.results, inputs.slot.vinv))
+        expected = min(total >> 24, 0xFFFF)
+        self.currents[inputs.interval] = completion.rdata & 0xFFFF
+        if completion.rdata & 0xFFFF != expected:
+            harness.fail(f"interval {inputs.interval}: LIM_CURRENT_NOW 0x{completion.rdata:04X}, "
+                         f"expected 0x{expected:04X} from 1/V {inputs.slot.vinv}")
+        harness.stats["currents compared"] += 1
+
+    def check(self, domain: int, interval: int, expected: tuple[int, int, int], label: str) -> Published:
+        """Slot values, bit-exact power and float64 error of one interval."""
+        harness = self.harness
+        record = self.published.get(interval)
+        if record is None:
+            harness.fail(f"{label}: no power read for interval {interval}")
+            return None
+        if record.inputs.boundary in self.skipped_passes():
+            harness.fail(f"{label}: interval {interval} has an oppoint change within {PORT_MARGIN} cycles "
+                         f"of a boundary, so it cannot be checked")
+        slot = record.inputs.slot
+        values = (slot.vsq[domain], slot.vid[domain], slot.vinv[domain])
+        if values != expected:
+            harness.fail(f"{label}: model slot of interval {interval} holds VSQ, VID, 1/V {values}, "
+                         f"the rule gives {expected}")
+        expected_power = record.inputs.results[domain].power
+        if record.power != expected_power:
+            harness.fail(f"{label}: interval {interval} domain {domain} power 0x{record.power:013X}, "
+                         f"model 0x{expected_power:013X}")
+        if record.reference > 0:
+            error = abs(record.watts - record.reference) / record.reference
+            if 100 * error >= TARGET_PERCENT:
+                harness.fail(f"{label}: interval {interval} power {record.watts:.6f} W is {100 * error:.4f} % "
+                             f"from the float model {record.reference:.6f} W")
+        return record
+
+    def power_with(self, record: Published, domain: int, values: tuple[int, int, int]) -> int:
+        """Bit-exact power of the same interval had it been scaled with other values."""
+        inputs = record.inputs
+        vsq, vid, _ = values
+        dynamic_sum = inputs.results[domain].dynamic_sum
+        leak = leakage_power(inputs.table, inputs.temperature[domain], vid, inputs.axis, inputs.scale[domain])
+        return domain_result(dynamic_sum, vsq, inputs.slot.length, inputs.slot.recip, leak).power
+
+    def boundary_of(self, interval: int, after: int) -> int:
+        """Boundary cycle of the given interval number, the first one after a cycle."""
+        for cycle, number in self.harness.model.boundaries:
+            if cycle > after and number == interval:
+                return cycle
+        raise AssertionError(f"no boundary of interval {interval} after cycle {after}")
+
+
+async def scaling_setup(dut, seed: int, rows: list[Row], name: str) -> Scenario:
+    harness = await accuracy_setup(dut, seed)
+    tracker = OperatingPointTracker(harness, rows)
+    await harness.configure(R.PMC_PWE_INTERVAL, INTERVAL_LENGTH)
+    await harness.configure(R.PMC_PWE_LEAK_AXIS, LEAK_AXIS)
+    await program_budget(harness)
+    await program_pstates(harness, rows)
+    cocotb.start_soon(directed_traffic(harness, random_plan(harness.random)))
+    return Scenario(harness, tracker, name)
+
+
+def point_of(row: Row) -> tuple[int, int, int]:
+    return row.vsq, row.vid, row.vinv
+
+
+def largest(*rows: Row) -> tuple[int, int, int]:
+    return max(r.vsq for r in rows), max(r.vid for r in rows), max(r.vinv for r in rows)
+
+
+# =============================================================================
+# Voltage move inside one interval
+# =============================================================================
+
+
+async def voltage_move(dut, seed: int, domain: int, start_entry: int, target_entry: int, name: str) -> None:
+    """Domain settled on start_entry for n-1 and n, moved to target_entry inside n+1."""
+    rows = scaling_table()
+    scenario = await scaling_setup(dut, seed, rows, name)
+    harness, tracker = scenario.harness, scenario.tracker
+    await commit_pstates(harness)
+    await wait_settled(harness, rows, [start_entry] * NUM_DOMAINS)
+
+    # n-1 and n run settled; the request goes in right after the boundary that ends n
+    await strobe(harness)
+    settled_from = harness.now
+    n = (as_int(dut.interval_number_o) + 2) % 256
+    await strobe(harness)
+    await strobe(harness)
+    if as_int(dut.interval_number_o) != n:
+        raise AssertionError(f"interval {as_int(dut.interval_number_o)} ended, {n} expected")
+    request = await harness.write(R.PMC_SEQ_REQUEST(domain), target_entry)
+    requested_at = harness.model_cycle(request)
+
+    for offset in range(4):
+        if offset:
+            await strobe(harness)
+        await harness.env.cycles(45)
+        await scenario.measure(domain)
+
+    # port timing: the whole handshake inside n+1, the domain quiet in n-1, n and n+2
+    harness.advance()
+    end_n = scenario.boundary_of(n, settled_from)
+    end_n1 = scenario.boundary_of((n + 1) % 256, end_n)
+    end_n2 = scenario.boundary_of((n + 2) % 256, end_n1)
+    start_n_minus_1 = end_n - 2 * INTERVAL_LENGTH
+    events = [e for e in tracker.domain_events(domain) if e.kind != "vr_ack_dropped"]
+    inside = [e for e in events if end_n < e.cycle <= end_n1]
+    quiet = [e for e in events if start_n_minus_1 < e.cycle <= end_n or end_n1 < e.cycle <= end_n2]
+    kinds = {e.kind for e in inside}
+    target, start = rows[target_entry], rows[start_entry]
+    if quiet:
+        harness.fail(f"domain {domain} handshakes outside interval n+1: {quiet}")
+    if not {"vr_request", "vr_accept", "vr_ack", "div_request", "div_ack"} <= kinds:
+        harness.fail(f"domain {domain} handshake incomplete inside n+1, seen {sorted(kinds)}")
+    if any(e.cycle > end_n1 - PORT_MARGIN for e in inside):
+        harness.fail(f"domain {domain} handshake ends within {PORT_MARGIN} cycles of the boundary {end_n1}")
+    if [e.value for e in inside if e.kind == "vr_accept"] != [target.vid]:
+        harness.fail(f"domain {domain} rail requests {[e.value for e in inside if e.kind == 'vr_accept']}, "
+                     f"expected one for VID {target.vid}")
+    if [e.value for e in inside if e.kind == "div_ack"][-1:] != [target.divider]:
+        harness.fail(f"domain {domain} divider did not end at {target.divider}")
+    order = [e.kind for e in inside if e.kind in ("vr_ack", "div_request")]
+    lowering = target.vid < start.vid
+    if order and order[0] != ("div_request" if lowering else "vr_ack"):
+        harness.fail(f"domain {domain} handshake order {order}")
+
+    # rule: each interval keeps the largest V squared, VID and 1/V it saw
+    expected = {
+        (n - 1) % 256: point_of(start),
+        n: point_of(start),
+        (n + 1) % 256: largest(start, target),
+        (n + 2) % 256: point_of(target),
+    }
+    records = {}
+    for interval, values in expected.items():
+        records[interval] = scenario.check(domain, interval, values, name)
+    missing = [i for i in expected if i not in scenario.currents]
+    if missing:
+        harness.fail(f"{name}: LIM_CURRENT_NOW not compared for intervals {missing}")
+    # the failure under review: an interval scaled by the voltage in force at its pass
+    late_scaled = {}
+    for interval in (n, (n + 1) % 256):
+        record = records[interval]
+        # 1/V does not enter power; the current check covers it
+        if record is None or expected[interval][:2] == point_of(target)[:2]:
+            continue
+        late_scaled[interval] = scenario.power_with(record, domain, point_of(target))
+        if late_scaled[interval] == record.power:
+            harness.fail(f"{name}: interval {interval} power equals its value at the later VID "
+                         f"{target.vid}, so the check cannot tell them apart")
+    ratio = 0.0
+    if records[n] is not None:
+        result = records[n].inputs.results[domain]
+        slot = records[n].inputs.slot
+        wrong_dynamic = domain_result(result.dynamic_sum, target.vsq, slot.length, slot.recip, 0).power
+        ratio = result.dynamic_power / wrong_dynamic if wrong_dynamic else float("inf")
+
+    harness.advance()
+    handshake = f"{inside[0].cycle - end_n}..{inside[-1].cycle - end_n}" if inside else "none"
+    powers = ", ".join(f"{scenario.published[i].watts:.4f}" if i in scenario.published else "-"
+                       for i in expected)
+    vsqs = ", ".join(str(v[0]) for v in expected.values())
+    vinvs = ", ".join(str(v[2]) for v in expected.values())
+    currents = ", ".join(f"{scenario.currents[i] / 64:.2f}" if i in scenario.currents else "-" for i in expected)
+    wrong = ", ".join(f"{i} {p * estimator_float.ENERGY_LSB:.4f} W" for i, p in late_scaled.items())
+    line = (f"{name}: domain {domain} VID {start.vid} -> {target.vid} in interval n+1 = {(n + 1) % 256} "
+            f"(request at {requested_at - end_n}, handshake cycles {handshake} of {INTERVAL_LENGTH}); "
+            f"VSQ n-1..n+2 {vsqs}; power {powers} W; 1/V {vinvs}, current {currents} A; "
+            f"at the later voltage intervals would read {wrong} (dynamic ratio {ratio:.3f}); "
+            f"worst float64 error {100 * scenario.worst:.2e} %; {len(harness.failures)} mismatches")
+    print(line)
+    LOG.info(line)
+    harness.finish()
+
+
+@cocotb.test()
+async def vscale_lower_inside_interval(dut):
+    """1.2 V through n, 0.45 V requested and acknowledged inside n+1."""
+    await voltage_move(dut, seed=41, domain=3, start_entry=PSTATE_ENTRIES - 1, target_entry=0,
+                       name="vscale_lower_inside_interval")
+
+
+@cocotb.test()
+async def vscale_raise_inside_interval(dut):
+    """0.45 V through n, 1.2 V requested and acknowledged inside n+1."""
+    await voltage_move(dut, seed=43, domain=5, start_entry=0, target_entry=PSTATE_ENTRIES - 1,
+                       name="vscale_raise_inside_interval")
+
+
+# =============================================================================
+# Unknown operating point after reset
+# =============================================================================
+
+# Entry 0 carries V squared and 1/V above the reset constants, so the interval in
+# which the point becomes known tells the unknown values from the largest ones.
+ODD_VSQ  = 0xFFFF
+ODD_VINV = 0xFFFF
+
+
+@cocotb.test()
+async def vscale_unknown_point_after_reset(dut):
+    """Unknown constants until the point is known, including the interval it becomes known in."""
+    name = "vscale_unknown_point_after_reset"
+    domain = 6
+    rows = scaling_table(ODD_VSQ, ODD_VINV)
+    scenario = await scaling_setup(dut, 47, rows, name)
+    harness, tracker = scenario.harness, scenario.tracker
+
+    # N and the coefficients in force, then two intervals with no table
+    await strobe(harness)
+    await strobe(harness)
+    for _ in range(2):
+        await strobe(harness)
+        await harness.env.cycles(45)
+        await scenario.measure(domain)
+
+    # commit right after a boundary; SEQ_REQUEST stays 0, so every domain goes to entry 0
+    await strobe(harness)
+    committed_at = await commit_pstates(harness)
+    await harness.env.cycles(max(0, 45 - (harness.now - committed_at)))
+    await scenario.measure(domain)
+    for _ in range(6):
+        await strobe(harness)
+        await harness.env.cycles(45)
+        await scenario.measure(domain)
+    harness.advance()
+
+    unknown = (VSQ_UNKNOWN, VID_UNKNOWN, VINV_UNKNOWN)
+    known = point_of(rows[0])
+    acks = tracker.domain_events(domain, ("vr_ack",))
+    first_events = tracker.domain_events(domain)
+    if not acks or not first_events:
+        harness.fail(f"domain {domain} made no transition after the commit")
+        harness.finish()
+        return
+    known_at = acks[0].cycle
+    boundaries = harness.model.boundaries
+    ended = [(cycle, number) for cycle, number in boundaries if cycle >= known_at]
+    if not ended or ended[0][0] - known_at < PORT_MARGIN:
+        harness.fail(f"domain {domain} acknowledge at {known_at} too close to the boundary {ended[:1]}")
+    becoming = ended[0][1] if ended else None
+
+    checked = []
+    for interval in sorted(scenario.published, key=lambda i: scenario.published[i].inputs.boundary):
+        record = scenario.published[interval]
+        if becoming is not None and 0 < (interval - becoming) % 256 < 128:
+            values, label = known, "known"
+        else:
+            values, label = unknown, "unknown"
+        scenario.check(domain, interval, values, f"{name} ({label})")
+        checked.append((interval, label, record.watts))
+    if becoming not in scenario.published:
+        harness.fail(f"interval {becoming}, in which the point became known, was not read")
+    else:
+        record = scenario.published[becoming]
+        largest_values = largest(rows[0], Row(VID_LIMIT, 0, 0, RESET_VSQ, RESET_VINV))
+        if scenario.power_with(record, domain, largest_values) == record.power:
+            harness.fail(f"interval {becoming}: power equals the value from the largest operating point")
+    after = [label for _, label, _ in checked if label == "known"]
+    if len(after) < 2:
+        harness.fail(f"only {len(after)} known intervals read after the point became known")
+
+    first_request = first_events[0].cycle
+    line = (f"{name}: domain {domain} first request at cycle {first_request}, known after the "
+            f"acknowledge at {known_at} inside interval {becoming}; "
+            + "; ".join(f"interval {i} {label} {watts:.4f} W" for i, label, watts in checked)
+            + f"; worst float64 error {100 * scenario.worst:.2e} %; {len(harness.failures)} mismatches")
+    print(line)
+    LOG.info(line)
+    harness.finish()
