@@ -9,15 +9,21 @@ PY     := $(VENV)/bin/python
 
 UNITS      := reg evt pwe tsn lim bud seq acc cpm drp
 
-# Each pytest worker builds and runs one simulator at a time, and a top-level
-# Verilator build takes about 2 GB, so the count is kept below the memory.
+# Each pytest worker builds and runs one simulator at a time. The count is
+# capped at six so that parallel builds of the top level stay well inside the
+# memory of the smallest machine.
 TEST_JOBS  ?= $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
+MUTANT_JOBS ?= $(TEST_JOBS)
+export MUTANT_JOBS
 TOP_LIST   := rtl/pmc_top.f
 UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(unit)/pmc_$(unit).f))
 
-.PHONY: all venv lint test elab formal mutants synth clean
+.PHONY: all ci venv lint test elab formal mutants synth target3 clean
 
 all: lint test elab
+
+# what CI runs
+ci: lint test elab mutants
 
 # ---- Python environment ---------------------------------------------------------
 
@@ -51,11 +57,13 @@ mutants: | $(PY)
 synth:
 	scripts/synth.sh
 
+# all six limit points; make test runs a reduced set
+target3: | $(PY)
+	TARGET3_FULL=1 $(PY) -m pytest dv/loops/test_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache
+
 # ---- Housekeeping -----------------------------------------------------------------
 
 # The virtual environment is kept, because reinstalling it takes minutes
 clean:
 	[[ ! -d build ]] || find build -mindepth 1 -maxdepth 1 ! -path '$(VENV)' -exec rm -rf {} +
 
-target3: | $(PY)
-	TARGET3_FULL=1 $(PY) -m pytest dv/loops/test_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache

@@ -211,12 +211,21 @@ def run(ids):
         sys.exit(f"mutants: unknown ids {' '.join(sorted(unknown))}")
     rows = [row for row in rows if not ids or row["id"] in ids]
 
-    # Every test must pass on the unchanged design before it can kill anything
-    base = make_copy("base")
+    # Every test must pass on the unchanged design before it can kill anything.
+    # Tests of one file share a build folder, so each file gets its own copy
+    # and its tests run one after another.
     tests = sorted({row["test"] for row in rows if row["test"]})
+    files = sorted({test.split("::")[0] for test in tests})
+
+    def run_file(file):
+        base = make_copy(f"base-{zlib.crc32(file.encode()):08x}")
+        return {t: run_test(base, t, WORK / f"base-{zlib.crc32(t.encode()):08x}.log")
+                for t in tests if t.split("::")[0] == file}
+
+    baseline = {}
     with ThreadPoolExecutor(JOBS) as pool:
-        results = pool.map(lambda t: run_test(base, t, WORK / f"base-{zlib.crc32(t.encode()):08x}.log"), tests)
-        baseline = dict(zip(tests, results))
+        for results in pool.map(run_file, files):
+            baseline.update(results)
         outcomes = list(pool.map(lambda row: run_row(row, baseline), rows))
 
     failed = 0
