@@ -6,8 +6,7 @@ The architecture was reviewed before design work by readers who had only the
 requirements and the plan. A second review of the plan added cases R1 to R6.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
-known-issues list of the README says otherwise, and "open" means that no test
-covers the row yet.
+known-issues list of the README says otherwise.
 
 .. list-table::
    :header-rows: 1

@@ -112,7 +112,10 @@ asynchronous reset, ``rst_ni``. The release of ``rst_ni`` is synchronized
 inside the block by a two-flop reset synchronizer, so the logic leaves reset
 on the second rising edge of ``clk_i`` after ``rst_ni`` rises. In this
 document "after reset" means after that synchronized release, and cycle 0 is
-the first cycle in which the internal reset is released.
+the first cycle in which the internal reset is released. Counting the first
+rising edge at which ``rst_ni`` is sampled high as edge 1, cycle t starts at
+edge t+2 and ends at edge t+3, and a value "in cycle t" is the value that the
+flops hold between those two edges.
 
 The block has a single clock domain, so a reset of the block is a reset of
 its only clock domain. The parts outside it (cores, sensors, clock
@@ -190,7 +193,7 @@ flattened vector.
    * - ``interval_strobe_o``
      - out
      - 1
-     - one-cycle strobe at the end of each estimation interval
+     - one-cycle strobe in the last cycle of each estimation interval
    * - ``interval_number_o``
      - out
      - 8
@@ -339,8 +342,11 @@ value gives a higher domain frequency. The clock generator applies a value at
 a clock boundary without a glitch and acknowledges by pulsing
 ``div_ack_i[d]`` for one cycle with the value it applied on
 ``div_ack_value_i[d]``. A newer request supersedes an older one, and the
-clock generator acknowledges only the newest. An acknowledge whose value is
-not the newest requested value is dropped and counted as a bad acknowledge.
+clock generator acknowledges only the newest. An acknowledge in the cycle of
+a ``div_req_o[d]`` pulse belongs to the request before that pulse, because
+the clock generator cannot have seen the new one. An acknowledge whose value
+is not the value of the request it belongs to, or that comes for a request
+already acknowledged, is dropped and counted as a bad acknowledge.
 
 Regulator
 ---------
@@ -352,8 +358,9 @@ regulator works on at most two rails at a time and signals its capacity with
 ``vr_req_ready_i``. On one rail a newer request supersedes an older one, and
 the regulator acknowledges only the newest request of a rail, once the rail
 has reached its VID, by a one-cycle ``vr_ack_valid_i`` with that rail and
-tag. An acknowledge whose rail and tag do not match the newest accepted
-request of that rail is dropped and counted. Tags count up per rail, modulo
+tag. An acknowledge whose rail and tag do not match the newest request of
+that rail accepted before the acknowledge cycle, or that comes for a request
+already acknowledged, is dropped and counted. Tags count up per rail, modulo
 16.
 
 Regulator alert
@@ -451,17 +458,22 @@ Time base and processing chain
 ==============================
 
 The estimator's interval timer produces one boundary every N cycles, with N
-from 256 to 65,536 and 400 after reset. At each boundary
-``interval_strobe_o`` is high for one cycle and ``interval_number_o`` gives
-the number of the interval that ended. The first interval after reset ends in
-cycle N-1 with number 0, and numbers count up modulo 256. A new N and its
-reciprocal are adopted as one pair at a boundary once the reciprocal is
-ready, so every interval is converted with the reciprocal of its own length.
+from 256 to 65,536 and 400 after reset. The boundary is the last cycle of an
+interval, in which ``interval_strobe_o`` is high for one cycle and
+``interval_number_o`` gives the number of the interval that ends. The next
+interval starts in the cycle after it. The first interval after reset is
+cycles 0 to 399, so the first strobe is in cycle 399 with number 0, and
+numbers count up modulo 256. A new N and its reciprocal are adopted as one
+pair at a boundary once the reciprocal is ready, so every interval is
+converted with the reciprocal of its own length.
 
 The control tick comes every T intervals (T from 1 to 256, 1 after reset) and
 the thermal period every H intervals (H from 1 to 256, 1 after reset). Both
-count the same boundaries. A new T or H takes effect at the next boundary and
-restarts its count there.
+count the same boundaries, and the first boundary after reset is always a
+tick and a thermal boundary. A new T or H that differs from the one in force
+takes effect at the first boundary whose preceding cycle sees it, which is
+then a tick (or thermal) boundary, and restarts its count there. The exact
+rule is in section `Interval timer`_.
 
 Each boundary starts the chain below. The chain ends within 256 cycles, so it
 ends before the next boundary at the shortest interval.

@@ -121,9 +121,13 @@ In cycle s the unit latches, for the pass:
 * the weight w, cap, floor of every domain from the active table;
 * ``demand_i`` and ``hot_i``.
 
-A new start in cycle s aborts a pass that is still running, whatever kinds
-the two passes are, and the aborted pass publishes nothing. In particular a
-tick pass aborts a running alert pass.
+A start in cycle s' aborts the pass that started in cycle s when
+s+1 <= s' <= s+99, the cycles in which ``busy_o`` is high, whatever kinds the
+two passes are. The aborted pass publishes nothing, so a start in cycle s+99
+suppresses the ``grant_valid_o`` of cycle s+100. A start in cycle s+100 or
+later finds the pass published, and its drop check compares with the budget
+that the pass published. In particular a tick pass aborts a running alert
+pass.
 
 If ``budget_i.alert`` is high or Bp is below ``budget_o`` of cycle s, the unit
 drops: in cycle s+1 ``grant_drop_o`` is high, ``budget_o`` is Bp and every

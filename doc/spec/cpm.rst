@@ -163,13 +163,17 @@ core and cluster, with the live value written on the same edge.
    lowest (cycle u+1) = live (cycle u+1)                    if min_clear_i in cycle u
                       = min(lowest (cycle u), live (cycle u+1))  otherwise
 
-All four minima reset to 255. They appear on ``status_o`` and are read as
-CPM_CORE_MIN[k] and CPM_CLUSTER_MIN[c] (live minimum in bits [7:0], lowest in
-bits [15:8]).
+The registered calibrated codes and all four minima reset to 255, and the
+input flops read 255 in cycle 0, so the first monitor code that reaches the
+minima is the one captured at the edge that ends cycle 0. It shows in the
+core minima from cycle 3 and in the cluster minima from cycle 4, and before
+that every minimum reads 255. The minima appear on ``status_o`` and are read
+as CPM_CORE_MIN[k] and CPM_CLUSTER_MIN[c] (live minimum in bits [7:0], lowest
+in bits [15:8]).
 
 Reset
 -----
 
-While reset is asserted the input flops and minima hold 255, the offsets,
-thresholds, flags and the table answer are zero, and ``emergency_now_o`` is
-low. The unit accepts a table request in cycle 0.
+While reset is asserted the input flops, the registered calibrated codes and
+the minima hold 255, the offsets, thresholds, flags and the table answer are
+zero, and ``emergency_now_o`` is low. The unit accepts a table request in cycle 0.

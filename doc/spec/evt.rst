@@ -179,12 +179,15 @@ Stale cores
 -----------
 
 At every boundary cycle b in which V is set, the collection of interval C
-closes. For every core k, ``status_o.stale[k]`` becomes set from cycle b+1 when
-no record of core k was accepted for C (G[k] clear in cycle b and no record of
-core k accepted in cycle b), and clear otherwise. G is cleared from cycle b+1.
-The stale flags hold until the next such boundary and are cleared by reset
-only. The estimator holds the last energy of a stale core (section
-`Per-core energy`_).
+closes. For every core k, ``status_o.stale[k]`` becomes set from cycle b+1
+when no record of core k was accepted for C (G[k] clear in cycle b and no
+record of core k accepted in cycle b), and clear otherwise. G is cleared from
+cycle b+1. The stale flags hold until the next such boundary and are cleared
+by reset only. ``status_o.stale_event`` is high in cycle b+1 whenever at least
+one stale flag is set from cycle b+1, whether or not that flag was already set
+before b. A core that stays silent therefore raises TLM_STALE at every
+boundary, and a boundary that leaves no core stale raises nothing. The
+estimator holds the last energy of a stale core (section `Per-core energy`_).
 
 Counters and events
 -------------------
@@ -238,7 +241,7 @@ the register block turns into interrupt status bits, as listed below.
      - an accepted record counted a gap
    * - ``stale_event``
      - TLM_STALE
-     - a boundary set at least one stale flag (a = b)
+     - a boundary b with V set left at least one stale flag set (a = b)
 
 Reset
 -----

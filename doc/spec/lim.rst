@@ -302,15 +302,21 @@ the pin to the grants at the top level.
      - Cycle
    * - synchronized alert high (``status_o.alert_active``)
      - 1
-   * - ``budget_o.start`` (alert pass), ``status_o.alert_event``
+   * - ``budget_o.start`` (alert pass), ``status_o.alert_event``, and
+       the new ``status_o`` budget, reason and floor bind (LIM_STATUS,
+       LIM_BUDGET)
      - 2
    * - ``grant_drop_o``, new budget with every grant at its floor
      - 3
-   * - ``grant_valid_o``, new grants, unless a later pass aborts the pass
+   * - ``grant_valid_o``, new grants, unless a start in cycles 3 to 101
+       aborts the pass
      - 102
 
-An alert pass that starts while the allocator still runs a tick pass
-replaces it, and its budget already includes the tick result through last.
+The status fields of a pass (budget, reason and floor bind) change in the
+cycle of its ``budget_o.start``, for alert passes and tick passes alike, and
+hold until the next start. An alert pass that starts while the allocator
+still runs a tick pass (section `Pass`_) replaces it, and its budget already
+includes the tick result through last.
 The next tick pass in turn aborts a running alert pass, so no pass is still
 running when the next tick pass starts. A tick pass that is not replaced
 publishes within 48 + 19 + 100 = 167 cycles of its interval boundary.

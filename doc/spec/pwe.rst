@@ -117,9 +117,11 @@ Interval timer
 
 The timer counts the cycles of the interval in force, of length N. The last
 cycle of an interval is its boundary cycle, in which ``timebase_o.boundary``
-is high. After reset N = 400, and the first interval ends in cycle N-1 with
-number 0. Each following interval starts in the cycle after a boundary and
-lasts its own N cycles. The interval number counts up modulo 256.
+is high (``interval_strobe_o`` at the top level). The timer reloads at the
+end of the boundary cycle, so the next interval starts in the cycle after it
+and lasts its own N cycles. After reset N = 400, and the first interval is
+cycles 0 to 399, so its boundary cycle is cycle 399 with number 0. The
+interval number counts up modulo 256.
 
 ``timebase_o.number`` is zero after reset. From the boundary cycle of
 interval n on it holds n, until the next boundary cycle. ``timebase_o.tick``
@@ -135,6 +137,18 @@ takes T', the boundary is a tick and TC becomes zero. Otherwise the boundary
 is a tick when TC = T - 1, and then TC becomes zero, else TC counts up by one.
 The thermal flag follows the same rule with ``cfg_i.thermal_len``, H and HC.
 With T = 1 every boundary is a tick.
+
+The first boundary after reset is therefore always a tick and a thermal
+boundary, whatever PWE_TICK and PWE_THERMAL hold. While T stays unchanged
+the ticks then fall on every T-th boundary. If PWE_TICK is set to 4 by a
+write that completes in cycle 397 or earlier, the ticks are the first, fifth
+and ninth boundary after reset and so on, the first one being cycle 399.
+
+A write of PWE_TICK that completes in cycle A is first seen by the decision
+cycle A+1. If the new value T' differs from T, the first boundary b >= A+2
+is a tick and the count restarts there, so the next ticks are the T'-th,
+2T'-th and later boundaries after b. A write of the value already in force
+changes nothing. PWE_THERMAL acts on H and HC in the same way.
 
 Interval length and reciprocal
 ------------------------------
@@ -161,7 +175,12 @@ In a decision cycle in which the divider is idle and NC differs from N, the
 pair (NC, RC) is adopted and is in force from the next interval on. A new N
 presented in cycle w therefore applies to the first interval that starts
 after a boundary cycle at or after cycle w+42, provided the divider was idle
-in cycle w. ``status_o.interval_len`` is the N in force.
+in cycle w. For a write of PWE_INTERVAL that completes in cycle A, w = A+1.
+
+``status_o.interval_len`` (PWE_STATUS bits [24:8]) is the N in force. In the
+boundary cycle b that adopts a new N it still shows the old N, the length of
+the interval that ends in b, and it shows the new N from cycle b+1, the first
+cycle of the first interval of the new length.
 
 Operating point per interval
 ----------------------------
@@ -265,8 +284,37 @@ The pass computes, for every domain d, with c the cluster of domain d < 8:
    Edyn[d]  = round(D[d] / 2^23)                 2^-32 J,          34 bits
 
 The leakage power of domain d comes from the temperature point i and VID
-point j of the table as follows. T = ``thermal_i.temp[d]`` (S9.3) and the
-axis fields are those of ``cfg_i.leak_axis``.
+point j of the table as follows. T = ``thermal_i.temp[d]`` (S9.3). The axis
+fields of ``cfg_i.leak_axis`` are given below, with their bits in
+PWE_LEAK_AXIS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 16 52
+
+   * - Field
+     - Bits
+     - Format
+     - Meaning
+   * - temp_base
+     - [11:0]
+     - S9.3
+     - temperature of point 0, signed (``12'hF80`` is -16 degC)
+   * - temp_shift
+     - [15:12]
+     - U4
+     - point spacing, 2^temp_shift temperature LSBs
+   * - vid_base
+     - [23:16]
+     - U8
+     - VID of point 0
+   * - vid_shift
+     - [26:24]
+     - U3
+     - point spacing, 2^vid_shift VID codes
+
+The difference T - temp_base is formed as a signed value of 13 bits, so a
+temperature below a negative base also gives pt = 0.
 
 .. code-block:: text
 
@@ -336,15 +384,35 @@ Commits
 -------
 
 A coefficient commit of cluster c is pending while ``coef_commit_i[c]`` is
-high. It is applied at a boundary cycle b in which ``coef_commit_i[c]`` is
-high and no copy of cluster c is running. A[c] is inverted and CV[c] set from
-cycle b+2, so the records of interval m+1 and later use the new coefficients
-and those of interval m and earlier use the old ones. From cycle b+2 the unit
-copies the 16 rows of cluster c from the new active bank into the new shadow
-bank, one row read and one row write at a time in free cycles of the RAM
-port. Clusters committed at the same boundary are copied in rising order.
-``coef_commit_o[c].done`` is high for one cycle in the cycle after the last
-row write of cluster c. ``refused`` and ``failed`` are never raised.
+high. It is applied at the first boundary cycle b in which
+``coef_commit_i[c]`` is high, so a COEF_COMMIT write that completes in cycle
+A is applied at the first boundary b >= A+1. A[c] is inverted and CV[c] set
+from cycle b+2, so the records of interval m+1 and later use the new
+coefficients and those of interval m and earlier use the old ones. The unit
+then copies the 16 rows of cluster c from the new active bank into the new
+shadow bank. ``coef_commit_o[c].done`` is high for one cycle, in the cycle
+after the last row write of cluster c. ``refused`` and ``failed`` are never
+raised.
+
+The copy runs one cluster at a time. When no copy is running, the copy of
+the lowest cluster whose copy is waiting starts, so clusters committed at the
+same boundary are copied in rising order. A row takes a read, a data cycle
+and a write, and the read and the write each need a free cycle of the RAM
+port. With the port free, the first read is in cycle b+3 (or two cycles after
+the last row write of the copy before), a copy lasts 48 cycles, and the done
+answers of k clusters committed at the same boundary b, with no copy running
+at b, come in the cycles below, counting the clusters from 0.
+
+.. code-block:: text
+
+   done of cluster number i in rising order = b + 51 + 49 i     i = 0 .. k-1
+
+With eight clusters the last answer comes in cycle b+394, which can be after
+the next boundary. Every cycle in which the copy needs the port and a record
+or a table access takes it delays the answer, and every later answer, by
+exactly one cycle. A record takes the port in two cycles and a table access
+in one (read) or two (write), so each record and each table access taken
+while the copy waits adds at most two cycles.
 
 Because the register block refuses shadow writes of a cluster while its
 commit is pending, no table write reaches a cluster during its copy. A table

@@ -12,7 +12,8 @@ The registers are 32 bits wide at word-aligned byte addresses, and
 ``paddr_i[1:0]`` is ignored. Software sees them through the C header
 ``include/pmc_regs.h``, and the RTL through ``pmc_reg_pkg``. Fields not
 listed read as zero and ignore writes, so a write stores only the bits of the
-listed fields. "Lock" marks a register covered by the lock bit (section
+listed fields. The clamped registers of section `Estimator registers`_ are
+the exception. "Lock" marks a register covered by the lock bit (section
 `Access rules`_). Reset values are hexadecimal when written with 0x and
 decimal otherwise, and a register without a reset value is write-only.
 
@@ -222,13 +223,16 @@ Estimator registers
 -------------------
 
 Writes to PWE_INTERVAL, PWE_TICK and PWE_THERMAL are clamped into their
-ranges. The whole 32-bit write data is taken as an unsigned number, a value
-below the minimum is stored as the minimum and a value above the maximum as
-the maximum (a write of ``0x0002_0000`` to PWE_INTERVAL stores 65,536), and
-the register reads back the stored value. A domain power is read as two
-words, LO with bits [31:0] and HI with the remaining bits. The two words are
-read by two accesses, so software that needs a consistent pair reads HI, LO
-and HI again, or reads between interval boundaries.
+ranges. The whole 32-bit write data is taken as an unsigned number, bits above
+the field included, a value below the minimum is stored as the minimum and a
+value above the maximum as the maximum, and the register reads back the stored
+value. A write of ``0x0002_0000`` to PWE_INTERVAL therefore stores 65,536, and
+a write of ``0x0000_0102`` to PWE_TICK stores 256, not 2. PWE_STATUS bits
+[24:8] change in the cycle after the boundary cycle that adopts a new interval
+length (section `Interval length and reciprocal`_). A domain power is read as
+two words, LO with bits [31:0] and HI with the remaining bits. The two words
+are read by two accesses, so software that needs a consistent pair reads HI,
+LO and HI again, or reads between interval boundaries.
 
 .. list-table::
    :header-rows: 1
@@ -270,9 +274,10 @@ and HI again, or reads between interval boundaries.
      - RW
      - yes
      - 0
-     - [11:0] temperature of point 0, [15:12] temperature spacing as a
-       power of two in temperature LSBs, [23:16] VID of point 0, [26:24]
-       VID spacing as a power of two
+     - [11:0] temperature of point 0, S9.3 signed, read back without sign
+       extension, [15:12] temperature spacing as a power of two in
+       temperature LSBs, [23:16] VID of point 0, [26:24] VID spacing as a
+       power of two
    * - 0x214
      - PWE_STATUS
      - RO
@@ -1111,7 +1116,7 @@ one-cycle event pulses from the units.
      - an interval gap
    * - 8
      - TLM_STALE
-     - a core marked stale
+     - a boundary after which at least one core is stale
    * - 9
      - SENSOR_ERROR
      - a sensor record with an index out of range

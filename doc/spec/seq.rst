@@ -169,8 +169,8 @@ with the divider of entry 0 (the lowest table frequency). The mirror resets to
 zero. The sequencer reads the RAM only to fetch the row of a domain's goal
 entry.
 
-Table bus
----------
+P-state table bus
+-----------------
 
 pmc_reg reaches the shadow banks over the table bus. A request holds
 ``table_i.valid`` high with ``write``, ``address`` and ``write_data`` stable
@@ -266,7 +266,8 @@ the highest divider value that may be applied. They change as follows.
        1.2 V), ``div_high`` = 255, point not known
    * - rail request raised for VID v
      - ``vid_low`` = min(``vid_low``, v), ``vid_high`` = max(``vid_high``,
-       v), each end taking the V squared or 1/V of the row that gave it
+       v), an end that moves taking the V squared or 1/V of the row that
+       gave v, an end equal to v keeping its own
    * - matching acknowledge of the newest rail request
      - range collapses to the VID of that request
    * - divider request for value x
@@ -282,6 +283,22 @@ A timeout leaves the range and ``div_high`` as they are, so they still cover
 the request that timed out. ``oppoint_o[d]`` carries the known flag,
 ``vid_high`` with its V squared, and the 1/V of ``vid_low``. SEQ_STATE shows
 both ends of the range.
+
+Every update takes effect at the end of the cycle of its event. A rail
+request widens the range from the cycle in which it is queued, before it
+reaches the channel. A matching regulator acknowledge at the ports in cycle
+a changes ``oppoint_o`` and SEQ_STATE from cycle a+1. A divider acknowledge
+changes only ``div_high``, which is not part of ``oppoint_o``. The known flag
+rises in cycle a+2 at the earliest, where a is the cycle of the later of the
+two acknowledges that settle the first point. pmc_pwe reads ``oppoint_i`` in
+the same cycle, so a value shown in cycle t counts for the interval that
+contains cycle t.
+
+A request whose VID equals an end of the range leaves that end with the V
+squared or 1/V it already holds, which can come from an earlier row, from
+the other bank or, at the reset ends 0 and 150, from the reset constants.
+The values differ only for a table that gives one VID two different V squared
+or 1/V values.
 
 Step rules
 ----------
@@ -313,11 +330,12 @@ started always complete.
    * - rail
      - The rail is not settled at the wanted VID, no rail request is queued,
        no accepted request for the wanted VID is waiting for its
-       acknowledge, and both timeout bits of the rail are clear. If the
-       wanted VID is below ``vid_low``, the divider must be settled at or
-       below the wanted divider. If it is below the VID of the newest rail
-       request, ``droop_busy_i`` must be low. While the point is not known,
-       the divider must be settled at the wanted divider.
+       acknowledge (section `Timeouts and errors`_), and both timeout bits of
+       the rail are clear. If the wanted VID is below ``vid_low``, the
+       divider must be settled at or below the wanted divider. If it is below
+       the VID of the newest rail request, ``droop_busy_i`` must be low.
+       While the point is not known, the divider must be settled at the
+       wanted divider.
 
 The point becomes known when the divider is settled at the divider of entry 0
 and the rail is settled at the wanted VID. The domain is idle when the point
@@ -330,7 +348,9 @@ These rules give the required orders. A raise to a higher VID first requests
 the rail, and the divider follows once the rail's acknowledge has collapsed
 the range. A move to a lower frequency lowers the divider first, and the rail
 follows once the divider acknowledge has arrived. A lower selection during a
-rail ramp lowers the divider at once and retargets the rail afterwards.
+rail ramp lowers the divider at once and retargets the rail afterwards. A
+divider raise together with a rail decrease happens only after a bank flip
+and is described with the commits below.
 
 Regulator channel
 -----------------
@@ -395,6 +415,17 @@ following:
   divider rules still run, so a lower goal still lowers the frequency and a
   raise happens only if ``vid_low`` already allows it. After the clear the
   rules resume towards the current goal.
+* A request whose acknowledge timer has fired no longer waits for its
+  acknowledge, and neither does a request accepted after its ready timeout.
+  Unless its acknowledge has arrived in the meantime, the rail is not
+  settled, so once both rail bits are clear and no request of the rail is
+  queued, the rules raise a new request with a new tag, also when the wanted
+  VID equals the VID that timed out. For a SEQ_ERROR clear in cycle A (the
+  cycle of ``error_clear_i``) with no request queued, the new request is
+  queued from cycle A+2, so ``vr_req_valid_o`` carries it from cycle A+3 at
+  the earliest. The acknowledge of the old request is still taken while no
+  newer request of the rail has been accepted, and is dropped and counted
+  after that.
 * A divider timeout leaves ``div_high`` covering the requested value and
   stops divider raises and retries until the bit is clear. Divider decreases
   still run. ``div_failed_o[d]`` is the bit, so pmc_drp holds the cluster at
@@ -418,14 +449,22 @@ divider is lower than in the entry below. A refused commit pulses
 A checked commit then runs as a transition at the goal entry (the index in
 force): the wanted point becomes the lower divider and higher VID of the old
 and new rows, so the divider goes down first and the rail goes up. When the
-divider and the rail are settled at that point, the bank flips in one cycle:
-the bank bit toggles, the mirror loads the staged values, the goal row
-becomes the new row and ``commit_o[d].done`` pulses. The rules then raise the
-divider and lower the rail to the new row as needed. The engine then copies
-the new active bank into the new shadow bank in the background. If the point
-is not known, the bank flips as soon as no divider or rail request of the
-domain is waiting or queued, and the first transition restarts from the
-new entry 0.
+divider and the rail are settled at that point, the bank flips in one cycle
+f: the bank bit toggles, the mirror loads the staged values and the goal row
+becomes the new row. ``commit_o[d].done`` pulses in cycle f+1.
+
+From cycle f+1 the rules move to the new row. A divider raise and a rail
+decrease that the new row needs are raised together, in cycle f+1 unless a
+step rule holds them back (both wait while ``droop_busy_i`` is high, for
+example), and neither waits for the other's acknowledge. This is safe
+because the new row meets the new table's minimum whichever of the two moves
+completes first. ``div_req_o[d]`` then pulses in cycle f+2, and
+the rail request is queued from cycle f+2, so ``vr_req_valid_o`` carries it
+from cycle f+3 at the earliest and it may be accepted before the divider
+acknowledge arrives. The engine then copies the new active bank into the new
+shadow bank in the background. If the point is not known, the bank flips as
+soon as no divider or rail request of the domain is waiting or queued, and
+the first transition restarts from the new entry 0.
 
 If any timeout bit of the domain is set while a checked commit waits for its
 flip, the commit ends with ``commit_o[d].failed``. The old bank stays active,
@@ -451,18 +490,52 @@ VID and divider columns of each table from the rows that the commit check
 reads, because the shadow cannot change while its commit is pending, and
 makes them active on the done answer. The property runs in every simulation.
 
-The same checker is the subject of the formal proof, with the unit built for
-two domains and a second parameter, ``Entries``, set to 4 (32 in ``pmc_top``,
-so the check and copy jobs last ``Entries`` + 3 cycles). The harness leaves
-enable, requests, grants, droop flags, error clears, commits and table
-writes free within the register block's rules, sets every timeout to at
-most 6 cycles and drives reset freely. Its regulator moves each rail towards
-the newest accepted VID at any pace and acknowledges only the newest request
-of a rail, once the rail has reached it. Its clock generator applies a
-requested divider at any time and acknowledges only the newest request, with
-the applied value. Either may withhold or delay an acknowledge without limit.
-The RAM contents start arbitrary. The proof is a bounded model check, and its
-depth is stated with the results.
+The same checker is the subject of the formal proof, job
+``dv/formal/seq_vsafe``, which ``make formal`` runs. The unit is built for two
+domains and a second parameter, ``Entries``, set to 4 (32 in ``pmc_top``, so
+the check and copy jobs last ``Entries`` + 3 cycles). The harness starts in
+reset and then drives reset freely. It leaves enable, requests, grants, droop
+flags, error clears, commits and table accesses free within these rules:
+
+* a table request is held until ``ready`` and addresses entries 0 to 3 of
+  domain 0 or 1,
+* no table write goes to a domain whose commit is pending,
+* a commit stays high until its answer and is low in the cycle after it,
+* no commit or table request is made while reset is asserted,
+* every timeout is at most 6 cycles.
+
+Its regulator moves each rail towards the newest accepted VID at any pace and
+acknowledges only the newest request of a rail, once the rail has reached it.
+Its clock generator applies a requested divider at any time and acknowledges
+only the newest request, with the applied value. Either may withhold or delay
+an acknowledge without limit, and neither is reset with the unit. The RAM
+contents start arbitrary. The proof model of the RAM stores only the VID and
+divider fields of the rows in use, and an assertion shows that no other row
+is accessed. Every read returns free values in the other 48 bits, which
+covers any value the full RAM could hold.
+
+The voltage safety property is proved for both domains without a depth bound,
+by k-induction. The same proof covers ``ChannelVidValid``, the assertions of
+the store and the domains, and a set of invariants in the harness. The
+invariants tie the checker's table copies, rail range and divider bound to
+the RAM, the store and the domain state, so that the induction closes. They
+are assertions, proved together with the property, not assumptions. The
+results are listed below. Each task runs in about one minute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Task
+     - Method
+     - Result
+   * - prove
+     - k-induction, smtbmc with Yices, depth 8
+     - pass, unbounded, every assertion
+   * - reach
+     - cover, smtbmc with Yices, depth 30
+     - known point at step 21, timeout while known at step 22, commit while
+       known at step 29
 
 Reset
 -----

@@ -8,7 +8,8 @@ sensor. Once per thermal period it publishes, per domain, the hottest
 filtered value, a predicted temperature from the slope since the previous
 period and a hot flag with hysteresis. A filtered value at or above the
 critical threshold latches the critical trip until reset. Sensor s belongs to
-domain s / 16.
+domain s / 16. The unit does not depend on CTRL.ENABLE, so it takes records,
+filters, publishes and trips while ENABLE is low as well.
 
 Cycle t below is a cycle of ``clk_i``. A value "in cycle t" is the value held
 by a flop between the rising edge that starts cycle t and the rising edge that
@@ -173,9 +174,15 @@ Thermal period
 --------------
 
 A thermal period boundary is a cycle b in which ``timebase_i.boundary`` and
-``timebase_i.thermal`` are both high. Boundaries are at least 256 cycles
-apart, because the interval is at least 256 cycles. At b the unit samples, for
-every domain d, T[d] = D[d](b) and A[d](b), together with
+``timebase_i.thermal`` are both high. It is a cycle in which
+``interval_strobe_o`` is high, and the estimator's timer decides which
+interval boundaries are thermal ones (section `Interval timer`_). The first
+interval boundary after reset (cycle 399) is always a thermal period boundary.
+With the thermal period H unchanged, every H-th interval boundary after it is
+one too. A new H restarts the count at the first boundary whose decision cycle
+sees it, which is then a thermal period boundary. Boundaries are at least 256
+cycles apart, because the interval is at least 256 cycles. At b the unit
+samples, for every domain d, T[d] = D[d](b) and A[d](b), together with
 ``cfg_i.hot_set``, ``cfg_i.hot_clear``, ``cfg_i.slope_gain`` and
 ``cfg_i.slope_shift`` in cycle b. It keeps the previous sample P[d] and its
 reported bit PA[d], which reset sets to -2048 and 0. The results are computed
