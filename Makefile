@@ -1,4 +1,6 @@
-# --- Makefile: lint, test, elaboration and sign-off targets -------------------
+# =============================================================================
+# Makefile : lint, test, elaboration and sign-off targets
+# =============================================================================
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c

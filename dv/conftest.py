@@ -1,4 +1,6 @@
-# --- conftest.py: pytest set-up for every testbench ---------------------------
+# =============================================================================
+# conftest.py : pytest set-up for every testbench
+# =============================================================================
 
 import sys
 from pathlib import Path

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# --- elab.sh: Yosys elaboration and structural checks -------------------------
+# =============================================================================
+# elab.sh : Yosys elaboration and structural checks
+# =============================================================================
 
 set -euo pipefail
 

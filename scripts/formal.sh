@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# --- formal.sh: run every SymbiYosys job and require PASS ---------------------
+# =============================================================================
+# formal.sh : run every SymbiYosys job and require PASS
+# =============================================================================
 
 set -euo pipefail
 shopt -s nullglob

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# --- lint.sh: Verilator and slang lint of each file list ----------------------
+# =============================================================================
+# lint.sh : Verilator and slang lint of each file list
+# =============================================================================
 
 set -euo pipefail
 

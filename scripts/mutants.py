@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-# --- mutants.py: draw and run one-line RTL mutants -----------------------------
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
 
 """usage: mutants.py draw UNIT COUNT SEED | mutants.py run [ID ...]"""
 

@@ -14,9 +14,10 @@ read_sdc $::env(SDC_FILE)
 # Resets are not buffered before placement, so only data pins are timed here.
 set_false_path -to [all_registers -async_pins]
 
-# The synchronized reset reaches every flop through one net. Its slew would
-# spread into every data path that shares a cell with it, so high-fanout
-# nets are buffered first, as the flow does after placement.
+# The synchronized reset reaches every flop through one net, which becomes a
+# buffered tree only in the layout, so its paths are timed there. Other
+# high-fanout nets are buffered here, as the flow does after placement.
+set_false_path -from [get_cells -hierarchical *rst_sync*]
 repair_design
 
 set block [ord::get_db_block]

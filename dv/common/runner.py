@@ -1,4 +1,6 @@
-# --- runner.py: build and run cocotb testbenches on Verilator -----------------
+# =============================================================================
+# runner.py : build and run cocotb testbenches on Verilator
+# =============================================================================
 
 from __future__ import annotations
 

@@ -1,4 +1,6 @@
-// --- pmc_assert.svh: assertion macros for every PMC module -------------------
+// =============================================================================
+// pmc_assert.svh : assertion macros for every PMC module
+// =============================================================================
 
 `ifndef PMC_ASSERT_SVH
 `define PMC_ASSERT_SVH

@@ -1,4 +1,6 @@
-// --- verilator.vlt: Verilator lint waivers ------------------------------------
+// =============================================================================
+// rtl/lint/verilator.vlt : Verilator lint waivers
+// =============================================================================
 
 `verilator_config
 

@@ -1,5 +1,5 @@
 # =============================================================================
-# lim_chain_tests.py : alert and tick passes from the limiter through the allocator
+# lim_chain_tests.py : alert and tick passes through limiter and allocator
 # =============================================================================
 
 from __future__ import annotations

@@ -1,5 +1,5 @@
 # =============================================================================
-# loop_model.py : float models of the limit loops and of their plants
+# loop_model.py : float models of the limit loops and plants
 # =============================================================================
 
 from __future__ import annotations

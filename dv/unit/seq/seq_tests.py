@@ -1,5 +1,5 @@
 # =============================================================================
-# seq_tests.py : cocotb tests of the sequencer with regulator and clock models
+# seq_tests.py : sequencer tests with regulator and clock models
 # =============================================================================
 
 import random
