@@ -338,7 +338,8 @@ started always complete.
        wanted divider.
 
 The point becomes known when the divider is settled at the divider of entry 0
-and the rail is settled at the wanted VID. The domain is idle when the point
+and the rail is settled at the wanted VID, except in the cycle of a bank
+flip. The domain is idle when the point
 is known, no checked commit is waiting, and both the divider and the rail are
 settled at the goal row. The goal entry then becomes the applied entry of
 SEQ_STATE. SEQ_STATE.busy is high while the domain has a goal and is not
@@ -520,7 +521,7 @@ the store and the domains, and a set of invariants in the harness. The
 invariants tie the checker's table copies, rail range and divider bound to
 the RAM, the store and the domain state, so that the induction closes. They
 are assertions, proved together with the property, not assumptions. The
-results are listed below. Each task runs in about one minute.
+results are listed below. Each task runs in under two minutes.
 
 .. list-table::
    :header-rows: 1

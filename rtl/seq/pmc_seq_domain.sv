@@ -153,7 +153,10 @@ module pmc_seq_domain
     end
   end
 
-  assign rows_ready = ready_active_q && (!commit_mode || ready_shadow_q);
+  // A shadow row fetched for an earlier, failed commit can still be marked
+  // ready when the next check passes, so the shadow row counts only from the
+  // second cycle of a passed check, after the refetch has been requested.
+  assign rows_ready = ready_active_q && (!commit_mode || (ready_shadow_q && checked_q));
 
   logic can_issue;
   logic rail_error;
@@ -522,8 +525,10 @@ module pmc_seq_domain
         vsq_high_q <= row_shadow_q.vsq;
       end
 
-      // point known once divider and rail are both acknowledged
-      if (!known_q && can_issue && div_at_want && rail_settled) begin
+      // Point known once divider and rail are both acknowledged. Not in the
+      // cycle of a flip, which makes a table active that the point was not
+      // reached for.
+      if (!known_q && can_issue && div_at_want && rail_settled && !flip_o) begin
         known_q <= 1'b1;
       end
 

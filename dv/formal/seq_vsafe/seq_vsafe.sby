@@ -1,20 +1,22 @@
 [tasks]
-bmc
+prove
 reach
 
 [options]
-bmc: mode bmc
-bmc: depth 23
+prove: mode prove
+prove: depth 8
 reach: mode cover
 reach: depth 30
 
 [engines]
-bmc: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_store.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
 prep -top seq_vsafe_harness
+# proc_rom turns the bank and RAM lookups into ROMs, whose contents the
+# induction would leave free; map them back to logic
+memory_map -rom-only
 async2sync
 
 [files]

@@ -236,6 +236,222 @@ module seq_vsafe_harness
   end
 
   // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+
+  // The checks below tie the checker's table copies and envelopes to the RAM
+  // model, the store and the domains, so that k-induction closes. They are
+  // assertions of the proof, never assumptions.
+
+  typedef logic [15:0] pair_t;
+
+  localparam int unsigned CheckLast = Entries + 2;
+
+  pair_t [2:0][7:0] ram_pair;
+
+  for (genvar m = 0; m < 3; m++) begin : gen_ram_view
+    for (genvar r = 0; r < 8; r++) begin : gen_row
+      assign ram_pair[m][r] = u_seq.u_store.gen_ram[m].u_ram.memory_q[r];
+    end
+  end
+
+  // table minimum as the checker computes it
+  function automatic logic [8:0] table_minimum(vid_t [Entries-1:0] vid, div_t [Entries-1:0] div,
+                                               div_t bound);
+    table_minimum = 9'h100;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (div[e] >= bound) begin
+        table_minimum = {1'b0, vid[e]};
+      end
+    end
+  endfunction
+
+  // store and channel state in range
+  always @(posedge clk_i) begin
+    if (initialized_q && rst_ni) begin
+      domains_in_range : assert (u_seq.u_store.job_domain_q < 4'(Domains) &&
+                                 u_seq.u_store.fetch_pointer_q < 4'(Domains) &&
+                                 u_seq.u_store.fetch_domain_q < 4'(Domains) &&
+                                 u_seq.channel_pointer_q < 4'(Domains) &&
+                                 u_seq.channel_domain_q < 4'(Domains));
+      table_entry_in_range : assert (u_seq.u_store.job_q != pmc_seq_pkg::JobTable ||
+                                     u_seq.u_store.table_entry_q < entry_idx_t'(Entries));
+      count_in_range : assert (
+          u_seq.u_store.job_q == pmc_seq_pkg::JobNone  ? u_seq.u_store.count_q <= 6'(CheckLast + 1) :
+          u_seq.u_store.job_q == pmc_seq_pkg::JobTable ? u_seq.u_store.count_q <= 6'd3 :
+                                                         u_seq.u_store.count_q <= 6'(CheckLast));
+    end
+  end
+
+  for (genvar d = 0; d < Domains; d++) begin : gen_invariant
+    logic                valid;
+    logic                checked;
+    logic                done;
+    logic                checking;
+    logic                copying;
+    logic [5:0]          count;
+    logic [1:0]          goal;
+    vid_t                vid_low;
+    div_t                div_high;
+    vid_t  [Entries-1:0] table_vid;
+    div_t  [Entries-1:0] table_div;
+    vid_t  [Entries-1:0] checked_vid;
+    div_t  [Entries-1:0] checked_div;
+    pair_t [Entries-1:0] active_pair;
+    pair_t [Entries-1:0] shadow_pair;
+    pair_t               fetch_pair;
+    logic                bank;
+
+    assign bank       = u_seq.u_store.bank_q[d];
+    assign valid      = u_seq.u_store.valid_q[d];
+    assign checked    = u_seq.u_store.checked_q[d];
+    assign done       = u_seq.u_store.done_q[d];
+    assign count      = u_seq.u_store.count_q;
+    assign checking   = u_seq.u_store.job_q == pmc_seq_pkg::JobCheck &&
+                        u_seq.u_store.job_domain_q == 4'(d);
+    assign copying    = u_seq.u_store.job_q == pmc_seq_pkg::JobCopy &&
+                        u_seq.u_store.job_domain_q == 4'(d);
+    assign goal       = u_seq.gen_domain[d].u_domain.goal_entry_q[1:0];
+    assign vid_low    = u_seq.gen_domain[d].u_domain.vid_low_q;
+    assign div_high   = u_seq.gen_domain[d].u_domain.div_high_q;
+    assign fetch_pair = u_seq.u_store.data_o[15:0];
+
+    // Bank b of domain d sits in RAM d + b at row 4b + e. The table that the
+    // store holds active is the checker's copy, or the checked rows in the
+    // cycle of the done answer, before the checker takes them over.
+    for (genvar e = 0; e < Entries; e++) begin : gen_entry
+      assign checked_vid[e] = u_seq.u_vsafe.checked_vid_q[d][e];
+      assign checked_div[e] = u_seq.u_vsafe.checked_div_q[d][e];
+      assign table_vid[e]   = done ? checked_vid[e] : u_seq.u_vsafe.active_vid_q[d][e];
+      assign table_div[e]   = done ? checked_div[e] : u_seq.u_vsafe.active_div_q[d][e];
+      assign active_pair[e] = bank ? ram_pair[d+1][4+e] : ram_pair[d][e];
+      assign shadow_pair[e] = bank ? ram_pair[d][e] : ram_pair[d+1][4+e];
+
+      always @(posedge clk_i) begin
+        if (initialized_q && rst_ni) begin
+          // tables against the RAM
+          active_in_ram : assert (!valid || active_pair[e] == {table_div[e], table_vid[e]});
+          checked_in_ram : assert (!checked || shadow_pair[e] == {checked_div[e], checked_vid[e]});
+          captured_in_ram : assert (!checking || count < 6'(e + 2) ||
+                                    shadow_pair[e] == {checked_div[e], checked_vid[e]});
+
+          // row rules of the commit check
+          active_vid_max : assert (!valid || table_vid[e] <= vid_t'(VidMax));
+          checked_vid_max : assert (!checked || checked_vid[e] <= vid_t'(VidMax));
+          if (checking && !u_seq.u_store.check_bad_q && count >= 6'(e + 2)) begin
+            captured_vid_max : assert (checked_vid[e] <= vid_t'(VidMax));
+            if (e > 0) begin
+              captured_ordered : assert (checked_vid[(e+Entries-1)%Entries] <= checked_vid[e] &&
+                                         checked_div[(e+Entries-1)%Entries] <= checked_div[e]);
+            end
+            if (count == 6'(e + 2) || (e == Entries - 1 && count > 6'(e + 2))) begin
+              captured_last : assert (u_seq.u_store.check_vid_q == checked_vid[e] &&
+                                      u_seq.u_store.check_div_q == checked_div[e]);
+            end
+          end
+          if (e + 1 < Entries) begin
+            active_ordered : assert (!valid || (table_vid[e] <= table_vid[(e+1)%Entries] &&
+                                                table_div[e] <= table_div[(e+1)%Entries]));
+            checked_ordered : assert (!checked || (checked_vid[e] <= checked_vid[(e+1)%Entries] &&
+                                                   checked_div[e] <= checked_div[(e+1)%Entries]));
+          end
+        end
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (initialized_q && rst_ni) begin
+        // commit state
+        valid_tracked : assert (valid == (u_seq.u_vsafe.active_valid_q[d] || done));
+        known_valid : assert (!u_seq.gen_domain[d].u_domain.known_q || valid);
+        entries_in_range : assert (
+            u_seq.gen_domain[d].u_domain.goal_entry_q < entry_idx_t'(Entries) &&
+            u_seq.gen_domain[d].u_domain.held_entry_q < entry_idx_t'(Entries));
+        div0_tracked : assert (!valid || u_seq.u_store.div0_q[d] == table_div[0]);
+        staged_tracked : assert (!checked || u_seq.u_store.staged_div0_q[d] == checked_div[0]);
+        checked_idle : assert (!(checked && (copying || (checking && count != 6'(CheckLast)))));
+        checking_open : assert (!checking || (!u_seq.u_store.copy_want_q[d] &&
+                                              !u_seq.u_store.answered_q[d] && !answer_q[d]));
+        checked_open : assert (!checked || (!u_seq.u_store.copy_want_q[d] &&
+                                            !u_seq.u_store.answered_q[d] && !answer_q[d] &&
+                                            commit_q[d]));
+        checking_pending : assert (!checking || count == '0 || commit_q[d]);
+
+        // checker rail envelope against the domain
+        rail_open_tracked : assert (u_seq.u_vsafe.rail_open_q[d] ==
+                                    u_seq.gen_domain[d].u_domain.rail_open_q);
+        rail_tag_tracked : assert (u_seq.u_vsafe.rail_tag_q[d] ==
+                                   u_seq.gen_domain[d].u_domain.tag_newest_q);
+        rail_newest_tracked : assert (u_seq.u_vsafe.rail_newest_q[d] ==
+                                      u_seq.gen_domain[d].u_domain.accepted_vid_q);
+        rail_low_tracked : assert (vid_low <= u_seq.u_vsafe.rail_low_q[d]);
+        queued_above_low : assert (!u_seq.gen_domain[d].u_domain.rail_queued_q ||
+                                   vid_low <= u_seq.gen_domain[d].u_domain.rail_vid_q);
+        accepted_above_low : assert (!u_seq.gen_domain[d].u_domain.rail_open_q ||
+                                     vid_low <= u_seq.gen_domain[d].u_domain.accepted_vid_q);
+        queued_vid_max : assert (!u_seq.gen_domain[d].u_domain.rail_queued_q ||
+                                 u_seq.gen_domain[d].u_domain.rail_vid_q <= vid_t'(VidMax));
+        rail_wait_open : assert (!u_seq.gen_domain[d].u_domain.rail_wait_q ||
+                                 u_seq.gen_domain[d].u_domain.rail_open_q);
+        if (u_seq.channel_valid_q && u_seq.channel_domain_q == 4'(d)) begin
+          channel_tracked : assert (u_seq.gen_domain[d].u_domain.rail_queued_q &&
+                                    u_seq.channel_vid_q == u_seq.gen_domain[d].u_domain.rail_vid_q &&
+                                    u_seq.channel_tag_q == u_seq.gen_domain[d].u_domain.tag_next_q);
+        end
+
+        // checker divider bound against the domain
+        if (u_seq.gen_domain[d].u_domain.div_req_q) begin
+          div_previous_tracked : assert (
+              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.div_prev_value_q &&
+              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.div_prev_open_q);
+          div_request_open : assert (u_seq.gen_domain[d].u_domain.div_open_q &&
+                                     u_seq.gen_domain[d].u_domain.div_wait_q);
+          div_previous_high : assert (!u_seq.gen_domain[d].u_domain.div_prev_open_q ||
+                                      u_seq.gen_domain[d].u_domain.div_prev_value_q <= div_high);
+        end else begin
+          div_tracked : assert (
+              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.div_value_q &&
+              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.div_open_q);
+        end
+        div_wait_open : assert (!u_seq.gen_domain[d].u_domain.div_wait_q ||
+                                u_seq.gen_domain[d].u_domain.div_open_q);
+        div_high_tracked : assert (u_seq.u_vsafe.div_high_q[d] <= div_high);
+
+        // fetched rows
+        ready_active_fetched : assert (!(u_seq.gen_domain[d].u_domain.ready_active_q &&
+                                         u_seq.gen_domain[d].u_domain.need_active_q));
+        ready_shadow_fetched : assert (!(u_seq.gen_domain[d].u_domain.ready_shadow_q &&
+                                         u_seq.gen_domain[d].u_domain.need_shadow_q));
+        if (u_seq.u_store.fetch_valid_q && u_seq.u_store.fetch_domain_q == 4'(d)) begin
+          if (!u_seq.u_store.fetch_shadow_q && !u_seq.gen_domain[d].u_domain.need_active_q &&
+              valid) begin
+            active_fetch : assert (fetch_pair == {table_div[goal], table_vid[goal]});
+          end
+          if (u_seq.u_store.fetch_shadow_q && !u_seq.gen_domain[d].u_domain.need_shadow_q &&
+              checked && u_seq.gen_domain[d].u_domain.checked_q) begin
+            shadow_fetch : assert (fetch_pair == {checked_div[goal], checked_vid[goal]});
+          end
+        end
+        active_row : assert (!u_seq.gen_domain[d].u_domain.ready_active_q || !valid ||
+                             u_seq.gen_domain[d].u_domain.row_active_q[15:0] ==
+                             {table_div[goal], table_vid[goal]});
+        shadow_row : assert (!u_seq.gen_domain[d].u_domain.ready_shadow_q || !checked ||
+                             !u_seq.gen_domain[d].u_domain.checked_q ||
+                             u_seq.gen_domain[d].u_domain.row_shadow_q[15:0] ==
+                             {checked_div[goal], checked_vid[goal]});
+
+        // the domain's own range is safe for the table it holds active
+        domain_safe : assert (!u_seq.gen_domain[d].u_domain.known_q ||
+                              {1'b0, vid_low} >= table_minimum(table_vid, table_div, div_high));
+        domain_safe_checker : assert (
+            !u_seq.gen_domain[d].u_domain.known_q || !u_seq.u_vsafe.active_valid_q[d] ||
+            {1'b0, vid_low} >= table_minimum(u_seq.u_vsafe.active_vid_q[d],
+                                             u_seq.u_vsafe.active_div_q[d], div_high));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
 

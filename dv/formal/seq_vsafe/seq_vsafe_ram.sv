@@ -1,10 +1,13 @@
 // =============================================================================
-// seq_vsafe_ram.sv : proof model of the RAM wrapper, rows in use only
+// seq_vsafe_ram.sv : proof model of the RAM, rows in use only
 // =============================================================================
 
 // With two domains and four entries the sequencer uses rows 0 to 3 and 96 to
-// 99 of each RAM. The model keeps those eight rows, so the proof does not
-// carry 48 kbit of unused memory, and asserts that no other row is touched.
+// 99 of each RAM. The model keeps those eight rows and asserts that no other
+// row is touched. It stores only the VID and divider fields (bits 15:0). The
+// upper 48 bits of every read are left undriven, so the proof takes them as
+// free inputs, a superset of any stored value.
+
 module pmc_ram_sp #(
     parameter int Words = 256,
     parameter int Bits  = 64
@@ -17,9 +20,13 @@ module pmc_ram_sp #(
     output logic [         Bits-1:0] read_data_o
 );
 
-  logic [Bits-1:0] memory_q[8];
-  logic [     2:0] row;
-  logic            used;
+  localparam int unsigned KeptBits = 16;
+
+  logic [    KeptBits-1:0] memory_q[8];
+  logic [    KeptBits-1:0] kept_q;
+  wire  [Bits-1:KeptBits]  free;
+  logic [             2:0] row;
+  logic                    used;
 
   assign row = {address_i[5], address_i[1:0]};
   assign used = address_i[7:6] == 2'b01 ? address_i[4:2] == '0 && address_i[5] :
@@ -28,12 +35,14 @@ module pmc_ram_sp #(
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       if (write_i) begin
-        memory_q[row] <= write_data_i;
+        memory_q[row] <= write_data_i[KeptBits-1:0];
       end else begin
-        read_data_o <= memory_q[row];
+        kept_q <= memory_q[row];
       end
     end
   end
+
+  assign read_data_o = {free, kept_q};
 
   always @(posedge clk_i) begin
     if (enable_i) begin
