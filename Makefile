@@ -25,7 +25,7 @@ UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(uni
 all: lint test elab
 
 # what CI runs
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # ---- Python environment ---------------------------------------------------------
 

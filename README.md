@@ -71,12 +71,12 @@ codes ---->|pmc_cpm|------>|pmc_drp|---> skip ratios, throttles
 | Command | What it does |
 | --- | --- |
 | `bash .ci/run` | installs the Python packages, checks the tools, then runs `make ci` |
-| `make ci` | `lint`, `test`, `elab` and `mutants`, the test command of this repository |
+| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, the test command of this repository |
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | unit and top-level cocotb tests on Verilator |
 | `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
-| `make formal` | SymbiYosys proofs in `dv/formal/` (not part of CI yet) |
+| `make formal` | SymbiYosys proofs in `dv/formal/`, each task must report PASS |
 | `make target3` | all six loop points of target 3 (`make test` runs the 5 % and 100 % points and the tenfold steps) |
 | `make synth` | full-size synthesis on ASAP7 and timing at the slow and fast corners |
 
@@ -130,7 +130,7 @@ The proofs run by `make formal` are listed below.
 | `dv/formal/tsn_trip` | the critical trip, once set, holds until reset | unbounded (k-induction) |
 | `dv/formal/bud_grants` | published grants never sum above the published budget, and every grant is at or above its floor (two domains) | unbounded (k-induction) |
 | `dv/formal/droop` | the raw-threshold compare equals the saturating compare; the registered raw thresholds track the offsets; skip ratio at least the emergency level two edges after a crossing, and never decreasing while a monitor is at or below emergency | exhaustive, unbounded, bounded to depth 40 |
-| `dv/formal/seq_vsafe` | a rail's voltage never falls below the table minimum for the applied frequency (two domains, four entries) | SEQ_PROOF_KIND |
+| `dv/formal/seq_vsafe` | a rail's voltage never falls below the table minimum for the applied frequency (two domains, four entries) | unbounded (k-induction, depth 8) |
 
 Each property also runs as a concurrent assertion in every simulation.
 
@@ -151,31 +151,29 @@ with its reason.
    limit by more than 2 % (float runs of the same loops: 2.3 to 2.7 % for a
    9 % rise, about 6 % for 20 %, 28 to 30 % from half to full activity). The
    loops act on the averages only.
-4. SEQ_PROOF_ISSUE
-5. The droop proof is three jobs: an exhaustive compare lemma, an unbounded
+4. The droop proof is three jobs: an exhaustive compare lemma, an unbounded
    proof that the raw thresholds track the offsets, and a proof of the droop
    response bounded to depth 40. The step that joins them is an argument in
    the droop response section of the specification, not a solver run, because
    a direct proof of the pair stalled every engine at depth 3 to 5.
-6. `make formal` is not part of CI yet. It was run by hand as stated above.
-7. Mutants pwe-01 and cpm-03 are waived as equivalent (the reasons are in the
+5. Mutants pwe-01 and cpm-03 are waived as equivalent (the reasons are in the
    table). Neither has an equivalence proof; an eqy run on cpm-03 was stopped
    after 600 s with 608 partitions equal and none different.
-8. Mutant rows lim-03 and bud-01 fall on assertion code and are killed by the
+6. Mutant rows lim-03 and bud-01 fall on assertion code and are killed by the
    assertion firing, not by a model mismatch.
-9. An alert before the first budget pass clamps the budget to the effective
+7. An alert before the first budget pass clamps the budget to the effective
    minimum, because the last budget resets to zero.
-10. The background copy after a coefficient commit has the lowest priority on
-    the coefficient RAM, so its done answer has no fixed bound under
-    continuous table traffic. Eight clusters committed together answer after
-    the next boundary at N = 256.
-11. The table bus has no time-out. A unit that never answers would hold its
-    APB access.
-12. TLM_STALE is raised again at every boundary while a core stays silent.
-13. Timing is known only before placement, and the layout (`make pnr`) is not
+8. The background copy after a coefficient commit has the lowest priority on
+   the coefficient RAM, so its done answer has no fixed bound under
+   continuous table traffic. Eight clusters committed together answer after
+   the next boundary at N = 256.
+9. The table bus has no time-out. A unit that never answers would hold its
+   APB access.
+10. TLM_STALE is raised again at every boundary while a core stays silent.
+11. Timing is known only before placement, and the layout (`make pnr`) is not
     set up. The design has 478,626 cells, far above the size that the flow
     routes here, so a layout must be run unit by unit or at reduced size.
-14. Line, branch and cover-point coverage is not collected yet.
-15. The thermal period is tested at the top level with H = 1 only, and a
+12. Line, branch and cover-point coverage is not collected yet.
+13. The thermal period is tested at the top level with H = 1 only, and a
     reset while a coefficient commit is in flight is not tested.
-16. CI takes about 20 minutes on 8 cores, against an aim of ten.
+14. CI takes about 35 minutes on 8 cores, against an aim of ten.
