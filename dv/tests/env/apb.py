@@ -9,7 +9,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge
 from cocotbext.apb import ApbHost
 from cocotbext.apb.apb_bus import Apb4Bus
 
@@ -55,7 +55,8 @@ class ApbPort:
     """cocotbext-apb host plus a sampler that reports every completed transfer.
 
     The host's own PSLVERR check is turned off, so an error reaches the test
-    as data and never kills the host's task.
+    as data and never kills the host's task. Blocking reads and writes from
+    several coroutines are served one at a time, in the order they were called.
     """
 
     def __init__(self, dut, clock_reset, wait_limit: int = TABLE_WAIT_MAX) -> None:
@@ -70,6 +71,7 @@ class ApbPort:
         self.history: list[Completion] = []
         self.violations: list[str] = []
         self._done = Event()
+        self._lock = Lock()
         self._sampler = cocotb.start_soon(self._sample())
 
     def _value(self, name: str) -> int:
@@ -124,15 +126,18 @@ class ApbPort:
             await self._done.wait()
         return self.completions.popleft()
 
+    # The lock keeps one caller's clear from dropping another caller's completion
     async def write(self, address: int, data: int, strobe: int = 0xF) -> Completion:
-        self.completions.clear()
-        await self.host.write(address, data & 0xFFFF_FFFF, strb=strobe)
-        return await self._next()
+        async with self._lock:
+            self.completions.clear()
+            await self.host.write(address, data & 0xFFFF_FFFF, strb=strobe)
+            return await self._next()
 
     async def read(self, address: int) -> Completion:
-        self.completions.clear()
-        await self.host.read(address)
-        return await self._next()
+        async with self._lock:
+            self.completions.clear()
+            await self.host.read(address)
+            return await self._next()
 
     def write_nowait(self, address: int, data: int, strobe: int = 0xF) -> None:
         self.host.write_nowait(address, data & 0xFFFF_FFFF, strb=strobe)

@@ -29,6 +29,7 @@ class ClockGeneratorModel:
         self.violations: list[str] = []
         self._held: list[int | None] = [None] * DOMAINS
         self._pulse = [0] * DOMAINS
+        self._drive_cycle = 0
         dut.div_ack_i.value = 0
         dut.div_ack_value_i.value = 0
         clock_reset.on_reset(self._on_reset)
@@ -47,10 +48,13 @@ class ClockGeneratorModel:
     def _violation(self, text: str) -> None:
         self.violations.append(f"cycle {self.clock_reset.cycle}: {text}")
 
+    # Acknowledges are stamped as in the regulator model, with the cycle the
+    # driving edge starts, counted at the falling edge before it
     async def _run(self) -> None:
         while True:
             await FallingEdge(self.dut.clk_i)
             self._sample()
+            self._drive_cycle = self.clock_reset.cycle + 1
             await RisingEdge(self.dut.clk_i)
             self._drive()
 
@@ -90,11 +94,11 @@ class ClockGeneratorModel:
                 self.pending[domain] = None
                 acks |= 1 << domain
                 values |= entry[0] << (DIVIDER_BITS * domain)
-                self.acks.append((self.clock_reset.cycle, domain, entry[0]))
+                self.acks.append((self._drive_cycle, domain, entry[0]))
         for domain, value in self.injected:
             acks |= 1 << domain
             values |= (value & 0xFF) << (DIVIDER_BITS * domain)
-            self.acks.append((self.clock_reset.cycle, domain, value))
+            self.acks.append((self._drive_cycle, domain, value))
         self.injected.clear()
         self.dut.div_ack_i.value = acks
         self.dut.div_ack_value_i.value = values

@@ -19,13 +19,33 @@ TAG_MODULO = 16
 
 @dataclass
 class Rail:
-    vid: int
+    """One rail of the regulator.
+
+    level is the VID the rail last settled at. The model moves it to the
+    target in one step when the ramp ends, so while a ramp runs the true
+    voltage lies anywhere between level and target. vid therefore reports the
+    lowest VID the rail can be at, which is what a voltage-safety check needs.
+    """
+
+    level: int
     target: int | None = None
     tag: int | None = None
     countdown: int = 0
     ack_wait: int | None = None
     last_tag: int | None = None
+    floor: int | None = None
+    next_floor: int | None = None
     requests: list[tuple[int, int, int]] = field(default_factory=list)
+
+    @property
+    def ramping(self) -> bool:
+        return self.target is not None and self.countdown > 0
+
+    @property
+    def vid(self) -> int:
+        if self.ramping and self.floor is not None:
+            return self.floor
+        return self.level
 
 
 @dataclass
@@ -53,7 +73,7 @@ class RegulatorModel:
         self.clock_reset = clock_reset
         self.config = config or RegulatorConfig()
         self.random = random.Random(self.config.seed)
-        self.rails = [Rail(vid=self.config.initial_vid) for _ in range(RAILS)]
+        self.rails = [Rail(level=self.config.initial_vid) for _ in range(RAILS)]
         self.withhold_ack: set[int] = set()
         self.hold_ready = False
         self.injected: list[tuple[int, int]] = []
@@ -61,6 +81,7 @@ class RegulatorModel:
         self.violations: list[str] = []
         self._ready = 0
         self._previous = None
+        self._drive_cycle = 0
         dut.vr_req_ready_i.value = 0
         dut.vr_ack_valid_i.value = 0
         dut.vr_ack_rail_i.value = 0
@@ -91,10 +112,14 @@ class RegulatorModel:
     def _violation(self, text: str) -> None:
         self.violations.append(f"cycle {self.clock_reset.cycle}: {text}")
 
+    # The counter and this task both wake on the rising edge, so the counter is
+    # read at the falling edge instead. An acknowledge driven at the edge is
+    # stamped with the cycle that edge starts, which is the count to_cycle sees.
     async def _run(self) -> None:
         while True:
             await FallingEdge(self.dut.clk_i)
             self._sample()
+            self._drive_cycle = self.clock_reset.cycle + 1
             await RisingEdge(self.dut.clk_i)
             self._drive()
 
@@ -138,11 +163,15 @@ class RegulatorModel:
             self._violation(f"rail {rail_index} tag {tag} after {rail.last_tag}")
         if rail.target is not None and self.config.ack_superseded:
             self.injected.append((rail_index, rail.tag))
+        # The ramp starts at the edge that ends this cycle, so the low point is
+        # applied in _drive. A request that replaces a running ramp keeps the
+        # low point of that ramp.
+        rail.next_floor = min(rail.vid, vid)
         rail.last_tag = tag
         rail.target = vid
         rail.tag = tag
         rail.ack_wait = None
-        rail.countdown = self.config.settle_cycles + self.config.cycles_per_step * abs(vid - rail.vid)
+        rail.countdown = self.config.settle_cycles + self.config.cycles_per_step * abs(vid - rail.level)
         rail.requests.append((self.clock_reset.cycle, vid, tag))
 
     def _advance(self) -> None:
@@ -152,12 +181,19 @@ class RegulatorModel:
             if rail.countdown > 0:
                 rail.countdown -= 1
                 if rail.countdown == 0:
-                    rail.vid = rail.target
+                    rail.level = rail.target
+                    rail.floor = None
+                    rail.next_floor = None
                     rail.ack_wait = self.config.ack_delay
             elif rail.ack_wait is not None and rail.ack_wait > 0:
                 rail.ack_wait -= 1
 
     def _drive(self) -> None:
+        for rail in self.rails:
+            if rail.next_floor is not None:
+                rail.floor = rail.next_floor
+                rail.next_floor = None
+
         self.dut.vr_ack_valid_i.value = 0
         ack = None
         if self.injected:
@@ -174,7 +210,7 @@ class RegulatorModel:
             self.dut.vr_ack_valid_i.value = 1
             self.dut.vr_ack_rail_i.value = ack[0]
             self.dut.vr_ack_tag_i.value = ack[1]
-            self.acks.append((self.clock_reset.cycle, ack[0], ack[1]))
+            self.acks.append((self._drive_cycle, ack[0], ack[1]))
 
         busy = len(self.active_rails())
         ready = busy < self.config.capacity and not self.hold_ready

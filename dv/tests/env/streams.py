@@ -44,6 +44,27 @@ def gap_generator(probability: float, longest: int, seed: int):
         yield False
 
 
+def quiet_logger(source: AxiStreamSource, name: str) -> None:
+    """Give a source a logger of its own and keep it at WARNING.
+
+    cocotbext-axi names the logger of a nameless bus after the entity alone,
+    which makes it the logger of dut._log, so its level is never changed.
+    """
+    source.log = logging.getLogger(f"cocotb.{name}")
+    source.log.setLevel(logging.WARNING)
+
+
+def set_gaps(source: AxiStreamSource, probability: float, longest: int, seed: int) -> None:
+    if probability > 0:
+        source.set_pause_generator(gap_generator(probability, longest, seed))
+        return
+
+    # Clearing the generator in the middle of a gap leaves pause set and the
+    # source stalls, so the pause is released here as well
+    source.clear_pause_generator()
+    source.pause = False
+
+
 def pack_record(deltas: list[int]) -> bytes:
     """Sixteen 12-bit deltas into the 192-bit record, delta e at bits [12e+11:12e]."""
     if len(deltas) != EVENTS:
@@ -62,14 +83,11 @@ class TelemetrySource:
     def __init__(self, dut, seed: int = 1, gap_probability: float = 0.0, longest_gap: int = 4) -> None:
         bus = _MappedBus(dut, TELEMETRY_SIGNALS, TELEMETRY_OPTIONAL)
         self.source = AxiStreamSource(bus, dut.clk_i)
-        self.source.log.setLevel(logging.WARNING)
+        quiet_logger(self.source, f"{dut._name}.telemetry")
         self.set_gaps(gap_probability, longest_gap, seed)
 
     def set_gaps(self, probability: float, longest: int = 4, seed: int = 1) -> None:
-        if probability > 0:
-            self.source.set_pause_generator(gap_generator(probability, longest, seed))
-        else:
-            self.source.clear_pause_generator()
+        set_gaps(self.source, probability, longest, seed)
 
     async def send(self, core: int, interval: int, deltas: list[int]) -> None:
         await self.source.send(self.frame(core, interval, deltas))
@@ -98,9 +116,11 @@ class ThermalSource:
     def __init__(self, dut, seed: int = 1, gap_probability: float = 0.0, longest_gap: int = 4) -> None:
         bus = _MappedBus(dut, THERMAL_SIGNALS, THERMAL_OPTIONAL)
         self.source = AxiStreamSource(bus, dut.clk_i)
-        self.source.log.setLevel(logging.WARNING)
-        if gap_probability > 0:
-            self.source.set_pause_generator(gap_generator(gap_probability, longest_gap, seed))
+        quiet_logger(self.source, f"{dut._name}.thermal")
+        self.set_gaps(gap_probability, longest_gap, seed)
+
+    def set_gaps(self, probability: float, longest: int = 4, seed: int = 1) -> None:
+        set_gaps(self.source, probability, longest, seed)
 
     @staticmethod
     def word(sensor: int, code: int, upper: int = 0) -> int:
