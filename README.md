@@ -176,4 +176,5 @@ with its reason.
 12. Line, branch and cover-point coverage is not collected yet.
 13. The thermal period is tested at the top level with H = 1 only, and a
     reset while a coefficient commit is in flight is not tested.
-14. CI takes about 21 minutes on 8 cores (six of them in `make test`), against an aim of ten.
+14. CI takes about 21 minutes on 8 cores (six of them in `make test`),
+    against an aim of ten.
