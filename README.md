@@ -107,9 +107,9 @@ the customer's, and a figure that misses one is in the known-issues list.
 | Target 3, PL1 settling | within 1 % | worst -0.38 % over limits of 5, 10, 25, 50, 75 and 100 % of 500 W | `make target3` |
 | Target 3, PL2 overshoot | at most 2 % | worst 1.05 % over the same points | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | 250 W to 25 W: -0.61 % and 1.08 % after settling; 25 W to 250 W: -0.21 % and 0.75 % | `make target3` |
-| Synthesis, cells and area | | 478,626 cells, 69,075 um2 including the five RAM macros | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +566.2 ps | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,284.3 ps | `make synth` |
+| Synthesis, cells and area | | 482,334 cells, 69,417 um2 including the five RAM macros | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +561.0 ps | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,277.1 ps | `make synth` |
 | Mutants | 30, every one killed or waived (at most two) | 28 killed, 2 waived as equivalent | `make mutants` |
 
 The target 3 figures come from the limiter and allocator RTL in closed loop
@@ -122,6 +122,7 @@ or below the limit after the limiter has engaged. The register settings are in
 
 The synthesis figures are before placement. Only data pins are timed, the
 synchronized reset tree is left to the layout, and there is no wire load.
+A run of `make synth` takes about 45 minutes.
 
 The proofs run by `make formal` are listed below.
 
@@ -171,7 +172,7 @@ with its reason.
    APB access.
 10. TLM_STALE is raised again at every boundary while a core stays silent.
 11. Timing is known only before placement, and the layout (`make pnr`) is not
-    set up. The design has 478,626 cells, far above the size that the flow
+    set up. The design has 482,334 cells, far above the size that the flow
     routes here, so a layout must be run unit by unit or at reduced size.
 12. Line, branch and cover-point coverage is not collected yet.
 13. The thermal period is tested at the top level with H = 1 only, and a
