@@ -183,11 +183,16 @@ closes. For every core k, ``status_o.stale[k]`` becomes set from cycle b+1
 when no record of core k was accepted for C (G[k] clear in cycle b and no
 record of core k accepted in cycle b), and clear otherwise. G is cleared from
 cycle b+1. The stale flags hold until the next such boundary and are cleared
-by reset only. ``status_o.stale_event`` is high in cycle b+1 whenever at least
-one stale flag is set from cycle b+1, whether or not that flag was already set
-before b. A core that stays silent therefore raises TLM_STALE at every
-boundary, and a boundary that leaves no core stale raises nothing. The
-estimator holds the last energy of a stale core (section `Per-core energy`_).
+by reset only.
+
+``status_o.stale_event`` is high in cycle b+1 exactly when at least one core
+k has ``status_o.stale[k]`` clear in cycle b and set in cycle b+1. A core that
+stays silent raises TLM_STALE once, at the first boundary that finds it
+stale, and raises it again only after a boundary has cleared its flag. A
+boundary that leaves no core newly stale raises nothing. After reset every
+stale flag is clear, so the first boundary with V set raises TLM_STALE when
+any core is stale. The estimator holds the last energy of a stale core
+(section `Per-core energy`_).
 
 Counters and events
 -------------------
@@ -241,7 +246,8 @@ the register block turns into interrupt status bits, as listed below.
      - an accepted record counted a gap
    * - ``stale_event``
      - TLM_STALE
-     - a boundary b with V set left at least one stale flag set (a = b)
+     - a boundary b with V set set at least one stale flag that was clear
+       in cycle b (a = b)
 
 Reset
 -----

@@ -246,7 +246,7 @@ module pmc_evt
       malformed_q   <= count_next(malformed_q, clear_i, malformed);
       error_event_q <= duplicate || late || malformed;
       gap_event_q   <= gap;
-      stale_event_q <= close && (stale_d != '0);
+      stale_event_q <= close && ((stale_d & ~stale_q) != '0);
     end
   end
 
