@@ -1,16 +1,24 @@
 # =============================================================================
-# config.mk : OpenROAD flow configuration for pmc_top on ASAP7
+# config.mk : OpenROAD flow configuration on ASAP7
 # =============================================================================
 
+# PMC_UNIT picks the design: top for pmc_top (synthesis and timing), or one
+# unit (reg evt pwe tsn lim bud seq acc cpm drp) for a layout. PMC_PARAMS sets
+# a unit's size parameters for a layout at reduced size.
+export PMC_UNIT           ?= top
+export PMC_PARAMS         ?=
+
 export PLATFORM            = asap7
-export DESIGN_NAME         = pmc_top
-export DESIGN_NICKNAME     = pmc_top
+export DESIGN_NAME         = pmc_$(PMC_UNIT)
+export DESIGN_NICKNAME     = pmc_$(PMC_UNIT)
 
 export PMC_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export PMC_LIST            = $(if $(filter top,$(PMC_UNIT)),rtl/pmc_top.f,rtl/$(PMC_UNIT)/pmc_$(PMC_UNIT).f)
 
-export VERILOG_FILES       = $(shell sed -n '/^[^+#]/s|^|$(PMC_ROOT)/|p' $(PMC_ROOT)/rtl/pmc_top.f)
+export VERILOG_FILES       = $(shell sed -n '/^[^+#]/s|^|$(PMC_ROOT)/|p' $(PMC_ROOT)/$(PMC_LIST))
 export VERILOG_INCLUDE_DIRS = $(PMC_ROOT)/rtl/common
 export VERILOG_DEFINES     = -DSYNTHESIS -DPMC_ASAP7
+export VERILOG_TOP_PARAMS  = $(PMC_PARAMS)
 export SDC_FILE            = $(PMC_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
@@ -31,9 +39,9 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
-export CORE_UTILIZATION    = 40
+# floorplan and placement
+export CORE_UTILIZATION   ?= 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.55
+export PLACE_DENSITY      ?= 0.55
 export MACRO_PLACE_HALO    = 2 2

@@ -1,8 +1,6 @@
 # =============================================================================
-# constraint.sdc : 400 MHz clock and port delays for pmc_top
+# constraint.sdc : 400 MHz clock and port delays
 # =============================================================================
-
-current_design pmc_top
 
 # ASAP7 libraries are in picoseconds
 set clock_period 2500
@@ -21,7 +19,12 @@ set_input_delay  -clock clk -min $input_min  $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# Asynchronous inputs. The reset is released through a two-flop synchronizer
-# and the alert enters a two-flop synchronizer, so neither has a timed path
-# from the pin.
-set_false_path -from [get_ports {rst_ni vr_alert_i}]
+# Asynchronous inputs. At the top level the reset is released through a
+# two-flop synchronizer and the alert enters a two-flop synchronizer, so
+# neither has a timed path from the pin. A unit alone gets its reset from that
+# synchronizer, so there the reset is an ordinary timed input, and only the
+# limiter's alert input, which is synchronized inside the limiter, is false.
+set_false_path -from [get_ports -quiet {vr_alert_i alert_i}]
+if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
