@@ -123,11 +123,13 @@ class TelemetryModel:
             result.record = None
 
         # collection close and stale flags at a boundary with V set
+        # TLM_STALE only for a core whose flag was clear before the boundary
         if boundary and state.collect_valid:
+            before = list(state.stale)
             for core in range(NUM_CORES):
                 got = state.received[core] or core == accepted_core
                 state.stale[core] = not got
-            self.stale_event = any(state.stale)
+            self.stale_event = any(now and not was for now, was in zip(state.stale, before))
             state.received = [False] * NUM_CORES
         elif accepted_core is not None:
             state.received[accepted_core] = True

@@ -130,8 +130,9 @@ class EvtModel:
         stale_event = 0
         if i.boundary:
             if self.collect_valid:
+                before = self.stale
                 self.stale = [not r for r in self.received]
-                stale_event = int(any(self.stale))
+                stale_event = int(any(now and not was for now, was in zip(self.stale, before)))
             self.received = [False] * NUM_CORES
             self.collecting = i.number
             self.collect_valid = True
