@@ -5,8 +5,10 @@ The allocator splits the package budget B requested by the limiter into one
 grant per domain. Each pass water-fills a common level L over the domains,
 weighted by the firmware weights, limited by each domain's cap, its operating
 system request and, for a hot domain, its weighted share of B, and never
-below its floor. The unit also holds the active budget table and applies its
-commits. The number of domains is the parameter ``NumDomains`` (9 in
+below its floor. A tick pass publishes its budget and grants together when it
+completes, so the pair in force changes in one step. An alert pass first
+drops every grant to its floor and then raises the grants again. The unit
+also holds the active budget table and applies its commits. The number of domains is the parameter ``NumDomains`` (9 in
 ``pmc_top``, 2 in the proof).
 
 Cycle t below is a cycle of ``clk_i``, with the convention of the limiter
@@ -74,7 +76,8 @@ The unit's ports are listed below.
    * - ``grant_drop_o``
      - out
      - 1
-     - one-cycle pulse, the budget fell and every grant is at its floor
+     - one-cycle pulse, an alert pass published its budget with every
+       grant at its floor
    * - ``budget_o``
      - out
      - U9.7
@@ -84,9 +87,10 @@ The unit's ports are listed below.
      - NumDomains x U9.7
      - published grants (BUD_GRANT)
 
-Every output comes from a flop. ``budget_o`` and ``grant_o`` change only in
-a cycle in which ``grant_valid_o`` or ``grant_drop_o`` is high, and both
-pulses are never high together.
+Every output comes from a flop. ``budget_o`` and ``grant_o`` form the
+published pair. They change only in a cycle in which ``grant_valid_o`` or
+``grant_drop_o`` is high, always together, and both pulses are never high
+together. ``grant_drop_o`` follows only the start of an alert pass.
 
 Budget table and commits
 ------------------------
@@ -109,30 +113,70 @@ The estimator's pass for boundary b ends at least one cycle after b, so the
 limiter's next tick computation already sees the new floor sum and requests a
 budget that covers it. An alert pass that the limiter issues in cycle b or b+1
 can still carry the old floor sum, and the allocator raises its budget as
-described below, so no published budget is below its published floors.
+described below, so no published budget is below its published floors. A
+tick pass that runs across cycle b publishes the pair it computed from the
+old table. Its grants cover the old floors and sum to at most its budget,
+and the next tick pass applies the new floors.
 
 Pass
 ----
 
-In cycle s the unit latches, for the pass:
+A pass is an alert pass if ``budget_i.alert`` is high in cycle s and a tick
+pass otherwise. In cycle s the unit latches, for the pass:
 
-* the budget Bp = max(``budget_i.budget``, ``floor_sum_o``), so a request
-  computed against an older floor sum still covers the active floors;
+* the pass budget Bp, given below;
 * the weight w, cap, floor of every domain from the active table;
 * ``demand_i`` and ``hot_i``.
+
+The pass budget is formed from ``budget_i.budget``, ``budget_o`` and
+``floor_sum_o``, all of cycle s:
+
+.. code-block:: text
+
+   tick pass   Bp = max(budget_i.budget, floor_sum_o)
+   alert pass  Bp = max(min(budget_i.budget, budget_o), floor_sum_o)
+
+An alert pass thus starts from the lower of the budget in force and the alert
+budget of the limiter, and a request computed against an older floor sum
+still covers the active floors.
+
+A tick pass leaves ``budget_o`` and ``grant_o`` unchanged until it publishes.
+An alert pass drops at once: in cycle s+1 ``grant_drop_o`` is high,
+``budget_o`` is Bp and every ``grant_o[d]`` is its latched floor. This
+happens for every alert pass, also when Bp equals the budget in force. Both
+kinds of pass then run the same water-fill and publish Bp with its grants
+in cycle s+100.
 
 A start in cycle s' aborts the pass that started in cycle s when
 s+1 <= s' <= s+99, the cycles in which ``busy_o`` is high, whatever kinds the
 two passes are. The aborted pass publishes nothing, so a start in cycle s+99
-suppresses the ``grant_valid_o`` of cycle s+100. A start in cycle s+100 or
-later finds the pass published, and its drop check compares with the budget
-that the pass published. In particular a tick pass aborts a running alert
-pass.
+suppresses the ``grant_valid_o`` of cycle s+100. The outcomes of the cases
+that cross are the following.
 
-If ``budget_i.alert`` is high or Bp is below ``budget_o`` of cycle s, the unit
-drops: in cycle s+1 ``grant_drop_o`` is high, ``budget_o`` is Bp and every
-``grant_o[d]`` is its latched floor. Otherwise ``budget_o`` and ``grant_o``
-keep their values until the pass publishes.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - tick pass started during an alert pass
+     - The drop of the alert pass stays in force (alert budget, every grant
+       at its floor) until the tick pass publishes its pair in cycle s'+100.
+   * - alert pass started during a tick pass
+     - The tick pass publishes nothing. The alert pass drops in cycle s'+1
+       from the lower of the alert budget and the budget that was in force
+       before the tick pass, and publishes in cycle s'+100.
+   * - alert pass started during an alert pass
+     - The second pass drops again in cycle s'+1, from the lower of its
+       alert budget and the first pass's budget, and publishes in cycle
+       s'+100.
+   * - tick pass started during a tick pass
+     - The pair in force before the first pass stays until the second pass
+       publishes in cycle s'+100.
+
+A start in cycle s+100 or later finds the pass published, and an alert pass
+then takes the budget that pass published as the budget in force. No pass
+ever publishes a pair computed before an alert that started later.
 
 The pass computes, per domain, the effective cap and the grant at a level L:
 
@@ -158,7 +202,7 @@ the floors sum to at most Bp.
      - Cycle
    * - inputs latched, pass running
      - s
-   * - ``grant_drop_o`` if the budget fell
+   * - ``grant_drop_o``, alert pass only
      - s+1
    * - ``busy_o`` high
      - s+1 to s+99
@@ -182,14 +226,37 @@ running pass completes and commits are applied as usual.
 Checks
 ------
 
-The following properties are concurrent assertions in every simulation and,
-with ``NumDomains`` = 2, the proof of the grant sum:
+The following properties are concurrent assertions in every simulation:
 
-* the sum of ``grant_o`` never exceeds ``budget_o``;
+* the sum of ``grant_o`` never exceeds ``budget_o``, the published budget;
 * in a cycle with ``grant_valid_o`` or ``grant_drop_o``, every ``grant_o[d]``
   is at least the floor of domain d latched by the publishing pass;
+* ``budget_o`` and ``grant_o`` hold in every cycle without a pulse;
+* ``grant_drop_o`` is high only in the cycle after the start of an alert
+  pass;
 * ``floor_sum_o`` equals the sum of the active floors and is at most
   ``16'hFFFF``.
+
+The first property, with the invariants of the pass that it rests on, is also
+proved by the job ``dv/formal/bud_grants``, which ``make formal`` runs. The
+unit is built with ``NumDomains`` = 2, starts in reset and then takes every
+input freely, reset included. The bound is the published budget
+``budget_o``, not the budget of a running pass. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Task
+     - Method
+     - Result
+   * - prove
+     - k-induction, smtbmc with Bitwuzla, depth 8
+     - pass, unbounded, every immediate assertion of the unit
+   * - cover
+     - cover, smtbmc with Yices, depth 110
+     - a published pass with two different grants above zero, and an alert
+       drop followed by the publication of its pass
 
 The limiter keeps every requested budget at or above its effective minimum,
 which covers ``floor_sum_o``, and asserts it. The allocator does not rely on

@@ -2,7 +2,7 @@ Sequencer (pmc_seq)
 ===================
 
 The sequencer keeps a 32-entry P-state table per domain, selects an entry for
-every domain after each budget pass and moves the domain's rail and divider to
+every domain whenever the allocator publishes grants and moves the domain's rail and divider to
 it through the regulator and clock generator handshakes. Voltage rises before
 frequency, and frequency falls before voltage. The unit is built with the
 parameter ``NumDomains`` (9 in ``pmc_top``, 2 for the proof), and domain d
@@ -49,7 +49,7 @@ indexed by domain.
    * - ``grant_drop_i``
      - in
      - 1
-     - pulse, the budget fell and ``grant_i`` holds the floors
+     - pulse, an alert pass has started and ``grant_i`` holds the floors
    * - ``grant_i``
      - in
      - N x U9.7
@@ -112,6 +112,11 @@ indexed by domain.
      - out
      - N
      - divider timeout error bit, to pmc_drp
+   * - ``vid_falling_o``
+     - out
+     - N
+     - a rail decrease of the domain is queued or waiting for its
+       acknowledge, to pmc_lim
    * - ``domain_status_o``
      - out
      - N x ``seq_domain_status_t``
@@ -182,30 +187,61 @@ entry and [0] the word. Word 0 reads row bits [31:0] and word 1 row bits
 row back. An access to a domain of N or more, or to an entry of ``Entries`` or
 more, reads zero and writes nothing.
 
-If the table engine is idle in the cycle v in which ``valid`` rises, a read or
-a write ends with ``ready`` in cycle v+3, and the engine takes no new job
-before cycle v+5. The engine runs one job at a time, and when idle it takes,
-in this order of priority, the bank copy of the addressed domain if one is
-waiting, the table access, any other bank copy (lowest domain first), and
-any commit check (lowest domain first). A check or a copy holds the engine
-for 35 cycles, and a new job starts in the cycle after the engine becomes
-idle. A table access that waits for a running job and then for the copy of
-its domain therefore ends at most 35 + 36 + 3 = 74 cycles after ``valid``
-rises, within the 96-cycle limit (``TableWaitMax``) of section `APB4`_. A read of a domain whose copy is
-waiting returns data only after the copy, so it always returns the committed
-table or what was written since.
+Cycle v below is the first cycle of a request, the cycle in which ``valid``
+rises or the cycle after the ``ready`` of the request before it. If the table
+engine is idle in cycle v, a read or a write ends with ``ready`` in cycle
+v+3, and the engine takes no new job before cycle v+5. The engine runs one
+job at a time, and when idle it takes, in this order of priority, the bank
+copy of the addressed domain if one is waiting, the table access, any other
+bank copy (lowest domain first), and any commit check (lowest domain first).
+A check or a copy holds the engine for J = ``Entries`` + 3 cycles (35 in
+``pmc_top``), and a new job starts in the cycle after the engine becomes
+idle. Goal row fetches only use RAM cycles that the engine leaves free, so
+they never delay a table access.
+
+A request can wait for at most one running job and then for the copy of its
+own domain. No second copy of that domain can become due in between, because
+a copy needs a flip, a flip needs a passed check, and the waiting access
+goes ahead of every check. Every request therefore ends with ``ready`` at the
+latest in cycle v + 2J + 4, which is v+74 in ``pmc_top`` and within the
+96-cycle limit (``TableWaitMax``) of section `APB4`_. The unit asserts this
+bound. A read of a domain whose copy is waiting returns data only after the
+copy, so it always returns the committed table or what was written since.
 
 Selection
 ---------
 
 Every pulse of ``grant_valid_i`` or ``grant_drop_i`` in cycle t starts a
 selection for every domain, with ``grant_i`` and ``request_i`` as they are in
-cycle t and the mirror of the active bank in cycle t. For domain d the
+cycle t and the mirror of the active bank in cycle t. The allocator raises
+``grant_valid_i`` when a pass publishes its budget and grants together, and
+``grant_drop_i`` only at the start of an alert pass. For domain d the
 selected entry is the highest entry e with e <= ``request_i[d]`` and
 nominal(e) <= ``grant_i[d]`` (unsigned compare), or entry 0 if no entry
 qualifies. The domain takes the selection as its goal entry at the end of
-cycle t+2, so SEQ_STATE shows it from cycle t+3. A drop pulse therefore moves
-every domain at once towards the entry that fits its floor.
+cycle t+2, so SEQ_STATE shows it from cycle t+3.
+
+A selection replaces the goal entry in one step, and the step rules move the
+domain from the point of its old goal row straight to the point of the new
+one, with one divider request and one rail request. An ordinary budget
+decrease therefore moves the domain from the entry its old grant selects to
+the entry its new grant selects, and no entry below both is visited. The
+exceptions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Path
+   * - alert drop
+     - Every domain moves towards the entry that fits its floor, and back up
+       when the alert pass publishes.
+   * - point not known (after reset, or a flip before the point is known)
+     - The divider first goes to the divider of entry 0.
+   * - checked commit waiting for its flip
+     - The divider goes to the lower of the old and new rows' dividers at
+       the goal entry.
 
 A selection is ignored while ``enable_i`` is low or the domain's table is not
 valid (no commit done since reset). While a commit of the domain is pending
@@ -215,6 +251,43 @@ cycle after the commit is answered, unless a newer selection replaced it.
 
 ``demand_o[d]`` is the mirror's nominal power of entry ``request_i[d]``,
 registered, so it follows ``request_i`` and a bank flip one cycle later.
+
+The goal row of every domain whose goal entry changed is fetched one domain
+per cycle (section `Goal rows and wanted point`_). If the table engine leaves
+the RAMs free, the k-th fetch of a selection (k = 1 for the first) is granted
+in cycle t+2+k. A domain whose fetch is granted in cycle g and whose new goal
+row has a lower divider than ``div_value_o[d]`` raises ``div_req_o[d]`` in
+cycle g+3. The first divider request of a selection is thus high in cycle
+t+6 at the earliest, which needs ``enable_i`` high, the domain's table valid,
+no checked commit of the domain waiting, and the first domain fetched needing
+a lower divider.
+
+For the regulator alert the allocator drops in the cycle after the limiter
+starts the alert pass, which gives the latency below. Cycle 0 is the cycle
+that starts with the rising edge of ``clk_i`` at which ``vr_alert_i`` is
+first sampled high, and the synchronized alert reaches the limiter in cycle
+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - synchronized alert high in pmc_lim
+     - 1
+   * - ``budget_o.start`` of pmc_lim, alert pass
+     - 2
+   * - ``grant_drop_i`` (t above)
+     - 3
+   * - new goal entry in SEQ_STATE
+     - 6
+   * - first divider request of the selection (``div_req_o``), at the
+       earliest as stated above
+     - 9
+
+The first divider request thus comes 8 cycles after the synchronized alert
+reaches the limiter and 9 cycles after ``vr_alert_i`` is first sampled high.
 
 Goal rows and wanted point
 --------------------------
@@ -286,7 +359,14 @@ both ends of the range.
 
 Every update takes effect at the end of the cycle of its event. A rail
 request widens the range from the cycle in which it is queued, before it
-reaches the channel. A matching regulator acknowledge at the ports in cycle
+reaches the channel.
+
+``vid_falling_o[d]`` is high from the first cycle in which a rail request is
+queued with a VID below ``vid_high`` (after any acknowledge of the same
+cycle), and falls in the cycle after the matching acknowledge or a rail
+timeout (acknowledge or ready) of the domain, unless such a decrease is
+queued in that same cycle. After a matching acknowledge it also stays high if
+a request still queued is below the acknowledged VID. Reset clears it. A matching regulator acknowledge at the ports in cycle
 a changes ``oppoint_o`` and SEQ_STATE from cycle a+1. A divider acknowledge
 changes only ``div_high``, which is not part of ``oppoint_o``. The known flag
 rises in cycle a+2 at the earliest, where a is the cycle of the later of the
@@ -477,8 +557,8 @@ Assertions
 ----------
 
 The unit checks the handshake rules of sections `Regulator`_ and `Clock
-divider`_ on its own outputs, the one-hot commit answer and the voltage
-safety property below.
+divider`_ on its own outputs, the one-hot commit answer, the table bus bound
+of section `P-state table bus`_ and the voltage safety property below.
 
 For every domain whose point is known, the lowest VID that the rail may be at
 is never below the table minimum for the highest divider that may be applied.
