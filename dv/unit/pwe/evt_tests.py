@@ -50,6 +50,9 @@ class Bench:
         self.ready_rate = 1.0
         self.idle_rate = 0.2
         self.fault_rate = 0.2
+        self.skips = 3
+        self.silent: set[int] = set()
+        self.previous_stale = 0
         self.cycle = 0
         self.seen = {"accepted": 0, "fifo_full": 0, "stale_event": 0, "gap_event": 0}
         self.errors: list[str] = []
@@ -69,6 +72,7 @@ class Bench:
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         self.model.reset()
+        self.previous_stale = 0
         self.collecting = None
         self.until_boundary = self.interval
 
@@ -84,8 +88,9 @@ class Bench:
         if self.collecting is None:
             core, number = rng.randrange(NUM_CORES), rng.getrandbits(8)
         else:
-            remaining = [k for k in range(NUM_CORES) if k not in self.sent]
-            core = rng.choice(remaining) if remaining and rng.random() < 0.9 else rng.randrange(NUM_CORES)
+            talking = [k for k in range(NUM_CORES) if k not in self.silent]
+            remaining = [k for k in talking if k not in self.sent]
+            core = rng.choice(remaining) if remaining and rng.random() < 0.9 else rng.choice(talking)
             self.sent.add(core)
             number = self.collecting
         data = [rng.getrandbits(64) for _ in range(3)]
@@ -157,11 +162,17 @@ class Bench:
         for name, count in out.counts.items():
             self.check(status[name] == count, f"{name} {status[name]} != {count}")
         self.check(status["stale"] == out.stale, "stale flags")
-        for name in ("error_event", "gap_event", "stale_event"):
+        for name in ("error_event", "gap_event"):
             self.check(status[name] == getattr(out, name), name)
+
+        # TLM_STALE only for a core whose flag was clear in the cycle before
+        stale_event = int(bool(out.stale_event) and (out.stale & ~self.previous_stale) != 0)
+        self.check(status["stale_event"] == stale_event, f"stale_event {status['stale_event']} != {stale_event}")
+        self.previous_stale = out.stale
+
         self.seen["accepted"] += out.accepted
         self.seen["fifo_full"] += int(not out.tready)
-        self.seen["stale_event"] += out.stale_event
+        self.seen["stale_event"] += stale_event
         self.seen["gap_event"] += out.gap_event
 
         if out.beat:
@@ -176,7 +187,7 @@ class Bench:
             self.collecting = self.pending_collect
             self.sent.clear()
             # a core that skips an interval now and then
-            for core in rng.sample(range(NUM_CORES), 3):
+            for core in rng.sample(range(NUM_CORES), self.skips):
                 self.sent.add(core)
 
         self.cycle += 1
@@ -231,3 +242,36 @@ async def reset_mid_stream(dut):
         assert not bench.errors, "\n".join(bench.errors)
         assert bench.model.counts["late"] == 1
     await bench.run(2000)
+
+
+@cocotb.test()
+async def silent_core(dut):
+    """A core that stays silent raises TLM_STALE once, and again after it talks."""
+    bench = Bench(dut, seed_of("silent_core"))
+    await bench.start()
+    bench.interval = 700
+    bench.until_boundary = 700
+    bench.fault_rate = 0.0
+    bench.skips = 0
+    bench.silent = {7}
+
+    # the first boundary only opens a collection
+    while bench.collecting is None:
+        await bench.step()
+    for _ in range(6 * 720):
+        await bench.step()
+    assert not bench.errors, "\n".join(bench.errors)
+    assert bench.model.stale[7] and sum(bench.model.stale) == 1
+    assert bench.seen["stale_event"] == 1
+
+    # one whole interval with a record from core 7, then silent again
+    bench.silent = set()
+    for _ in range(2):
+        number = bench.number
+        while bench.number == number:
+            await bench.step()
+    bench.silent = {7}
+    for _ in range(4 * 720):
+        await bench.step()
+    assert not bench.errors, "\n".join(bench.errors)
+    assert bench.seen["stale_event"] == 2

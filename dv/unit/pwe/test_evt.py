@@ -17,6 +17,7 @@ TESTS = [
     "random_stream",
     "backpressure",
     "reset_mid_stream",
+    "silent_core",
 ]
 
 
