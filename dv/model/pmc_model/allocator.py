@@ -1,5 +1,5 @@
 # =============================================================================
-# allocator.py : allocator water-fill and budget commit model
+# allocator.py : allocator water-fill, passes and budget commit model
 # =============================================================================
 
 from __future__ import annotations
@@ -9,6 +9,7 @@ from dataclasses import dataclass, field
 NUM_DOMAINS = 9
 FLOOR_SUM_LIMIT = 0xFFFF
 LEVEL_BITS = 32
+PASS_CYCLES = 100
 
 
 @dataclass
@@ -49,6 +50,93 @@ def water_fill(budget: int, table: list[BudgetEntry], demand: list[int], hot: li
     return grants_at(level)
 
 
+def pass_budget(request: int, alert: bool, in_force: int, floor_sum: int) -> int:
+    """Budget Bp latched at a start, from the request and the pair in force.
+
+    An alert pass starts from the lower of the limiter's alert budget and the
+    budget in force, and every pass covers the active floors.
+    """
+    if alert:
+        return max(min(request, in_force), floor_sum)
+    return max(request, floor_sum)
+
+
+# =============================================================================
+# Pass timeline
+# =============================================================================
+
+
+@dataclass
+class PassStart:
+    """A cycle with budget_i.start and enable_i high, with what the pass latches."""
+
+    cycle: int
+    budget: int
+    alert: bool
+    table: list[BudgetEntry]
+    demand: list[int]
+    hot: list[bool] | None = None
+
+
+@dataclass
+class Publication:
+    """The published pair from a cycle on, and the pulse that brought it."""
+
+    cycle: int
+    budget: int
+    grants: list[int]
+    drop: bool = False
+    start: int | None = None
+
+
+def publications(starts: list[PassStart], initial: Publication) -> list[Publication]:
+    """Every change of budget_o and grant_o after the given starts.
+
+    A start in cycles s+1 to s+99 of a running pass aborts it. A start in
+    cycle s+100 or later sees that pass published. An alert pass drops every
+    grant to its floor in cycle s+1, a tick pass leaves the pair in force
+    until it publishes in cycle s+100.
+    """
+    timeline = [initial]
+    in_force = initial.budget
+    running: tuple[int, int, list[int]] | None = None
+
+    for start in sorted(starts, key=lambda s: s.cycle):
+        if running is not None:
+            begin, budget, grants = running
+            if begin + PASS_CYCLES <= start.cycle:
+                timeline.append(Publication(begin + PASS_CYCLES, budget, grants, False, begin))
+                in_force = budget
+            running = None
+
+        floors = [entry.floor for entry in start.table]
+        budget = pass_budget(start.budget, start.alert, in_force, sum(floors))
+        if start.alert:
+            timeline.append(Publication(start.cycle + 1, budget, floors, True, start.cycle))
+            in_force = budget
+        hot = start.hot or [False] * len(start.table)
+        running = (start.cycle, budget, water_fill(budget, start.table, start.demand, hot))
+
+    if running is not None:
+        begin, budget, grants = running
+        timeline.append(Publication(begin + PASS_CYCLES, budget, grants, False, begin))
+    return timeline
+
+
+def pair_at(timeline: list[Publication], cycle: int) -> Publication:
+    """The publication in force in a cycle."""
+    current = timeline[0]
+    for publication in timeline:
+        if publication.cycle <= cycle:
+            current = publication
+    return current
+
+
+# =============================================================================
+# Active table
+# =============================================================================
+
+
 @dataclass
 class AllocatorModel:
     """Active table, floor sum and the published budget and grants of pmc_bud."""
@@ -71,3 +159,10 @@ class AllocatorModel:
         if outcome == "done":
             self.table = [BudgetEntry(e.weight, e.cap, e.floor) for e in shadow]
         return outcome
+
+    def publish(self, request: int, alert: bool, demand: list[int], hot: list[bool] | None = None) -> Publication:
+        """A pass that runs to completion from the pair in force, without a crossing start."""
+        budget = pass_budget(request, alert, self.budget, self.floor_sum)
+        self.budget = budget
+        self.grants = water_fill(budget, self.table, demand, hot or [False] * len(self.table))
+        return Publication(0, self.budget, list(self.grants))

@@ -65,6 +65,24 @@ def select(rows: list[Row], request: int, grant: int) -> int:
     return 0
 
 
+def move_requests(rows: list[Row], old: int, new: int) -> tuple[list[int], list[int]]:
+    """Divider and VID requests of a settled domain whose goal moves from old to new.
+
+    The step rules go straight from the old goal row to the new one, so a
+    move asks for at most one divider value and one VID, both of the new row.
+    """
+    dividers = [rows[new].divider] if rows[new].divider != rows[old].divider else []
+    vids = [rows[new].vid] if rows[new].vid != rows[old].vid else []
+    return dividers, vids
+
+
+def below_both(rows: list[Row], old: int, new: int, divider: int | None = None, vid: int | None = None) -> bool:
+    """True when a requested divider or VID lies below the rows of both selections."""
+    if divider is not None and divider < min(rows[old].divider, rows[new].divider):
+        return True
+    return vid is not None and vid < min(rows[old].vid, rows[new].vid)
+
+
 def minimum_vid(rows: list[Row], divider: int) -> int | None:
     """VID of the lowest entry whose divider reaches the given one, None if none does."""
     for row in rows:

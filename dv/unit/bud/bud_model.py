@@ -86,13 +86,15 @@ class BudModel:
         o = self.out
         nxt = Outputs(floor_sum=o.floor_sum, budget=o.budget, grants=list(o.grants))
 
-        # pass
+        # pass, an alert drops at once from the lower of its budget and the one in force
         if i.start and i.enable:
-            bp = max(i.budget, o.floor_sum)
-            if i.alert or bp < o.budget:
+            if i.alert:
+                bp = max(min(i.budget, o.budget), o.floor_sum)
                 nxt.drop = True
                 nxt.budget = bp
                 nxt.grants = [e.floor for e in self.active]
+            else:
+                bp = max(i.budget, o.floor_sum)
             self.pass_budget = bp
             self.pass_floors = [e.floor for e in self.active]
             self.pass_grants = water_fill(bp, [Entry(e.weight, e.cap, e.floor) for e in self.active],

@@ -66,6 +66,13 @@ def select(rows: list[Row], request: int, grant: int) -> int:
     return best
 
 
+def move_requests(rows: list[Row], old: int, new: int) -> tuple[list[int], list[int]]:
+    """Divider and VID requests of a settled, known domain whose goal moves from old to new."""
+    dividers = [rows[new].divider] if rows[new].divider != rows[old].divider else []
+    vids = [rows[new].vid] if rows[new].vid != rows[old].vid else []
+    return dividers, vids
+
+
 def minimum_vid(rows: list[Row], divider: int) -> int:
     """Table minimum VID for a divider value, 256 when no entry reaches it."""
     for row in rows:
