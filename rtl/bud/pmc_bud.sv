@@ -115,6 +115,7 @@ module pmc_bud
   // ===========================================================================
 
   logic                           start;
+  budget_t                        request_budget;
   budget_t                        start_budget;
   logic                           start_drop;
   logic                           running_q;
@@ -127,11 +128,14 @@ module pmc_bud
   budget_t       [NumDomains-1:0] pass_demand_q;
   logic          [NumDomains-1:0] pass_hot_q;
 
-  // A request computed against an older floor sum is raised to the active one
+  // An alert never raises the budget in force. A request computed against an
+  // older floor sum is raised to the active one.
   assign start = budget_i.start & enable_i;
-  assign start_budget = (floor_sum_q > budget_sum_t'(budget_i.budget)) ?
-                        budget_t'(floor_sum_q) : budget_i.budget;
-  assign start_drop = budget_i.alert | (start_budget < budget_o);
+  assign request_budget = (budget_i.alert && budget_o < budget_i.budget) ? budget_o
+                                                                         : budget_i.budget;
+  assign start_budget = (floor_sum_q > budget_sum_t'(request_budget)) ?
+                        budget_t'(floor_sum_q) : request_budget;
+  assign start_drop = budget_i.alert;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,6 +310,7 @@ module pmc_bud
   `PMC_ASSERT(TriedAtFloor, !(running_q && phase_q == PhaseSum) || tried_at_floor)
   `PMC_ASSERT(PulsesExclusive, !(grant_valid_q && grant_drop_q))
   `PMC_ASSERT(CommitAnswerOne, !(commit_q.done && commit_q.refused))
+  `PMC_ASSERT_SEQ(DropOnlyOnAlert, grant_drop_q |-> $past(start && budget_i.alert))
   `PMC_ASSERT_SEQ(OutputsHeld, !(grant_valid_q || grant_drop_q) |-> $stable(budget_q) && $stable
                                (grant_out_q))
 

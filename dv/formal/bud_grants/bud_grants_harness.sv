@@ -54,11 +54,26 @@ module bud_grants_harness
     if (!initialized_q) assume (!rst_ni);
   end
 
+  // alert starts and drops
+  logic alert_start_q = 1'b0;
+  logic dropped_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    alert_start_q <= rst_ni && enable_i && budget_i.start && budget_i.alert;
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else if (grant_drop) begin
+      dropped_q <= 1'b1;
+    end
+  end
+
   // published results, checked outside the unit as well
   always @(posedge clk_i) begin
     if (initialized_q && rst_ni) begin
       grant_sum : assert (17'(grant[0]) + 17'(grant[1]) <= 17'(budget));
+      drop_on_alert : assert (grant_drop == alert_start_q);
       pass_published : cover (grant_valid && grant[0] > grant[1] && grant[1] != '0);
+      alert_published : cover (grant_valid && dropped_q && grant[0] > grant[1]);
     end
   end
 

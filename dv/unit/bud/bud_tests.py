@@ -47,6 +47,7 @@ class Bench:
         self.cycle = 0
         self.published: list[tuple[int, int, list[int]]] = []
         self.drops = 0
+        self.alerts = 0
         self.checked = 0
 
     async def start(self) -> None:
@@ -130,6 +131,8 @@ class Bench:
         await self.idle(2)
 
     async def run_pass(self, budget: int, alert: bool = False, settle: bool = True) -> None:
+        if alert and self.inputs.enable:
+            self.alerts += 1
         await self.cycle_with(self.make(start=True, alert=alert, budget=budget))
         if settle:
             await self.idle(PASS_CYCLES + 2)
@@ -181,7 +184,7 @@ async def water_fill_passes(dut):
             budget = rng.choice([rng.randrange(0, 0x10000), rng.randrange(0, 0x800), 0xFFFF])
             await bench.run_pass(budget, alert=rng.random() < 0.2)
     assert len(bench.published) == 48
-    assert bench.drops > 5
+    assert bench.alerts > 0 and bench.drops == bench.alerts
 
 
 @cocotb.test()
@@ -291,6 +294,73 @@ async def abort_and_commit_in_flight(dut):
     assert bench.model.pass_budget == 0x1400 * bench.domains
     await bench.idle(PASS_CYCLES + 2)
     assert len(bench.published) == 4
+
+
+def observe(bench: Bench) -> tuple[bool, bool, int, list[int]]:
+    dut = bench.dut
+    return (bool(dut.grant_valid_o.value), bool(dut.grant_drop_o.value), int(dut.budget_o.value),
+            unpack_list(int(dut.grant_o.value), 16, bench.domains))
+
+
+async def expect_pair_held(bench: Bench, cycles: int, budget: int, grants: list[int]) -> None:
+    """The published pair stays as given, with no pulse, for the given cycles."""
+    for _ in range(cycles):
+        valid, drop, got_budget, got_grants = observe(bench)
+        assert not valid and not drop, f"cycle {bench.cycle}: pulse while the pair is held"
+        assert got_budget == budget and got_grants == grants, f"cycle {bench.cycle}: pair changed"
+        await bench.idle(1)
+
+
+@cocotb.test()
+async def tick_and_alert_crossing(dut):
+    """A tick pass publishes its pair at the end only; alerts drop from the budget in force."""
+    rng = random.Random(SEED * 23 + 9)
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    table = [Entry(0x2000, 0x4000, 0x0100) for _ in range(bench.domains)]
+    await bench.commit(table)
+    floors = [0x0100] * bench.domains
+    floor_sum = 0x0100 * bench.domains
+    randomize_requests(bench, rng)
+    bench.inputs.hot = [False] * bench.domains
+
+    # a settled pass at a high budget
+    await bench.run_pass(0x9000)
+    _, _, budget, grants = observe(bench)
+    assert budget == 0x9000
+
+    # an ordinary decrease keeps the old pair until it publishes in cycle s+100
+    await bench.run_pass(0x3000, settle=False)
+    await expect_pair_held(bench, PASS_CYCLES - 1, 0x9000, grants)
+    valid, drop, budget, low_grants = observe(bench)
+    assert valid and not drop and budget == 0x3000
+    assert sum(low_grants) <= 0x3000
+    await bench.idle(2)
+
+    # an alert during a raising tick pass drops from the budget in force, not the tick budget
+    await bench.run_pass(0x9000, settle=False)
+    await bench.idle(40)
+    await bench.run_pass(0xA000, alert=True, settle=False)
+    valid, drop, budget, got = observe(bench)
+    assert drop and not valid and budget == max(0x3000, floor_sum) and got == floors
+    await bench.idle(1)
+    await expect_pair_held(bench, PASS_CYCLES - 2, budget, floors)
+    valid, drop, budget, _ = observe(bench)
+    assert valid and budget == 0x3000
+    await bench.idle(2)
+
+    # a tick during an alert pass: the drop stays in force until the tick pass publishes
+    await bench.run_pass(0x2000, alert=True, settle=False)
+    valid, drop, budget, got = observe(bench)
+    assert drop and budget == max(0x2000, floor_sum) and got == floors
+    await bench.idle(30)
+    await bench.run_pass(0x8000, settle=False)
+    await expect_pair_held(bench, PASS_CYCLES - 1, budget, floors)
+    valid, drop, budget, _ = observe(bench)
+    assert valid and budget == 0x8000
+    await bench.idle(PASS_CYCLES + 2)
+    assert bench.drops == bench.alerts == 2
 
 
 @cocotb.test()

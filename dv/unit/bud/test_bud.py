@@ -21,6 +21,7 @@ TESTS = [
     "commit_rules",
     "floors_and_budget",
     "abort_and_commit_in_flight",
+    "tick_and_alert_crossing",
     "random_traffic_with_resets",
 ]
 
