@@ -20,12 +20,17 @@ export MUTANT_JOBS
 TOP_LIST   := rtl/pmc_top.f
 UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(unit)/pmc_$(unit).f))
 
-.PHONY: all ci venv lint test elab formal mutants synth target3 clean
+# COVERAGE=1 builds the simulators with line and branch points and records
+# the cover points; CI runs the tests once that way and reports from their data
+COVERAGE ?= 0
+
+.PHONY: all ci venv lint test elab formal mutants coverage coverage-report synth target3 clean
 
 all: lint test elab
 
 # what CI runs
-ci: lint test elab formal mutants
+ci: COVERAGE = 1
+ci: lint test elab formal mutants coverage-report
 
 # ---- Python environment ---------------------------------------------------------
 
@@ -42,8 +47,16 @@ lint:
 
 # pytest exits non-zero when no test is collected, so an empty run fails too
 test: | $(PY)
-	$(PY) -m pytest dv --rootdir=. -ra -o cache_dir=build/pytest_cache \
-	  -n $(TEST_JOBS) --dist loadgroup --junitxml=build/pytest.xml
+	[[ $(COVERAGE) != 1 ]] || rm -rf build/coverage
+	PMC_COVERAGE=$(COVERAGE) $(PY) -m pytest dv --rootdir=. -ra -o cache_dir=build/pytest_cache \
+	  -n $(TEST_JOBS) --dist load --junitxml=build/pytest.xml
+
+coverage: COVERAGE = 1
+coverage: test coverage-report
+
+# reads the data that the last make test COVERAGE=1 left
+coverage-report: | $(PY)
+	$(PY) scripts/coverage.py
 
 elab:
 	scripts/elab.sh $(TOP_LIST) pmc_top

@@ -12,19 +12,6 @@ DV = Path(__file__).resolve().parent
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
-# Test modules that build into the same folder run on one worker, one after
-# another, so parallel runs never rebuild a simulator that another one uses.
-SHARED_BUILDS = {
-    "test_target2.py": "test_top_estimator.py",
-    "test_top_thermal.py": "test_top_droop.py",
-}
-
-
-def pytest_collection_modifyitems(config, items):
-    for item in items:
-        name = item.path.name
-        item.add_marker(pytest.mark.xdist_group(SHARED_BUILDS.get(name, name)))
-
 
 def pytest_sessionstart(session):
     # cocotb imports a test module by its bare name, so one name in two folders

@@ -4,6 +4,9 @@
 
 from __future__ import annotations
 
+import fcntl
+import hashlib
+import json
 import os
 import sys
 from pathlib import Path
@@ -25,6 +28,12 @@ BUILD_ARGS = [
     "unique",
     "-Wno-fatal",
 ]
+
+# Line and branch points of the RTL, turned on by PMC_COVERAGE=1. Every run
+# writes its own data file, and the report step merges them.
+COVERAGE = os.environ.get("PMC_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line"]
+COVERAGE_ROOT = BUILD_ROOT / "coverage"
 
 # Marker searched for by the mutant runner to tell a build error from a kill
 BUILD_ERROR_MARKER = "pmc-build-error"
@@ -157,38 +166,35 @@ def run_cocotb(
         _prepend_path(module_path.parent)
     _prepend_path(REPO_ROOT / "dv")
 
-    build_dir = BUILD_ROOT / (build_name or toplevel)
-    build_dir.mkdir(parents=True, exist_ok=True)
+    # Simulators are shared by content, and build_name names the run folder
+    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else [])
+    build_dir = _build_simulator(toplevel, sources, includes, all_defines, parameters or {}, build_args)
+    run_dir = BUILD_ROOT / (build_name or toplevel)
+    run_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
 
-    try:
-        runner.build(
-            sources=sources,
-            includes=includes,
-            defines=all_defines,
-            parameters=parameters or {},
-            build_args=BUILD_ARGS,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            timescale=TIMESCALE,
-            log_file=build_dir / "build.log",
-        )
-    except (RuntimeError, SystemExit) as error:
-        log = build_dir / "build.log"
-        tail = "\n".join(log.read_text(errors="replace").splitlines()[-40:]) if log.is_file() else ""
-        raise BuildError(f"{BUILD_ERROR_MARKER}: {toplevel} did not build ({error})\n{tail}") from None
-
     label = "all" if testcase is None else "_".join([testcase] if isinstance(testcase, str) else testcase)
-    results_xml = build_dir / f"results_{module_name}_{label}.xml"
+    run_label = f"{build_name or toplevel}_{module_name}_{label}"
+    results_xml = run_dir / f"results_{module_name}_{label}.xml"
+    results_xml.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    environment = dict(extra_env or {})
+    if COVERAGE:
+        (COVERAGE_ROOT / "lines").mkdir(parents=True, exist_ok=True)
+        (COVERAGE_ROOT / "points").mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / 'lines' / run_label}.dat")
+        environment.setdefault("PMC_COVER_FILE", str(COVERAGE_ROOT / "points" / f"{run_label}.yml"))
     try:
         runner.test(
             test_module=module_name,
             hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-            extra_env=extra_env or {},
+            plusargs=plusargs,
+            extra_env=environment,
             build_dir=build_dir,
+            test_dir=run_dir,
             results_xml=str(results_xml),
         )
     except (RuntimeError, SystemExit) as error:
@@ -197,6 +203,58 @@ def run_cocotb(
         raise TestFailure(f"simulator failed after all tests passed ({error})") from None
 
     return check_results(results_xml)
+
+
+def _build_simulator(
+    toplevel: str,
+    sources: list[Path],
+    includes: list[Path],
+    defines: dict[str, object],
+    parameters: dict[str, object],
+    build_args: list[str],
+) -> Path:
+    """Build once per distinct simulator and return its folder.
+
+    The folder is named by a hash of the build options, and a stamp holding a
+    hash of the source text tells whether it is current. Parallel callers wait
+    on a lock, so one of them builds and the others reuse its simulator.
+    """
+    options = json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in includes],
+                          sorted((k, str(v)) for k, v in defines.items()),
+                          sorted((k, str(v)) for k, v in parameters.items()), build_args])
+    name = f"{toplevel}_{hashlib.sha256(options.encode()).hexdigest()[:12]}"
+    build_dir = BUILD_ROOT / "sim" / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    text = hashlib.sha256(options.encode())
+    headers = sorted(path for directory in includes for path in directory.glob("*") if path.is_file())
+    for path in list(sources) + headers:
+        text.update(str(path).encode() + b"\0" + path.read_bytes())
+    stamp = build_dir / "stamp"
+
+    with open(BUILD_ROOT / "sim" / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.is_file() and stamp.read_text() == text.hexdigest():
+            return build_dir
+        stamp.unlink(missing_ok=True)
+        try:
+            get_runner("verilator").build(
+                sources=sources,
+                includes=includes,
+                defines=defines,
+                parameters=parameters,
+                build_args=build_args,
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                timescale=TIMESCALE,
+                log_file=build_dir / "build.log",
+            )
+        except (RuntimeError, SystemExit) as error:
+            log = build_dir / "build.log"
+            tail = "\n".join(log.read_text(errors="replace").splitlines()[-40:]) if log.is_file() else ""
+            raise BuildError(f"{BUILD_ERROR_MARKER}: {toplevel} did not build ({error})\n{tail}") from None
+        stamp.write_text(text.hexdigest())
+    return build_dir
 
 
 def _prepend_path(directory: Path) -> None:

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from .apb import ApbPort, as_int
 from .clock_generator import ClockGeneratorModel
 from .clock_reset import ClockReset
+from .coverage import CoverageMonitor
 from .pins import AlertDriver, MonitorCodes
 from .regulator import RegulatorConfig, RegulatorModel
 from .streams import TelemetrySource, ThermalSource
@@ -82,6 +83,7 @@ class TopEnv:
         self.alert = AlertDriver(dut)
         self.regulator = RegulatorModel(dut, self.clock_reset, self.regulator_config)
         self.clock_generator = ClockGeneratorModel(dut, self.clock_reset, self.config.divider_delay)
+        self.coverage = CoverageMonitor.start(self)
 
     @property
     def cycle(self) -> int:

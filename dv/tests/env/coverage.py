@@ -1,0 +1,314 @@
+# =============================================================================
+# coverage.py : passive cover-point monitor of pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import itertools
+import os
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import First, RisingEdge, ValueChange
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+import common.regmap as regmap
+
+from .apb import as_int
+
+REGISTERS_RST = Path(__file__).resolve().parents[3] / "doc" / "spec" / "registers.rst"
+
+INTERRUPTS = [
+    "pst_done", "pst_refused", "pst_failed", "coef_done", "tbl_done", "tbl_refused",
+    "tlm_error", "tlm_gap", "tlm_stale", "sensor_error", "vr_timeout", "vr_bad_ack",
+    "div_timeout", "crit_trip", "hot_change", "droop", "alert", "floor_bind",
+]
+REASONS = ["none", "pl1", "pl2", "current", "thermal", "alert", "floor"]
+
+# ---- Cover points ------------------------------------------------------------
+
+POINTS = {
+    "top.telemetry.outcome":  ["accepted", "duplicate", "late", "gap", "malformed", "stale"],
+    "top.thermal.event":      ["record", "bad_index", "hot_set", "hot_change", "trip"],
+    "top.limiter.reason":     REASONS,
+    "top.limiter.flag":       ["floors_bind", "alert_active"],
+    "top.alert.event":        ["asserted", "released"],
+    "top.allocator.event":    ["publish", "drop"],
+    "top.sequencer.event":    ["voltage_raise", "voltage_lower", "frequency_raise", "frequency_lower",
+                               "commit", "ack_timeout", "ready_timeout", "div_timeout", "bad_ack"],
+    "top.droop.event":        ["warning", "emergency", "escalation", "release_step", "release_end",
+                               "fallback"],
+    "top.register.access":    ["read", "write", "table_wait", "lock"],
+    "top.register.error":     ["unmapped_read", "unmapped_write", "read_only", "locked", "pending",
+                               "strobe"],
+    "top.commit.status":      ["pst_done", "pst_refused", "pst_failed", "coef_done", "tbl_done",
+                               "tbl_refused"],
+    "top.interrupt.status":   INTERRUPTS + ["irq"],
+}
+
+
+def _make_point(name: str, bins: list[str]):
+    @CoverPoint(name, xf=lambda value: value, bins=list(bins))
+    def sample(value: str) -> None:
+        pass
+    return sample
+
+
+SAMPLERS = {name: _make_point(name, bins) for name, bins in POINTS.items()}
+
+
+def hit(point: str, value: str) -> None:
+    if value not in POINTS[point]:
+        raise ValueError(f"{value!r} is no bin of {point}")
+    SAMPLERS[point](value)
+
+
+# ---- Register map from the specification --------------------------------------
+
+_INDEX_COUNTS = {"d": 9, "c": 8, "k": 64, "r": 8, "i": 64, "m": 128, "s": 144}
+
+
+def register_map(path: Path = REGISTERS_RST) -> dict[int, tuple[str, bool]]:
+    """Return address -> (type, lock) for every mapped word of the register tables."""
+    lines = path.read_text().splitlines()
+    words: dict[int, tuple[str, bool]] = {}
+    for number, line in enumerate(lines):
+        match = re.match(r"^   \* - (0x[0-9A-F]+(?: \+ .+)?)$", line)
+        if not match:
+            continue
+        cells = [lines[number + offset].strip().removeprefix("-").strip() for offset in (2, 3)]
+        if cells[0] not in ("RW", "RO", "WO", "W1C", "W1S"):
+            raise ValueError(f"{path.name}:{number + 1}: unparsed register type {cells[0]!r}")
+        base, _, index = match.group(1).partition(" + ")
+        expression = base + (" + " + re.sub(r"(\d)([a-z(])", r"\1*\2", index) if index else "")
+        names = sorted(set(re.findall(r"\b[a-z]\b", expression)))
+        ranges = [range(16 if "16*k" in expression else 32) if name == "e" else range(_INDEX_COUNTS[name])
+                  for name in names]
+        for values in itertools.product(*ranges):
+            address = eval(expression, {"__builtins__": {}}, dict(zip(names, values)))
+            words[address] = (cells[0], cells[1] == "yes")
+    if len(words) < 1000:
+        raise ValueError(f"{path.name}: only {len(words)} mapped words found")
+    return words
+
+
+# ---- Monitor --------------------------------------------------------------------
+
+
+class CoverageMonitor:
+    """Samples the cover points from the ports and from every APB completion.
+
+    Register events count when a test's read shows them, so the monitor never
+    drives the bus. Port events are taken on value changes only.
+    """
+
+    @classmethod
+    def start(cls, env) -> CoverageMonitor | None:
+        """Start a monitor when the run records coverage (PMC_COVER_FILE is set)."""
+        return cls(env) if os.environ.get("PMC_COVER_FILE") else None
+
+    def __init__(self, env) -> None:
+        self.env = env
+        self.dut = env.dut
+        self.file = os.environ.get("PMC_COVER_FILE")
+        self.words = register_map()
+        self.apb_seen = 0
+        self.locked = False
+        self.resets: list[int] = []
+        self.last_budget: int | None = None
+        self.rail_vid: dict[int, int] = {}
+        self.divider: dict[int, int] = {}
+        self.skip_width = len(self.dut.skip_ratio_o) // regmap.NUM_CLUSTERS
+        self.throttle_width = len(self.dut.throttle_o) // regmap.NUM_CORES
+        self.divider_width = len(self.dut.div_value_o) // regmap.NUM_DOMAINS
+        env.clock_reset.on_reset(self._on_reset)
+        self.tasks = [cocotb.start_soon(task) for task in (
+            self._watch_pins(), self._watch_droop(), self._watch_regulator(), self._watch_dividers())]
+
+    # ---- Ports
+
+    async def _watch_pins(self) -> None:
+        try:
+            previous = {"crit_trip_o": 0, "vr_alert_i": 0, "irq_o": 0}
+            while True:
+                await self._any_change(list(previous))
+                for name in previous:
+                    value = as_int(getattr(self.dut, name))
+                    if value == 1 and previous[name] != 1:
+                        hit(*{"crit_trip_o": ("top.thermal.event", "trip"),
+                              "vr_alert_i": ("top.alert.event", "asserted"),
+                              "irq_o": ("top.interrupt.status", "irq")}[name])
+                    if name == "vr_alert_i" and value == 0 and previous[name] == 1:
+                        hit("top.alert.event", "released")
+                    previous[name] = value
+        finally:
+            self.export()
+
+    async def _any_change(self, names: list[str]) -> None:
+        await First(*(ValueChange(getattr(self.dut, name)) for name in names))
+
+    async def _watch_droop(self) -> None:
+        skips = [0] * regmap.NUM_CLUSTERS
+        throttles = [0] * regmap.NUM_CORES
+        while True:
+            await self._any_change(["skip_ratio_o", "throttle_o"])
+            skip_vector = as_int(self.dut.skip_ratio_o)
+            throttle_vector = as_int(self.dut.throttle_o)
+            if skip_vector < 0 or throttle_vector < 0:
+                continue
+            new_skips = [(skip_vector >> (self.skip_width * c)) & ((1 << self.skip_width) - 1)
+                         for c in range(regmap.NUM_CLUSTERS)]
+            new_throttles = [(throttle_vector >> (self.throttle_width * k)) & ((1 << self.throttle_width) - 1)
+                             for k in range(regmap.NUM_CORES)]
+            for cluster in range(regmap.NUM_CLUSTERS):
+                old, new = skips[cluster], new_skips[cluster]
+                cores = new_throttles[8 * cluster:8 * cluster + 8]
+                # a cluster in hold or release gives every core the same throttle
+                active = len(set(cores)) == 1 and cores[0] != 0
+                if new > old:
+                    hit("top.droop.event", "emergency" if old == 0 and active else
+                        "escalation" if active else "fallback")
+                elif new < old:
+                    hit("top.droop.event", "release_step" if new else "release_end")
+                if not active and any(t and not o for t, o in zip(cores, throttles[8 * cluster:8 * cluster + 8])):
+                    hit("top.droop.event", "warning")
+            skips, throttles = new_skips, new_throttles
+
+    async def _watch_regulator(self) -> None:
+        while True:
+            await RisingEdge(self.dut.vr_req_valid_o)
+            while as_int(self.dut.vr_req_valid_o) == 1:
+                await RisingEdge(self.dut.clk_i)
+                if as_int(self.dut.vr_req_valid_o) == 1 and as_int(self.dut.vr_req_ready_i) == 1:
+                    rail, vid = as_int(self.dut.vr_req_rail_o), as_int(self.dut.vr_req_vid_o)
+                    if rail in self.rail_vid and vid != self.rail_vid[rail]:
+                        hit("top.sequencer.event", "voltage_raise" if vid > self.rail_vid[rail] else "voltage_lower")
+                    self.rail_vid[rail] = vid
+
+    async def _watch_dividers(self) -> None:
+        requests = 0
+        while True:
+            await ValueChange(self.dut.div_req_o)
+            vector = as_int(self.dut.div_req_o)
+            values = as_int(self.dut.div_value_o)
+            if vector < 0 or values < 0:
+                continue
+            for domain in range(regmap.NUM_DOMAINS):
+                if (vector >> domain) & 1 and not (requests >> domain) & 1:
+                    value = (values >> (self.divider_width * domain)) & ((1 << self.divider_width) - 1)
+                    if domain in self.divider and value != self.divider[domain]:
+                        # a larger divider is a lower frequency
+                        hit("top.sequencer.event", "frequency_lower" if value > self.divider[domain]
+                            else "frequency_raise")
+                    self.divider[domain] = value
+            requests = vector
+
+    def _on_reset(self, asserted: bool) -> None:
+        if asserted:
+            self.resets.append(self.env.clock_reset.cycle)
+            self.rail_vid.clear()
+            self.divider.clear()
+
+    # ---- Registers
+
+    def _drain_apb(self) -> None:
+        history = self.env.apb.history
+        for completion in history[self.apb_seen:]:
+            while self.resets and self.resets[0] <= completion.cycle:
+                self.resets.pop(0)
+                self.locked = False
+                self.last_budget = None
+            self._completion(completion)
+        self.apb_seen = len(history)
+
+    def _completion(self, completion) -> None:
+        address, data = completion.address, completion.rdata
+        word = self.words.get(address)
+        hit("top.register.access", "write" if completion.write else "read")
+        if completion.waits:
+            hit("top.register.access", "table_wait")
+
+        if completion.error:
+            if not completion.write:
+                cause = "unmapped_read"
+            elif completion.strobe != 0xF:
+                cause = "strobe"
+            elif word is None:
+                cause = "unmapped_write"
+            elif word[0] == "RO":
+                cause = "read_only"
+            elif word[1] and self.locked:
+                cause = "locked"
+            else:
+                cause = "pending"
+            hit("top.register.error", cause)
+            return
+
+        if completion.write:
+            if address == regmap.PMC_GLB_CTRL and completion.wdata & regmap.PMC_CTRL_LOCK:
+                self.locked = True
+                hit("top.register.access", "lock")
+            return
+
+        if data <= 0:
+            return
+        if address == regmap.PMC_GLB_INT_STATUS:
+            for name in INTERRUPTS:
+                if data & getattr(regmap, f"PMC_INT_{name.upper()}"):
+                    hit("top.interrupt.status", name)
+            if data & regmap.PMC_INT_HOT_CHANGE:
+                hit("top.thermal.event", "hot_change")
+        status = {
+            regmap.PMC_GLB_PST_DONE: "pst_done", regmap.PMC_GLB_PST_REFUSED: "pst_refused",
+            regmap.PMC_GLB_PST_FAILED: "pst_failed", regmap.PMC_GLB_COEF_DONE: "coef_done",
+            regmap.PMC_GLB_TBL_DONE: "tbl_done", regmap.PMC_GLB_TBL_REFUSED: "tbl_refused",
+        }.get(address)
+        if status:
+            hit("top.commit.status", status)
+            if status == "pst_done":
+                hit("top.sequencer.event", "commit")
+        outcome = {
+            regmap.PMC_EVT_ACCEPTED: "accepted", regmap.PMC_EVT_DUPLICATE: "duplicate",
+            regmap.PMC_EVT_LATE: "late", regmap.PMC_EVT_GAP: "gap", regmap.PMC_EVT_MALFORMED: "malformed",
+            regmap.PMC_EVT_STALE_LO: "stale", regmap.PMC_EVT_STALE_HI: "stale",
+        }.get(address)
+        if outcome:
+            hit("top.telemetry.outcome", outcome)
+        if address == regmap.PMC_TSN_BAD_INDEX:
+            hit("top.thermal.event", "bad_index")
+        if address == regmap.PMC_TSN_STATUS:
+            if data & 0x1FF:
+                hit("top.thermal.event", "hot_set")
+            if data >> 16 & 1:
+                hit("top.thermal.event", "trip")
+        if regmap.PMC_TSN_DOMAIN_TEMP(0) <= address <= regmap.PMC_TSN_DOMAIN_TEMP(regmap.NUM_DOMAINS - 1):
+            hit("top.thermal.event", "record")
+        if address == regmap.PMC_LIM_STATUS:
+            if data & 7 < len(REASONS):
+                hit("top.limiter.reason", REASONS[data & 7])
+            if data >> 3 & 1:
+                hit("top.limiter.flag", "floors_bind")
+            if data >> 4 & 1:
+                hit("top.limiter.flag", "alert_active")
+        if address == regmap.PMC_BUD_BUDGET:
+            if self.last_budget is not None and data != self.last_budget:
+                hit("top.allocator.event", "publish")
+                if data < self.last_budget:
+                    hit("top.allocator.event", "drop")
+            self.last_budget = data
+        if address == regmap.PMC_SEQ_ERROR:
+            for lsb, name in ((regmap.PMC_SEQ_ERR_ACK_LSB, "ack_timeout"),
+                              (regmap.PMC_SEQ_ERR_READY_LSB, "ready_timeout"),
+                              (regmap.PMC_SEQ_ERR_DIV_LSB, "div_timeout")):
+                if data >> lsb & 0x1FF:
+                    hit("top.sequencer.event", name)
+        if address == regmap.PMC_SEQ_BAD_ACK:
+            hit("top.sequencer.event", "bad_ack")
+
+    # ---- Export
+
+    def export(self) -> None:
+        self._drain_apb()
+        if self.file:
+            coverage_db.export_to_yaml(self.file)
