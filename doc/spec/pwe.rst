@@ -217,11 +217,16 @@ the table bus reads and writes. The RAM contents are not reset. Each cluster
 has a coefficient valid bit CV[c], which reset clears, and a core energy is
 zero while CV of its cluster is clear.
 
-The RAM port serves, in order of priority, the MAC lanes, the table bus and
-the background copy. A record occupies the port in the cycle in which it is
-taken and the next (below), and records are at least three cycles apart, so
-the table bus always finds a free cycle within three cycles. The copy uses the
-cycles that neither records nor the table bus use.
+The RAM port serves the MAC lanes first. A record occupies the port in the
+cycle in which it is taken and the next (below), and records are at least
+three cycles apart, so at least one of any three consecutive cycles is free
+of records. The table bus and the background copy share the free cycles. The
+table bus wins a free cycle that both want, except when the copy lost the
+port to the table bus in an earlier cycle and has not been served since, in
+which case the copy wins. Each side therefore waits behind at most one port
+access of the other, and a port access of the table bus or of the copy is
+issued at the latest five cycles after the first cycle in which it could be
+issued.
 
 Core energy
 -----------
@@ -410,9 +415,16 @@ at b, come in the cycles below, counting the clusters from 0.
 With eight clusters the last answer comes in cycle b+394, which can be after
 the next boundary. Every cycle in which the copy needs the port and a record
 or a table access takes it delays the answer, and every later answer, by
-exactly one cycle. A record takes the port in two cycles and a table access
-in one (read) or two (write), so each record and each table access taken
-while the copy waits adds at most two cycles.
+exactly one cycle. A copy has 32 port accesses, and each is delayed by at
+most five cycles, so under any mix of records and back-to-back table
+accesses the answers of the same k clusters come no later than the cycles
+below.
+
+.. code-block:: text
+
+   done of cluster number i in rising order <= b + 211 + 209 i     i = 0 .. k-1
+
+With eight clusters the last answer comes in cycle b+1,674 at the latest.
 
 Because the register block refuses shadow writes of a cluster while its
 commit is pending, no table write reaches a cluster during its copy. A table
@@ -434,18 +446,23 @@ Coefficient table bus
 Table word address a = 16k + e (bits [9:0]) is the coefficient of event e of
 core k, in bits [15:0] of the data. A read returns it in bits [15:0] with
 zero above. A request is taken in the first cycle in which ``table_i.valid``
-is high and the unit is not serving one. A read is issued to the shadow row
-of the cluster, or to the active row while the cluster's copy runs, in the
-first free port cycle, and ``table_o.ready`` is high two cycles later with
-the data. A write reads the shadow row in the first free port cycle, replaces
-the 16-bit field and writes the row back in the first free port cycle at
-least two cycles after the read, and ``table_o.ready`` is high in the cycle
-after the write. The request is registered in the cycle in which it is taken
-(cycle a), so the first read can be issued in cycle a+1. The port is free in
-at least one of any three cycles, so ``table_o.ready`` is high in cycle a+8 at
-the latest, well inside ``TableWaitMax``. The request must stay valid through
-its ready cycle and be low in the cycle after it, as the table bus section
-requires.
+is high and the unit is not serving one, and is registered in that cycle
+(cycle a). The unit is idle in the cycle after every ready, so cycle a is the
+first cycle of the request. A read is issued to the shadow row of the
+cluster, or to the active row while the cluster's copy runs, in the first
+port cycle that the unit grants it from cycle a+1, and ``table_o.ready`` is
+high two cycles later with the data. A write reads the shadow row in the
+same way, replaces the 16-bit field and writes the row back in the first
+port cycle granted at least two cycles after the read, and ``table_o.ready``
+is high in the cycle after the write.
+
+Each port access waits at most five cycles, behind records and at most one
+copy access (section `Coefficient RAM`_). ``table_o.ready`` is therefore
+high in cycle a+8 at the latest for a read and in cycle a+14 at the latest
+for a write, whatever copy is running and whatever the table traffic. The
+unit asserts the bound of 14 cycles, which is well inside ``TableWaitMax``.
+The request must stay valid through its ready cycle and be low in the cycle
+after it, as the table bus section requires.
 
 Reset
 -----

@@ -109,7 +109,7 @@ module pmc_pwe_coef
   end
 
   // ===========================================================================
-  // Port arbitration: records, then table bus, then copy
+  // Port arbitration: records, then table bus and copy in turn
   // ===========================================================================
 
   typedef enum logic [2:0] {
@@ -138,6 +138,7 @@ module pmc_pwe_coef
   logic                           table_grant;
   logic                           copy_want;
   logic                           copy_grant;
+  logic                           copy_turn_q;
 
   logic                           ram_enable;
   logic                           ram_write;
@@ -147,9 +148,21 @@ module pmc_pwe_coef
 
   assign record_port = pop || pop_q;
   assign table_want  = table_state_q == TableRead || table_state_q == TableWrite;
-  assign table_grant = table_want && !record_port;
+  assign table_grant = table_want && !record_port && !(copy_turn_q && copy_want);
   assign copy_want   = copy_active_q && (copy_state_q == CopyRead || copy_state_q == CopyWrite);
-  assign copy_grant  = copy_want && !record_port && !table_want;
+  assign copy_grant  = copy_want && !record_port && (!table_want || copy_turn_q);
+
+  // A copy access that loses the port to the table bus wins the next free
+  // cycle, so neither side waits behind more than one access of the other.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_turn_q <= 1'b0;
+    end else if (copy_grant) begin
+      copy_turn_q <= 1'b0;
+    end else if (table_grant && copy_want) begin
+      copy_turn_q <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Table bus
@@ -377,19 +390,36 @@ module pmc_pwe_coef
   // Checks
   // ===========================================================================
 
-  logic [3:0] table_wait_q;
+  // bounds of the coefficient RAM section of the specification
+  localparam int unsigned TableAnswerMax = 14;
+  localparam int unsigned CopyWaitMax = 5;
+  localparam int unsigned WaitW = 5;
+
+  typedef logic [WaitW-1:0] wait_t;
+
+  wait_t table_wait_q;
+  wait_t copy_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_wait_q <= '0;
-    end else if (!table_i.valid || table_o.ready) begin
-      table_wait_q <= '0;
-    end else if (table_wait_q != '1) begin
-      table_wait_q <= table_wait_q + 4'd1;
+      copy_wait_q  <= '0;
+    end else begin
+      if (!table_i.valid || table_o.ready) begin
+        table_wait_q <= '0;
+      end else if (table_wait_q != '1) begin
+        table_wait_q <= table_wait_q + wait_t'(1);
+      end
+      if (!copy_want || copy_grant) begin
+        copy_wait_q <= '0;
+      end else if (copy_wait_q != '1) begin
+        copy_wait_q <= copy_wait_q + wait_t'(1);
+      end
     end
   end
 
-  `PMC_ASSERT(TableAnsweredInTime, !table_i.valid || table_wait_q <= 4'd8)
+  `PMC_ASSERT(TableAnsweredInTime, !table_i.valid || table_wait_q <= wait_t'(TableAnswerMax))
+  `PMC_ASSERT(CopyGrantedInTime, copy_wait_q <= wait_t'(CopyWaitMax))
   `PMC_ASSERT(TableAddressInRange, !table_i.valid || table_i.address[TableAddrW-1:CoefAddrW] == '0)
   `PMC_ASSERT(
       NoWriteDuringCommit,
@@ -400,6 +430,8 @@ module pmc_pwe_coef
   `PMC_ASSERT_SEQ(TableHeld, table_i.valid && !table_o.ready |=> table_i.valid && $stable(table_i))
   `PMC_COVER(CopyDelayedByRecord, copy_want && record_port)
   `PMC_COVER(TableDelayedByRecord, table_want && record_port)
+  `PMC_COVER(TableDelayedByCopy, table_want && copy_grant)
+  `PMC_COVER(CopyDelayedByTable, copy_want && table_grant)
 
   logic unused_table;
   assign unused_table = ^{table_i.address[TableAddrW-1:CoefAddrW], table_i.write_data[DataW-1:CoefW],

@@ -28,7 +28,14 @@ CLOCK_NS = 2.5
 # one coefficient LSB times one event at 0.45 V and N = 65,536, in watts
 SMALLEST_ESTIMATE = 2.0**-40 * 6636 / 32768 * 400e6 / 65536 * (1 - 1e-9)
 COPY_BOUND = 4000
-TABLE_BOUND = 8
+# answer bounds of the estimator specification, in cycles after the request
+TABLE_READ_BOUND = 8
+TABLE_WRITE_BOUND = 14
+# done of the i-th of the clusters committed at boundary b, no copy running at b
+COPY_FIRST_BOUND = 211
+COPY_NEXT_BOUND = 209
+# the bank flips two cycles after the boundary that applies the commit
+FLIP_DELAY = 2
 REPORT = Path(__file__).resolve().parents[3] / "build" / "unit_pwe" / "accuracy.txt"
 
 # 0.45 V and 1.2 V, V squared U1.15 and 1/V U2.14 as the P-state table gives them
@@ -121,6 +128,8 @@ class Bench:
         self.leak_commit = 0
         self.coef_commit = [0] * NUM_CLUSTERS
         self.flipped_at: dict[int, int] = {}
+        self.copy_deadline: dict[int, int] = {}
+        self.copy_answers: list[tuple[int, int]] = []
         self.table_ops: list[tuple[str, int, int]] = []
         self.table_active: tuple[str, int, int] | None = None
         self.table_start = 0
@@ -390,12 +399,21 @@ class Bench:
         for c in range(NUM_CLUSTERS):
             if coef_done[c]:
                 self.check(self.coef_commit[c] == 1 and c in self.flipped_at, f"unexpected done {c}")
+                if c in self.copy_deadline:
+                    deadline = self.copy_deadline.pop(c)
+                    self.check(self.cycle <= deadline, f"done of cluster {c} in {self.cycle}, bound {deadline}")
+                    self.copy_answers.append((c, deadline - self.cycle))
                 self.coef_commit[c] = 0
                 self.flipped_at.pop(c, None)
                 self.model.copy_done(c)
+        busy = bool(self.flipped_at)
+        flipped = [c for c in range(NUM_CLUSTERS) if self.model.copy_running[c] and c not in self.flipped_at]
+        for rank, c in enumerate(flipped):
+            self.flipped_at[c] = self.cycle
+            if not busy:
+                boundary = self.cycle - FLIP_DELAY
+                self.copy_deadline[c] = boundary + COPY_FIRST_BOUND + COPY_NEXT_BOUND * rank
         for c in range(NUM_CLUSTERS):
-            if self.model.copy_running[c] and c not in self.flipped_at:
-                self.flipped_at[c] = self.cycle
             if c in self.flipped_at:
                 self.check(self.cycle - self.flipped_at[c] < COPY_BOUND, f"copy of cluster {c} never ends")
         if out.leak_done:
@@ -406,7 +424,8 @@ class Bench:
             self.table_gap -= 1
         if self.table_active is not None:
             kind, address, data = self.table_active
-            self.check(self.cycle - self.table_start <= TABLE_BOUND, "table wait over bound")
+            bound = TABLE_WRITE_BOUND if kind == "write" else TABLE_READ_BOUND
+            self.check(self.cycle - self.table_start <= bound, f"table {kind} waits over {bound} cycles")
             if field(table_rsp, 32, 1):
                 if kind == "write":
                     self.model.table_write(address, data)
@@ -502,6 +521,33 @@ async def random_traffic(dut):
     await bench.commit([], leak=True)
     await bench.run(3000)
     assert bench.published >= 10, f"only {bench.published} estimates published"
+
+
+@cocotb.test()
+async def copy_under_table_traffic(dut):
+    """Eight clusters committed together under records and back-to-back table reads."""
+    bench = Bench(dut, seed_of("copy_under_table_traffic"))
+    await bench.start()
+    bench.cfg.interval_len = 256
+    bench.record_rate = 1.0
+    await bench.load_all_coefficients()
+    for round_index in range(3):
+        for _ in range(3000):
+            bench.table_ops.append(("read", bench.rng.randrange(1024), 0))
+        await bench.run(bench.rng.randint(0, 255))
+        await bench.commit(list(range(NUM_CLUSTERS)))
+        bench.table_ops.clear()
+        await bench.run_until(lambda: bench.table_active is None, 100)
+
+    # writes of clusters 0 to 3 while the copies of clusters 4 to 7 run
+    for c in range(4):
+        bench.queue_coefficients(c)
+    await bench.run(bench.rng.randint(0, 255))
+    await bench.commit(list(range(4, NUM_CLUSTERS)))
+    await bench.run_until(lambda: not bench.table_ops and bench.table_active is None, 20000)
+    await bench.commit(list(range(4)))
+    await bench.run(600)
+    assert len(bench.copy_answers) >= 28, f"only {len(bench.copy_answers)} copies timed"
 
 
 @cocotb.test()

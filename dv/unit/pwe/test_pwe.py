@@ -15,6 +15,7 @@ HERE = Path(__file__).resolve().parent
 
 TESTS = [
     "random_traffic",
+    "copy_under_table_traffic",
     "interval_changes",
     "commit_at_every_phase",
     "enable_and_unknown_point",
