@@ -35,8 +35,11 @@ FILL_DELAY        = 9
 PUBLISH_DELAY     = 39
 LEAK_SCALE_UNITY  = 0x1000
 
-# a reset this soon after a bank flip may cut the background copy
-COPY_WINDOW       = 256
+# a reset this soon after a bank flip may cut the background copy; the last
+# of eight clusters committed at one boundary answers by b + 211 + 209 * 7
+COPY_FIRST_BOUND  = 211
+COPY_NEXT_BOUND   = 209
+COPY_WINDOW       = COPY_FIRST_BOUND + COPY_NEXT_BOUND * (NUM_CLUSTERS - 1)
 
 POWER_MAX         = (1 << 52) - 1
 ENERGY_BITS       = 64

@@ -1,0 +1,1341 @@
+# =============================================================================
+# top_cases_tests.py : thermal period, reset, wrap and error cases on pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import logging
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
+from cocotbext.axi import AxiStreamFrame
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model", DV / "tests"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import regmap as R  # noqa: E402
+from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
+from pmc_model import INT  # noqa: E402
+from pmc_model.estimator import (  # noqa: E402
+    INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, VSQ_UNKNOWN, CappingInputModel, clamp, core_energy,
+    domain_result, reciprocal)
+from pmc_model.allocator import BudgetEntry, water_fill  # noqa: E402
+from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
+from pmc_model.thermal import ThermalModel  # noqa: E402
+
+LOG = logging.getLogger("cocotb.top_cases")
+LOG.setLevel(logging.INFO)
+
+MASK32 = 0xFFFF_FFFF
+SHORT = 256
+TABLE_WAIT_MAX = R.PMC_TABLE_WAIT_MAX
+TEMP_MIN = -2048
+MAX_FAILURES = 100
+
+TLM_ERROR = 1 << INT["TLM_ERROR"]
+TLM_GAP = 1 << INT["TLM_GAP"]
+TLM_STALE = 1 << INT["TLM_STALE"]
+TELEMETRY_BITS = TLM_ERROR | TLM_GAP | TLM_STALE
+COEF_DONE = 1 << INT["COEF_DONE"]
+
+# coefficient copy with the RAM port free, from the commit boundary
+COPY_FIRST_DONE = 51
+COPY_NEXT_DONE = 49
+
+# latest answers under any records and back-to-back table accesses
+COPY_FIRST_BOUND_TOP = 211
+COPY_NEXT_BOUND_TOP = 209
+
+# alert pin set inside cycle s - 3 starts its pass in s, which publishes in s + 100
+PASS_PUBLISH = 100
+
+
+class ColdThermal:
+    """No sensor reports, so every domain temperature stays at the reset value."""
+
+    def step(self, cycle: int, boundary: bool, thermal: bool) -> list[int]:
+        return [TEMP_MIN] * NUM_DOMAINS
+
+
+# =============================================================================
+# Telemetry and estimator bench
+# =============================================================================
+
+
+class Harness:
+    """pmc_top with the ingest and estimator model in step, and irq_o predicted from the telemetry bits.
+
+    irq_o is compared in every cycle while check_irq is set, which needs
+    INT_ENABLE to hold telemetry bits only.
+    """
+
+    def __init__(self, dut, watchdog: int = 300_000) -> None:
+        self.dut = dut
+        self.env = TopEnv(dut, TopConfig(watchdog_cycles=watchdog))
+        self.model = CappingInputModel(ColdThermal())
+        self.lock = Lock()
+        self.failures: list[str] = []
+        self.cycle0: int | None = None
+        self.beats: dict[int, Beat] = {}
+        self.strobes: dict[int, int] = {}
+        self.irq: dict[int, int] = {}
+        self.expected_irq: dict[int, int] = {}
+        self.check_irq = True
+        self.irq_checked = 0
+        self.status = 0
+        self.enable = 0
+        self.clears: dict[int, int] = {}
+        self.enables: dict[int, int] = {}
+        self.recorder = None
+
+    # ---- clock and reset --------------------------------------------------
+
+    async def start(self) -> None:
+        self.cycle0 = await self.env.start()
+        self.recorder = cocotb.start_soon(self._record())
+
+    @property
+    def now(self) -> int:
+        return self.env.cycle - self.cycle0
+
+    def _restart(self) -> None:
+        self.beats.clear()
+        self.strobes.clear()
+        self.irq.clear()
+        self.expected_irq.clear()
+        self.clears.clear()
+        self.enables.clear()
+        self.status = self.enable = 0
+        self.model.reset()
+
+    async def reset_assert(self) -> None:
+        """Pull rst_ni low inside the next cycle; the model stops here."""
+        self.advance()
+        await self.lock.acquire()
+        await self.env.clock_reset.assert_reset(phase_ps=300)
+        self.cycle0 = None
+
+    async def reset_release(self, hold: int = 6, leftover=None) -> int:
+        """Release after hold cycles; leftover(cycle0) drives the bus before the first cycle."""
+        await self.env.clock_reset.edges(hold)
+        self._restart()
+        await RisingEdge(self.dut.clk_i)
+        await Timer(200, unit="ps")
+        cycle0 = self.env.clock_reset.begin_release()
+        if leftover is not None:
+            leftover(cycle0)
+        self.cycle0 = cycle0
+        self.lock.release()
+        await self.env.clock_reset.to_cycle(cycle0)
+        await Timer(1, unit="ps")
+        return cycle0
+
+    async def _record(self) -> None:
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            if self.cycle0 is None or self.env.clock_reset.in_reset or self.env.cycle < self.cycle0:
+                for name in ("tlm_tready_o", "interval_strobe_o", "irq_o", "pready_o"):
+                    if as_int(getattr(dut, name)) != 0:
+                        self.fail(f"{name} not low during reset")
+                continue
+            t = self.now
+            if as_int(dut.tlm_tvalid_i) == 1 and as_int(dut.tlm_tready_o) == 1:
+                self.beats[t] = Beat(as_int(dut.tlm_tdata_i), as_int(dut.tlm_tlast_i) == 1,
+                                     as_int(dut.tlm_tid_i), as_int(dut.tlm_tuser_i))
+            if as_int(dut.interval_strobe_o) == 1:
+                self.strobes[t] = as_int(dut.interval_number_o)
+            self.irq[t] = as_int(dut.irq_o)
+
+    # ---- model in step ------------------------------------------------------
+
+    def advance(self) -> None:
+        if self.cycle0 is None:
+            return
+        model = self.model
+        last = self.now - 1
+        while model.cycle <= last:
+            t = model.cycle
+            count = len(model.boundaries)
+            mark = len(model.interrupts)
+            model.step(self.beats.pop(t, None))
+            expected = model.boundaries[-1][1] if len(model.boundaries) > count else None
+            seen = self.strobes.pop(t, None)
+            if expected != seen:
+                self.fail(f"cycle {t}: interval strobe number {seen}, expected {expected}")
+
+            # INT_STATUS telemetry bits of cycle t+1 and irq_o of cycle t+2
+            sets = 0
+            for cycle, bits in model.interrupts[mark:]:
+                assert cycle == t + 1
+                sets |= bits
+            self.status = (self.status & ~self.clears.pop(t, 0)) | sets
+            self.enable = self.enables.pop(t, self.enable)
+            self.expected_irq[t + 2] = int(bool(self.status & self.enable))
+        if self.check_irq:
+            for cycle in sorted(c for c in self.expected_irq if c in self.irq):
+                expected = self.expected_irq.pop(cycle)
+                seen = self.irq.pop(cycle)
+                self.irq_checked += 1
+                if seen != expected:
+                    self.fail(f"cycle {cycle}: irq_o {seen}, expected {expected} (telemetry status 0x{self.status:X})")
+        else:
+            self.expected_irq.clear()
+
+    def fail(self, text: str) -> None:
+        self.failures.append(text)
+        LOG.error(text)
+        if len(self.failures) > MAX_FAILURES:
+            raise AssertionError("too many mismatches, first: " + "; ".join(self.failures[:20]))
+
+    def expect(self, condition: bool, text: str) -> None:
+        if not condition:
+            self.fail(f"cycle {self.now if self.cycle0 is not None else '-'}: {text}")
+
+    # ---- APB ----------------------------------------------------------------
+
+    def model_cycle(self, completion) -> int:
+        return completion.cycle - self.cycle0
+
+    async def write(self, offset: int, data: int, error: bool = False):
+        async with self.lock:
+            completion = await self.env.apb.write(offset, data)
+        if completion.error != error:
+            self.fail(f"write 0x{offset:04X} = 0x{data & MASK32:08X}: PSLVERR {int(completion.error)}")
+        if not completion.error:
+            cycle = self.model_cycle(completion)
+            if offset == R.PMC_GLB_INT_STATUS:
+                self.clears[cycle] = self.clears.get(cycle, 0) | data
+            elif offset == R.PMC_GLB_INT_ENABLE:
+                self.enables[cycle] = data & MASK32
+        return completion
+
+    async def read(self, offset: int):
+        async with self.lock:
+            completion = await self.env.apb.read(offset)
+        if completion.error:
+            self.fail(f"read 0x{offset:04X}: PSLVERR")
+        return completion
+
+    async def configure(self, offset: int, data: int):
+        completion = await self.write(offset, data)
+        start = self.model_cycle(completion) + 1
+        config = self.model.estimator.config
+        if offset == R.PMC_PWE_INTERVAL:
+            action = lambda m: setattr(config, "interval_len", clamp(data, INTERVAL_MIN, INTERVAL_MAX))  # noqa: E731
+        elif offset == R.PMC_GLB_CTRL:
+            action = lambda m: setattr(config, "enable", bool(data & R.PMC_CTRL_ENABLE))  # noqa: E731
+        else:
+            raise ValueError(f"0x{offset:04X} is not modelled here")
+        self.model.schedule(start, action)
+        return completion
+
+    async def write_coefficient(self, address: int, value: int) -> None:
+        completion = await self.write(R.PMC_TBL_COEF_BASE + 4 * address, value)
+        if not completion.error:
+            self.model.schedule(self.model_cycle(completion) + 1,
+                                lambda m: m.estimator.write_coefficient(address, value))
+
+    async def program_cluster(self, cluster: int, value) -> None:
+        for address in range(128 * cluster, 128 * (cluster + 1)):
+            await self.write_coefficient(address, value(address))
+        self.env.watchdog.kick()
+
+    async def commit_coefficients(self, clusters: list[int]):
+        completion = await self.write(R.PMC_GLB_COEF_COMMIT, sum(1 << c for c in clusters))
+
+        def action(m):
+            for c in clusters:
+                m.estimator.coef_pending[c] = True
+        self.model.schedule(self.model_cycle(completion) + 1, action)
+        return completion
+
+    async def clear_counters(self) -> None:
+        completion = await self.write(R.PMC_EVT_CLEAR, 1)
+        cycle = self.model_cycle(completion)
+        self.model.schedule(cycle, lambda m: m.clear_cycles.add(cycle))
+
+    # ---- checks -------------------------------------------------------------
+
+    async def check_registers(self, domains=range(NUM_DOMAINS)) -> dict[str, int]:
+        """Telemetry counters, stale flags and domain powers against the model."""
+        names = ("EVT_ACCEPTED", "EVT_DUPLICATE", "EVT_LATE", "EVT_GAP", "EVT_MALFORMED")
+        reads = []
+        for index, name in enumerate(names):
+            reads.append((name, "counter", index, await self.read(getattr(R, f"PMC_{name}"))))
+        reads.append(("EVT_STALE_LO", "stale", 0, await self.read(R.PMC_EVT_STALE_LO)))
+        reads.append(("EVT_STALE_HI", "stale", 1, await self.read(R.PMC_EVT_STALE_HI)))
+        reads.append(("EVT_STATUS", "collecting", 0, await self.read(R.PMC_EVT_STATUS)))
+        for domain in domains:
+            reads.append((f"PWE_POWER_LO[{domain}]", "power", (domain, 0), await self.read(R.PMC_PWE_POWER_LO(domain))))
+            reads.append((f"PWE_POWER_HI[{domain}]", "power", (domain, 32), await self.read(R.PMC_PWE_POWER_HI(domain))))
+        self.advance()
+        values = {}
+        for name, kind, index, completion in reads:
+            setup = self.model_cycle(completion) - 1
+            counters, stale, collecting, view = self.model.view_at(setup)
+            if kind == "counter":
+                expected = counters[index]
+            elif kind == "stale":
+                expected = stale[index]
+            elif kind == "collecting":
+                expected = collecting
+            else:
+                expected = (view.power[index[0]] >> index[1]) & MASK32
+            values[name] = completion.rdata
+            if completion.rdata != expected:
+                self.fail(f"cycle {setup}: {name} 0x{completion.rdata & MASK32:08X}, expected 0x{expected:08X}")
+        return values
+
+    def finish(self) -> None:
+        self.advance()
+        self.env.finish()
+        LOG.info("irq_o compared in %d cycles, %d strobes", self.irq_checked, len(self.model.boundaries))
+        assert not self.failures, f"{len(self.failures)} mismatches:\n" + "\n".join(self.failures[:40])
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+
+async def strobe(harness: Harness) -> tuple[int, int]:
+    """Wait for the next interval strobe; return its cycle after reset and its number."""
+    dut = harness.dut
+    while True:
+        await FallingEdge(dut.clk_i)
+        if harness.cycle0 is not None and not harness.env.clock_reset.in_reset and as_int(dut.interval_strobe_o) == 1:
+            return harness.now, as_int(dut.interval_number_o)
+
+
+async def short_intervals(harness: Harness) -> tuple[int, int]:
+    """N = 256 in force; returns the first strobe of the new length."""
+    await harness.configure(R.PMC_PWE_INTERVAL, SHORT)
+    previous, _ = await strobe(harness)
+    while True:
+        cycle, number = await strobe(harness)
+        if cycle - previous == SHORT:
+            return cycle, number
+        previous = cycle
+
+
+def coefficient(address: int) -> int:
+    return (address * 2_654_435_761 >> 7) & 0xFFFF
+
+
+def deltas_for(core: int, salt: int = 0) -> list[int]:
+    return [(37 * core + 11 * event + 101 * salt) % 4096 for event in range(NUM_EVENTS)]
+
+
+async def to_model_cycle(harness: Harness, cycle: int) -> None:
+    await harness.env.clock_reset.to_cycle(harness.cycle0 + cycle)
+
+
+# =============================================================================
+# TLM_STALE once per silence
+# =============================================================================
+
+
+@cocotb.test()
+async def cases_stale_once(dut):
+    """A core silent for many intervals raises TLM_STALE once, and again only after it reported."""
+    harness = Harness(dut)
+    await harness.start()
+    await harness.write(R.PMC_GLB_INT_ENABLE, TLM_STALE)
+    await short_intervals(harness)
+
+    await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+
+    # every core reports except the silent one in its silences
+    silent_core = 21
+    plan = ["all"] * 3 + ["silent"] * 8 + ["all"] * 2 + ["silent"] * 4 + ["all"] * 3
+    rises: list[int] = []
+    for step, phase in enumerate(plan):
+        _, number = await strobe(harness)
+        for core in range(NUM_CORES):
+            if phase == "all" or core != silent_core:
+                harness.env.telemetry.send_nowait(core, number, deltas_for(core, step))
+        await harness.env.telemetry.idle()
+        await harness.env.cycles(8)
+        harness.advance()
+        if as_int(dut.irq_o) == 1:
+            rises.append(step)
+            await harness.write(R.PMC_GLB_INT_STATUS, TLM_STALE)
+        harness.env.watchdog.kick()
+    await harness.check_registers(domains=[])
+
+    # a silence that starts at step s is closed by the boundary of step s + 1
+    starts = [index for index, phase in enumerate(plan) if phase == "silent" and plan[index - 1] == "all"]
+    expected = [index + 1 for index in starts]
+    harness.expect(rises == expected, f"TLM_STALE raised irq_o after steps {rises}, expected {expected}")
+    LOG.info("stale events in model cycles %s", harness.model.stale_boundaries)
+    harness.finish()
+
+
+# =============================================================================
+# Interval number wrap on one core
+# =============================================================================
+
+
+@cocotb.test()
+async def cases_interval_wrap_gap(dut):
+    """Silences of 255, 256 and 257 intervals: only a whole number of wraps hides the gap."""
+    harness = Harness(dut, watchdog=100_000)
+    await harness.start()
+    await harness.write(R.PMC_GLB_INT_ENABLE, TLM_GAP | TLM_STALE)
+    await short_intervals(harness)
+
+    # every core reports once, then stays silent for its count of intervals
+    silences = {8: 256, 9: 255, 10: 257}
+    steady = 11
+    numbers = []
+    for step in range(max(silences.values()) + 3):
+        _, number = await strobe(harness)
+        numbers.append(number)
+        for core in (8, 9, 10, steady):
+            if core == steady or step == 0 or step > silences[core]:
+                harness.env.telemetry.send_nowait(core, number, deltas_for(core, step))
+        await harness.env.telemetry.idle()
+        harness.advance()
+        if step % 16 == 0:
+            harness.env.watchdog.kick()
+    await harness.env.cycles(20)
+    values = await harness.check_registers(domains=[])
+
+    LOG.info("wrap run: numbers %d to %d over %d strobes, counters %s", numbers[0], numbers[-1], len(numbers),
+             {k: v for k, v in values.items() if k.startswith("EVT")})
+    wraps = sum(1 for a, b in zip(numbers, numbers[1:]) if b < a)
+    harness.expect(wraps >= 1, f"interval numbers {numbers[0]} to {numbers[-1]} never wrapped")
+    harness.expect(values["EVT_GAP"] == 2, f"EVT_GAP {values['EVT_GAP']}, expected 2 (silences of 255 and 257)")
+    gap_cores = sorted({record.core for cycle, outcome, record in harness.model.outcomes
+                        if outcome == "accepted" and cycle in harness.model.gaps})
+    harness.expect(gap_cores == [9, 10], f"model counts gaps for cores {gap_cores}")
+    harness.finish()
+
+
+# =============================================================================
+# Errors table, telemetry rows
+# =============================================================================
+
+
+async def cluster_zero_traffic(harness: Harness, number: int, step: int, skip=()) -> None:
+    for core in range(8):
+        if core not in skip:
+            harness.env.telemetry.send_nowait(core, number, deltas_for(core, step % 3))
+    await harness.env.telemetry.idle()
+
+
+@cocotb.test()
+async def cases_errors_telemetry(dut):
+    """Duplicate, late, ahead, malformed, gap and stale records: counter, status, irq_o and held energy."""
+    harness = Harness(dut)
+    await harness.start()
+    await harness.program_cluster(0, coefficient)
+    await harness.commit_coefficients([0])
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await harness.write(R.PMC_GLB_INT_ENABLE, TELEMETRY_BITS)
+    await short_intervals(harness)
+    telemetry = harness.env.telemetry
+
+    async def interval(step: int, skip=()) -> int:
+        _, number = await strobe(harness)
+        await cluster_zero_traffic(harness, number, step, skip)
+        return number
+
+    # let the first stale event of the silent cores pass, then clear it
+    for step in range(4):
+        await interval(step)
+    await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+    before = await harness.check_registers(domains=[0])
+    harness.expect(before["PWE_POWER_LO[0]"] != 0, "cluster 0 power zero after its commit")
+
+    cases = [
+        ("duplicate", lambda n: telemetry.send_nowait(3, n, [4095] * NUM_EVENTS), "EVT_DUPLICATE", TLM_ERROR),
+        ("late", lambda n: telemetry.send_nowait(4, (n - 1) & 0xFF, [4095] * NUM_EVENTS), "EVT_LATE", TLM_ERROR),
+        ("ahead", lambda n: telemetry.send_nowait(5, (n + 5) & 0xFF, [4095] * NUM_EVENTS), "EVT_LATE", TLM_ERROR),
+        ("one beat with TLAST", lambda n: telemetry.send_raw(pack_record([1] * 16)[:8], 6, n), "EVT_MALFORMED", TLM_ERROR),
+        ("two beats", lambda n: telemetry.send_raw(pack_record([1] * 16)[:16], 6, n), "EVT_MALFORMED", TLM_ERROR),
+        ("four beats", lambda n: telemetry.send_raw(pack_record([1] * 16) + pack_record([1] * 16)[:8], 6, n),
+         "EVT_MALFORMED", TLM_ERROR),
+        ("TID change", lambda n: telemetry.source.send_nowait(
+            AxiStreamFrame(pack_record([2] * 16), tid=[7] * 8 + [6] * 8 + [7] * 8, tuser=n)), "EVT_MALFORMED", TLM_ERROR),
+        ("TUSER change", lambda n: telemetry.source.send_nowait(
+            AxiStreamFrame(pack_record([2] * 16), tid=7, tuser=[n] * 16 + [(n + 1) & 0xFF] * 8)),
+         "EVT_MALFORMED", TLM_ERROR),
+    ]
+    step = 4
+    for label, send, counter, bit in cases:
+        # the error record comes after the good ones of the interval, so it cannot be taken
+        number = await interval(step)
+        step += 1
+        start = await harness.check_registers(domains=[0])
+        send(number)
+        await telemetry.idle()
+        # a good record of another core right after a malformed one is framed from BEAT0
+        if counter == "EVT_MALFORMED":
+            telemetry.send_nowait(40 + step, number, deltas_for(40 + step))
+            await telemetry.idle()
+        await harness.env.cycles(6)
+        after = await harness.check_registers(domains=[0])
+        LOG.info("%s: %s %d -> %d, accepted %d -> %d", label, counter, start[counter], after[counter],
+                 start["EVT_ACCEPTED"], after["EVT_ACCEPTED"])
+        harness.expect(after[counter] == start[counter] + 1,
+                       f"{label}: {counter} {start[counter]} -> {after[counter]}, expected one more")
+        status = (await harness.read(R.PMC_GLB_INT_STATUS)).rdata
+        harness.expect(status & bit, f"{label}: INT_STATUS 0x{status:X} without bit 0x{bit:X}")
+        harness.expect(as_int(dut.irq_o) == 1, f"{label}: irq_o low with the bit enabled")
+        if counter == "EVT_MALFORMED":
+            harness.expect(after["EVT_ACCEPTED"] == start["EVT_ACCEPTED"] + 1,
+                           f"{label}: the record after the malformed one was not accepted")
+        else:
+            harness.expect(after["EVT_ACCEPTED"] == start["EVT_ACCEPTED"],
+                           f"{label}: a dropped record was accepted")
+        await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+        # the published power after the next pass uses the first record of each core
+        await interval(step)
+        step += 1
+        await harness.env.cycles(50)
+        await harness.check_registers(domains=[0])
+        await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+
+    # an interval left out by core 2 is a gap, and core 2 is stale with its energy held
+    start = await harness.check_registers(domains=[0])
+    await interval(step, skip=(2,))
+    step += 1
+    await interval(step)
+    step += 1
+    await harness.env.cycles(50)
+    after = await harness.check_registers(domains=[0])
+    harness.expect(after["EVT_GAP"] == start["EVT_GAP"] + 1, f"gap: EVT_GAP {start['EVT_GAP']} -> {after['EVT_GAP']}")
+    status = (await harness.read(R.PMC_GLB_INT_STATUS)).rdata
+    harness.expect(status & TLM_GAP and status & TLM_STALE, f"gap and stale: INT_STATUS 0x{status:X}")
+    harness.expect(bool(harness.model.stale_boundaries), "the model saw no stale boundary")
+
+    # with the enable clear the status still sets and irq_o stays low
+    await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+    await harness.write(R.PMC_GLB_INT_ENABLE, 0)
+    number = await interval(step)
+    telemetry.send_nowait(1, number, [5] * NUM_EVENTS)
+    await telemetry.idle()
+    await harness.env.cycles(6)
+    status = (await harness.read(R.PMC_GLB_INT_STATUS)).rdata
+    harness.expect(status & TLM_ERROR, f"duplicate with the enable clear: INT_STATUS 0x{status:X}")
+    harness.expect(as_int(dut.irq_o) == 0, "irq_o high with INT_ENABLE clear")
+    harness.finish()
+
+
+# =============================================================================
+# Reset while a coefficient commit is in flight
+# =============================================================================
+
+
+def drive_access(dut, address: int, write: bool, data: int, enable: int) -> None:
+    dut.psel_i.value = 1
+    dut.penable_i.value = enable
+    dut.pwrite_i.value = int(write)
+    dut.paddr_i.value = address
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF if write else 0
+
+
+async def finish_access(harness: Harness, start: int, limit: int) -> tuple[int, int, int]:
+    """Hold the access driven by hand until pready_o; returns completion cycle, PSLVERR and PRDATA."""
+    dut = harness.dut
+    if as_int(dut.penable_i) != 1:
+        await RisingEdge(dut.clk_i)
+        dut.penable_i.value = 1
+    for _ in range(limit + 4):
+        await FallingEdge(dut.clk_i)
+        if harness.env.cycle >= start and as_int(dut.pready_o) == 1:
+            result = (harness.now, as_int(dut.pslverr_o), as_int(dut.prdata_o))
+            await RisingEdge(dut.clk_i)
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            dut.pwrite_i.value = 0
+            return result
+    raise AssertionError("access driven by hand never completed")
+
+
+async def commit_state(harness: Harness, label: str) -> None:
+    """Every commit, answer and valid register is back at its reset value."""
+    for name, offset in (("COEF_COMMIT", R.PMC_GLB_COEF_COMMIT), ("COEF_DONE", R.PMC_GLB_COEF_DONE),
+                         ("TABLE_VALID", R.PMC_GLB_TABLE_VALID)):
+        value = (await harness.read(offset)).rdata
+        harness.expect(value == 0, f"{label}: {name} 0x{value:X} after reset, expected 0")
+    status = (await harness.read(R.PMC_GLB_INT_STATUS)).rdata
+    harness.expect(not status & COEF_DONE, f"{label}: INT_STATUS 0x{status:X} has COEF_DONE after reset")
+
+
+async def quiet_after_reset(harness: Harness, label: str, boundaries: int = 2) -> None:
+    """COEF_DONE enabled: no answer of the cut commit reaches the registers or irq_o."""
+    await harness.write(R.PMC_GLB_INT_ENABLE, COEF_DONE)
+    for _ in range(boundaries):
+        await strobe(harness)
+    await harness.env.cycles(200)
+    done = (await harness.read(R.PMC_GLB_COEF_DONE)).rdata
+    harness.expect(done == 0, f"{label}: COEF_DONE 0x{done:X} without a commit after reset")
+    harness.expect(as_int(harness.dut.irq_o) == 0, f"{label}: irq_o high without a commit after reset")
+    await harness.write(R.PMC_GLB_INT_ENABLE, 0)
+
+
+async def check_done_times(harness: Harness, boundary: int, clusters: int, label: str,
+                           first: int = COPY_FIRST_DONE, spacing: int = COPY_NEXT_DONE) -> None:
+    """Poll COEF_DONE; a read set up in cycle s shows every answer given in s - 1 or earlier."""
+    answers = [boundary + first + spacing * index for index in range(clusters)]
+    await to_model_cycle(harness, boundary + first - 8)
+    while True:
+        completion = await harness.read(R.PMC_GLB_COEF_DONE)
+        setup = harness.model_cycle(completion) - 1
+        expected = sum(1 << index for index, answer in enumerate(answers) if answer < setup)
+        if completion.rdata != expected:
+            harness.fail(f"{label}: COEF_DONE 0x{completion.rdata:X} in cycle b+{setup - boundary}, expected "
+                         f"0x{expected:X} from answers in b+{[a - boundary for a in answers]}")
+            return
+        if setup > answers[-1] + 2:
+            LOG.info("%s: COEF_DONE polled up to b+%d, answers in b+%s", label, setup - boundary,
+                     [a - boundary for a in answers])
+            return
+
+
+@cocotb.test()
+async def cases_reset_in_coef_commit(dut):
+    """Reset with a commit pending, and again during its copy; APB in cycle 0; the next commit and estimate."""
+    harness = Harness(dut)
+    harness.check_irq = False
+    await harness.start()
+    irq = harness.env.trace("irq_o")
+
+    # reset with the commit pending, before its boundary
+    for cluster in (0, 1):
+        await harness.program_cluster(cluster, coefficient)
+    await harness.write(R.PMC_GLB_INT_ENABLE, COEF_DONE)
+    await harness.commit_coefficients([0, 1])
+    pending = (await harness.read(R.PMC_GLB_COEF_COMMIT)).rdata
+    harness.expect(pending == 0x3, f"COEF_COMMIT 0x{pending:X} before the boundary, expected 0x3")
+    await harness.reset_assert()
+    await harness.reset_release()
+    drive_access(dut, R.PMC_GLB_COEF_COMMIT, False, 0, 0)
+    completed, error, data = await finish_access(harness, harness.cycle0, 4)
+    harness.expect((completed, error, data) == (1, 0, 0),
+                   f"COEF_COMMIT read set up in cycle 0: completed in {completed}, PSLVERR {error}, data 0x{data:X}; "
+                   "expected cycle 1, no error, 0")
+    await commit_state(harness, "pending commit")
+    await quiet_after_reset(harness, "pending commit", boundaries=1)
+
+    # a new commit, and a reset while the copy of the second cluster runs
+    await short_intervals(harness)
+    for cluster in (0, 1, 2):
+        await harness.program_cluster(cluster, lambda a: coefficient(a + 7))
+    await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+    await harness.write(R.PMC_GLB_INT_ENABLE, COEF_DONE)
+    written = await harness.commit_coefficients([0, 1, 2])
+    boundary, _ = await strobe(harness)
+    harness.expect(boundary >= harness.model_cycle(written) + 1, "commit written after the boundary it waited for")
+    await check_done_times(harness, boundary, 1, "before the reset")
+    await to_model_cycle(harness, boundary + COPY_FIRST_DONE + 20)
+    first = harness.cycle0 + boundary + COPY_FIRST_DONE + 2
+    harness.expect(irq.values.get(first - 1) == 0 and irq.values.get(first) == 1,
+                   f"first done: irq_o {irq.values.get(first - 1)}, {irq.values.get(first)} in cycles "
+                   f"b+{COPY_FIRST_DONE + 1}, b+{COPY_FIRST_DONE + 2}, expected 0, 1")
+    await harness.reset_assert()
+    word = 128 * 1 + 37
+    value = 0xBEEF
+
+    def leftover(cycle0: int) -> None:
+        # setup phase in the last reset cycle, so PENABLE is already high in cycle 0
+        drive_access(dut, R.PMC_COEF(word // 16, word % 16), True, value, 1)
+    cycle0 = await harness.reset_release(leftover=leftover)
+    completed, error, _ = await finish_access(harness, cycle0, TABLE_WAIT_MAX + 2)
+    harness.expect(error == 0 and 2 <= completed <= 1 + TABLE_WAIT_MAX,
+                   f"coefficient write in cycle 0 completed in cycle {completed} with PSLVERR {error}")
+    LOG.info("coefficient write left over from reset completed in cycle %d", completed)
+    readback = (await harness.read(R.PMC_COEF(word // 16, word % 16))).rdata
+    harness.expect(readback == value, f"COEF[{word // 16}][{word % 16}] 0x{readback:X} after the write in cycle 0")
+    await commit_state(harness, "copy in flight")
+    await quiet_after_reset(harness, "copy in flight")
+
+    # every entry written again, commit, done timing with the port free, estimates
+    await short_intervals(harness)
+    for cluster in (0, 1):
+        await harness.program_cluster(cluster, lambda a: coefficient(a + 3))
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
+    await harness.write(R.PMC_GLB_INT_ENABLE, COEF_DONE)
+    await harness.commit_coefficients([0, 1])
+    boundary, _ = await strobe(harness)
+    await check_done_times(harness, boundary, 2, "after the reset")
+    first = harness.cycle0 + boundary + COPY_FIRST_DONE + 2
+    harness.expect(irq.values.get(first - 1) == 0 and irq.values.get(first) == 1,
+                   f"done after the reset: irq_o {irq.values.get(first - 1)}, {irq.values.get(first)} "
+                   f"in b+{COPY_FIRST_DONE + 1}, b+{COPY_FIRST_DONE + 2}, expected 0, 1")
+    valid = (await harness.read(R.PMC_GLB_TABLE_VALID)).rdata
+    harness.expect(valid == 0x3 << R.PMC_VALID_COEF_LSB, f"TABLE_VALID 0x{valid:X}, expected clusters 0 and 1")
+
+    # records of clusters 0, 1 and 2; cluster 2 was committed before the reset only, so it counts zero
+    for step in range(4):
+        _, number = await strobe(harness)
+        for core in list(range(24)):
+            harness.env.telemetry.send_nowait(core, number, deltas_for(core))
+        await harness.env.telemetry.idle()
+    await harness.env.cycles(60)
+    values = await harness.check_registers(domains=[0, 1, 2])
+    harness.expect(values["PWE_POWER_LO[2]"] == 0 and values["PWE_POWER_HI[2]"] == 0,
+                   "cluster 2 estimates with coefficients committed before the reset")
+
+    # the model's estimate agrees with the formula at the reset operating point
+    coefficients = [coefficient(a + 3) for a in range(128)]
+    total = sum(core_energy(coefficients[16 * k:16 * k + 16], deltas_for(k)) for k in range(8))
+    power = domain_result(total, VSQ_UNKNOWN, SHORT, reciprocal(SHORT), 0).power
+    seen = values["PWE_POWER_LO[0]"] | values["PWE_POWER_HI[0]"] << 32
+    LOG.info("cluster 0 power 0x%X, cluster 1 power 0x%X", seen,
+             values["PWE_POWER_LO[1]"] | values["PWE_POWER_HI[1]"] << 32)
+    harness.expect(seen == power, f"cluster 0 power 0x{seen:X}, expected 0x{power:X} from the formula")
+    harness.finish()
+
+
+# =============================================================================
+# Thermal period bench
+# =============================================================================
+
+
+THERMAL_LAG = 4
+HOT_CHANGE = 1 << INT["HOT_CHANGE"]
+SENSOR_ERROR = 1 << INT["SENSOR_ERROR"]
+CRIT_TRIP = 1 << INT["CRIT_TRIP"]
+THERMAL_EVENTS = HOT_CHANGE | SENSOR_ERROR | CRIT_TRIP
+
+
+class PeriodTimer:
+    """Thermal flag of each boundary from the decision-cycle rule of the interval timer."""
+
+    def __init__(self) -> None:
+        self.length = 1
+        self.count = 0
+
+    def boundary(self, wanted: int) -> bool:
+        wanted = clamp(wanted, 1, 256)
+        if wanted != self.length:
+            self.length, self.count = wanted, 0
+            return True
+        if self.count == self.length - 1:
+            self.count = 0
+            return True
+        self.count += 1
+        return False
+
+
+class ThermalPeriodBench:
+    """ThermalModel one cycle behind the ports, fed with the thermal flag of the timer rule.
+
+    Register reads of the thermal group and irq_o (with INT_ENABLE holding
+    thermal bits only) are compared with the model.
+    """
+
+    def __init__(self, env: TopEnv) -> None:
+        self.env = env
+        self.dut = env.dut
+        self.model = ThermalModel()
+        self.timer = PeriodTimer()
+        self.tick_timer = PeriodTimer()
+        self.thermal_len: dict[int, int] = {}
+        self.tick_len: dict[int, int] = {}
+        self.tick = 1
+        self.decision = (1, 1)
+        self.flags: dict[int, tuple[bool, bool]] = {}
+        self.samples: dict[int, tuple] = {}
+        self.changes: dict[int, list] = {}
+        self.clears: dict[int, int] = {}
+        self.enables: dict[int, int] = {}
+        self.reads: dict[int, list] = {}
+        self.apb_seen = 0
+        self.status = 0
+        self.enable = 0
+        self.expected_irq: dict[int, int] = {}
+        self.hot_at: dict[int, int] = {}
+        self.thermal_boundaries: list[int] = []
+        self.boundaries: list[int] = []
+        self.publications: list[int] = []
+        self.failures: list[str] = []
+        self.reads_checked = 0
+        self.irq_checked = 0
+        self.length = 1
+        self.cycle0 = None
+        self.next_cycle = None
+        self.task = cocotb.start_soon(self._run())
+
+    def fail(self, text: str) -> None:
+        if len(self.failures) < 60:
+            self.failures.append(text)
+            LOG.error(text)
+
+    async def _run(self) -> None:
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            release = self.env.clock_reset.release_cycle
+            t = self.env.cycle
+            if release is None or t < release:
+                continue
+            if self.cycle0 is None:
+                self.cycle0 = release
+                self.next_cycle = t
+            self.samples[t] = (as_int(dut.ths_tvalid_i), as_int(dut.ths_tready_o), as_int(dut.ths_tdata_i),
+                               as_int(dut.interval_strobe_o), as_int(dut.irq_o), as_int(dut.crit_trip_o))
+            self._collect_apb()
+            while self.next_cycle <= t - THERMAL_LAG:
+                self._process(self.next_cycle)
+                self.next_cycle += 1
+
+    def _collect_apb(self) -> None:
+        history = self.env.apb.history
+        while self.apb_seen < len(history):
+            done = history[self.apb_seen]
+            self.apb_seen += 1
+            if done.error or done.address < 0:
+                continue
+            address = done.address & ~0x3
+            if done.write:
+                if address == R.PMC_GLB_INT_STATUS:
+                    self.clears[done.cycle] = self.clears.get(done.cycle, 0) | done.wdata
+                elif address == R.PMC_GLB_INT_ENABLE:
+                    self.enables[done.cycle] = done.wdata
+                elif address == R.PMC_PWE_THERMAL:
+                    self.thermal_len[done.cycle + 1] = clamp(done.wdata, 1, 256)
+                elif address == R.PMC_PWE_TICK:
+                    self.tick_len[done.cycle + 1] = clamp(done.wdata, 1, 256)
+                elif address in THERMAL_SETTINGS:
+                    self.changes.setdefault(done.cycle + 1, []).append((THERMAL_SETTINGS[address], done.wdata))
+            elif address in THERMAL_READS or address == R.PMC_GLB_INT_STATUS:
+                self.reads.setdefault(done.cycle - 1, []).append((address, done.rdata))
+
+    def _process(self, u: int) -> None:
+        valid, ready, data, strobe, irq, trip = self.samples.pop(u)
+        m = self.model
+        self.length = self.thermal_len.pop(u, self.length)
+        for name, value in self.changes.pop(u, []):
+            m.set_register(name, value)
+
+        for address, rdata in self.reads.pop(u, []):
+            if address == R.PMC_GLB_INT_STATUS:
+                expected, mask = self.status, THERMAL_EVENTS
+            else:
+                expected, mask = m.read(THERMAL_READS[address]), MASK32
+            self.reads_checked += 1
+            if rdata < 0 or (rdata & mask) != (expected & mask):
+                self.fail(f"cycle {u - self.cycle0}: {THERMAL_READS.get(address, 'INT_STATUS')} "
+                          f"0x{rdata & MASK32:08X}, expected 0x{expected & mask:08X}")
+
+        if trip != int(m.critical):
+            self.fail(f"cycle {u - self.cycle0}: crit_trip_o {trip}, expected {int(m.critical)}")
+        if u in self.expected_irq:
+            expected = self.expected_irq.pop(u)
+            self.irq_checked += 1
+            if irq != expected:
+                self.fail(f"cycle {u - self.cycle0}: irq_o {irq}, expected {expected}")
+
+        record = data if valid == 1 and ready == 1 else None
+        self.tick = self.tick_len.pop(u, self.tick)
+        thermal = False
+        if strobe == 1:
+            # the decision cycle before the boundary sees the registers as written up to then
+            b = u - self.cycle0
+            thermal = self.timer.boundary(self.decision[0])
+            tick = self.tick_timer.boundary(self.decision[1])
+            self.boundaries.append(b)
+            self.flags[b] = (tick, thermal)
+            if thermal:
+                self.thermal_boundaries.append(b)
+        self.hot_at[u - self.cycle0] = m.published.hot_set
+        events = ((HOT_CHANGE if m.hot_event else 0) | (SENSOR_ERROR if m.bad_index_event else 0)
+                  | (CRIT_TRIP if m.critical_event else 0))
+        if m.period:
+            self.publications.append(u - self.cycle0)
+        self.status = (self.status & ~self.clears.pop(u, 0)) | events
+        self.enable = self.enables.pop(u, self.enable)
+        self.expected_irq[u + 2] = int(bool(self.status & self.enable & THERMAL_EVENTS))
+        m.step(record, thermal, False)
+        self.decision = (self.length, self.tick)
+
+    async def settle(self) -> None:
+        for _ in range(THERMAL_LAG + 2):
+            await FallingEdge(self.dut.clk_i)
+
+    def finish(self) -> None:
+        self.task.cancel()
+        LOG.info("thermal bench: %d reads and %d irq cycles compared, boundaries %s, thermal %s, published %s",
+                 self.reads_checked, self.irq_checked, self.boundaries[-12:], self.thermal_boundaries[-8:],
+                 self.publications[-8:])
+        assert not self.failures, f"{len(self.failures)} mismatches:\n" + "\n".join(self.failures)
+
+
+THERMAL_SETTINGS = {R.PMC_TSN_HOT_SET: "TSN_HOT_SET", R.PMC_TSN_HOT_CLEAR: "TSN_HOT_CLEAR",
+                    R.PMC_TSN_CRITICAL: "TSN_CRITICAL", R.PMC_TSN_SLOPE: "TSN_SLOPE"}
+THERMAL_READS = {R.PMC_TSN_STATUS: "TSN_STATUS"}
+THERMAL_READS.update({R.PMC_TSN_DOMAIN_TEMP(d): f"TSN_DOMAIN_TEMP[{d}]" for d in range(NUM_DOMAINS)})
+
+
+# =============================================================================
+# Thermal period H > 1
+# =============================================================================
+
+
+def celsius(value: float) -> int:
+    return int(round(value * 8))
+
+
+async def apb_write(env: TopEnv, offset: int, data: int) -> int:
+    done = await env.apb.write(offset, data)
+    assert not done.error, f"write 0x{offset:04X} ended with PSLVERR"
+    return done.cycle
+
+
+async def apb_read(env: TopEnv, offset: int) -> int:
+    done = await env.apb.read(offset)
+    assert not done.error, f"read 0x{offset:04X} ended with PSLVERR"
+    return done.rdata
+
+
+async def next_strobe(env: TopEnv) -> int:
+    while True:
+        await FallingEdge(env.dut.clk_i)
+        if as_int(env.dut.interval_strobe_o) == 1:
+            return env.cycle
+
+
+async def poll_thermal(env: TopEnv, stop: list[bool]) -> None:
+    """Back-to-back reads of the thermal results; a seen HOT_CHANGE is cleared."""
+    while not stop[0]:
+        await apb_read(env, R.PMC_TSN_DOMAIN_TEMP(0))
+        await apb_read(env, R.PMC_TSN_DOMAIN_TEMP(1))
+        await apb_read(env, R.PMC_TSN_STATUS)
+        status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+        if status & HOT_CHANGE:
+            await apb_write(env, R.PMC_GLB_INT_STATUS, HOT_CHANGE)
+
+
+@cocotb.test()
+async def cases_thermal_period(dut):
+    """Thermal periods of 3, 2, 5 and 1 intervals at N = 256, with temperatures moving every interval."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=60_000))
+    bench = ThermalPeriodBench(env)
+    await env.start()
+    await apb_write(env, R.PMC_PWE_INTERVAL, SHORT)
+    await apb_write(env, R.PMC_PWE_THERMAL, 3)
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, HOT_CHANGE)
+    stop = [False]
+    poller = cocotb.start_soon(poll_thermal(env, stop))
+
+    # domain 0 crosses the hot thresholds, domain 1 moves every interval
+    domain0 = [celsius(t) for t in (90, 101, 101, 97, 94, 102, 99, 93, 100, 96)]
+    plan = [(None, 10), (2, 8), (5, 12), (5, 6), (1, 5), (4, 6)]
+    interval = 0
+    for length, count in plan:
+        if length is not None:
+            # the write lands inside an interval, so the restart falls on the next boundary
+            await env.cycles(100)
+            await apb_write(env, R.PMC_PWE_THERMAL, length)
+        for _ in range(count):
+            await next_strobe(env)
+            for _ in range(8):
+                env.thermal.send_nowait(0, domain0[interval % len(domain0)])
+            env.thermal.send_nowait(16, celsius(40 + 3 * (interval % 9)))
+            env.thermal.send_nowait(16 * 8 + 5, celsius(60 - interval % 5))
+            interval += 1
+            env.watchdog.kick()
+    await next_strobe(env)
+    await env.cycles(20)
+    stop[0] = True
+    await poller
+    await bench.settle()
+
+    # the run must hold thermal and plain boundaries, restarts and hot changes
+    thermal = set(bench.thermal_boundaries)
+    plain = [b for b in bench.boundaries if b not in thermal]
+    gaps = sorted({(b - a) // SHORT for a, b in zip(bench.thermal_boundaries, bench.thermal_boundaries[1:])
+                   if a > 400})
+    LOG.info("thermal boundary spacings %s intervals, %d plain boundaries, publications %d",
+             gaps, len(plain), len(bench.publications))
+    problems = []
+    if not {1, 2, 3, 5} <= set(gaps):
+        problems.append(f"thermal boundary spacings {gaps}, expected 1, 2, 3 and 5 intervals")
+    if len(bench.publications) != len(bench.thermal_boundaries):
+        problems.append(f"{len(bench.publications)} publications for {len(bench.thermal_boundaries)} thermal boundaries")
+    if not bench.irq_checked:
+        problems.append("no irq cycle compared")
+    bench.finish()
+    env.finish()
+    assert not problems, "; ".join(problems)
+
+
+# =============================================================================
+# Hot set latched by a budget pass
+# =============================================================================
+
+
+def pstate_rows() -> list[tuple[int, int]]:
+    """Word 0 and word 1 of a monotonic 32-entry table, nominal power 4 W per entry."""
+    rows = []
+    for entry in range(32):
+        vid = 20 + 4 * entry
+        divider = 8 + 4 * entry
+        volts = 0.45 + 0.005 * vid
+        nominal = 0x200 * (entry + 1)
+        vsq = int(round(volts * volts * 2**15))
+        vinv = int(round(2**14 / volts))
+        rows.append((nominal << 16 | divider << 8 | vid, vinv << 16 | vsq))
+    return rows
+
+
+async def wait_bits(env: TopEnv, offset: int, mask: int, limit: int, label: str) -> None:
+    start = env.cycle
+    while (await apb_read(env, offset)) & mask != mask:
+        if env.cycle - start > limit:
+            raise AssertionError(f"{label} not answered within {limit} cycles")
+        await env.cycles(20)
+
+
+def upcoming(bench: ThermalPeriodBench, count: int) -> list[tuple[int, bool, bool]]:
+    """The next boundaries after the last one the bench has seen, with their tick and thermal flags."""
+    tick = PeriodTimer()
+    tick.length, tick.count = bench.tick_timer.length, bench.tick_timer.count
+    thermal = PeriodTimer()
+    thermal.length, thermal.count = bench.timer.length, bench.timer.count
+    last = bench.boundaries[-1]
+    result = []
+    for index in range(1, count + 1):
+        result.append((last + SHORT * index, tick.boundary(bench.tick), thermal.boundary(bench.length)))
+    return result
+
+
+@cocotb.test()
+async def cases_hot_set_in_alert_pass(dut):
+    """Alert passes that start before, at and after the hot set changes at a thermal boundary (T = 4, H = 3)."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=60_000))
+    bench = ThermalPeriodBench(env)
+    await env.start()
+    await apb_write(env, R.PMC_PWE_INTERVAL, SHORT)
+    await apb_write(env, R.PMC_PWE_TICK, 4)
+    await apb_write(env, R.PMC_PWE_THERMAL, 3)
+
+    # P-state tables of domains 0 and 1, committed with ENABLE low
+    rows = pstate_rows()
+    for domain in (0, 1):
+        for entry, (word0, word1) in enumerate(rows):
+            await apb_write(env, R.PMC_PSTATE_W0(domain, entry), word0)
+            await apb_write(env, R.PMC_PSTATE_W1(domain, entry), word1)
+    await apb_write(env, R.PMC_GLB_PST_COMMIT, 0x3)
+    await wait_bits(env, R.PMC_GLB_PST_DONE, 0x3, 5_000, "P-state commit")
+    env.watchdog.kick()
+
+    # budget table: two domains of weight one quarter, caps above the demand
+    table = [BudgetEntry() for _ in range(NUM_DOMAINS)]
+    for domain in (0, 1):
+        table[domain] = BudgetEntry(weight=0x4000, cap=0x6000, floor=0)
+        await apb_write(env, R.PMC_BUD_WEIGHT(domain), 0x4000)
+        await apb_write(env, R.PMC_BUD_CAP(domain), 0x6000)
+        await apb_write(env, R.PMC_SEQ_REQUEST(domain), 31)
+    await apb_write(env, R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_BUDGET)
+    await wait_bits(env, R.PMC_GLB_TBL_DONE, R.PMC_TBL_BUDGET, 3_000, "budget commit")
+    budget = 0x4000
+    await apb_write(env, R.PMC_LIM_MAX_BUDGET, budget)
+    await apb_write(env, R.PMC_LIM_ALERT_LEVEL, budget)
+    await apb_write(env, R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    env.thermal.send_nowait(0, celsius(50))
+    env.thermal.send_nowait(16, celsius(50))
+    for _ in range(6):
+        await next_strobe(env)
+    env.watchdog.kick()
+
+    demand = [rows[31][0] >> 16] * 2 + [0] * (NUM_DOMAINS - 2)
+    hot_grants = water_fill(budget, table, demand, [True] + [False] * 8)
+    cool_grants = water_fill(budget, table, demand, [False] * 9)
+    assert hot_grants != cool_grants, "the hot share does not change the grants of this table"
+
+    # pass start relative to the thermal boundary, and domain 0 temperature for that boundary
+    cases = [(-20, 101), (5, 90), (6, 101), (6, 90), (0, 101), (99, 90)]
+    problems = []
+    for offset, temperature in cases:
+        await bench.settle()
+        boundary = next(b for b, tick, thermal in upcoming(bench, 12) if thermal and not tick)
+        # eight samples reach the filter at least 9 cycles before the boundary
+        for _ in range(8):
+            env.thermal.send_nowait(0, celsius(temperature))
+        start = bench.cycle0 + boundary + offset
+        await env.clock_reset.to_cycle(start - 3)
+        await Timer(1000, unit="ps")
+        dut.vr_alert_i.value = 1
+        await env.clock_reset.to_cycle(start + PASS_PUBLISH + 4)
+        dut.vr_alert_i.value = 0
+        grants = [await apb_read(env, R.PMC_BUD_GRANT(d)) for d in (0, 1)]
+        published = await apb_read(env, R.PMC_BUD_BUDGET)
+        await bench.settle()
+        if bench.flags.get(boundary) != (False, True):
+            problems.append(f"boundary {boundary}: flags {bench.flags.get(boundary)}, expected a thermal boundary "
+                            "without a tick")
+            continue
+        hot = bench.hot_at[boundary + offset]
+        before, after = bench.hot_at[boundary + 5], bench.hot_at[boundary + 6]
+        expected = water_fill(budget, table, demand, [bool(hot >> d & 1) for d in range(NUM_DOMAINS)])[:2]
+        LOG.info("pass at b%+d: hot set 0x%X -> 0x%X at b+6, latched 0x%X, grants %s, expected %s",
+                 offset, before, after, hot, [hex(g) for g in grants], [hex(g) for g in expected])
+        if before == after:
+            problems.append(f"pass at b{offset:+d}: the hot set did not change at boundary {boundary}")
+        if grants != expected or published != budget:
+            problems.append(f"pass at b{offset:+d}: BUD_GRANT {[hex(g) for g in grants]}, BUD_BUDGET 0x{published:X}; "
+                            f"expected {[hex(g) for g in expected]} and 0x{budget:X} with the hot set 0x{hot:X} of "
+                            "the start cycle")
+        env.watchdog.kick()
+    bench.finish()
+    env.finish()
+    assert not problems, "; ".join(problems)
+
+
+# =============================================================================
+# Table bus bounds under back-to-back accesses
+# =============================================================================
+
+
+# completion cycle minus the first access-phase cycle A, in which the table request is raised
+COEF_READ_WAIT = 9
+COEF_WRITE_WAIT = 15
+PSTATE_WAIT_MIN = 4
+PSTATE_WAIT_MAX = 75
+DIRECT_WAIT = 2
+
+
+class Burst:
+    """Keeps the APB host queue filled, so every access starts in the cycle after the one before."""
+
+    def __init__(self, env: TopEnv, next_access) -> None:
+        self.env = env
+        self.next_access = next_access
+        self.issued: list[tuple[bool, int, int]] = []
+        self.first = len(env.apb.history)
+        self.stop = False
+
+    async def run(self) -> None:
+        host = self.env.apb.host
+        while not self.stop:
+            while host.count_tx() < 3 and not self.stop:
+                write, address, data = self.next_access()
+                if write:
+                    host.write_nowait(address, data & MASK32)
+                else:
+                    host.read_nowait(address)
+                self.issued.append((write, address, data))
+            await RisingEdge(self.env.dut.clk_i)
+        await self.env.apb.idle()
+
+    def completions(self):
+        done = self.env.apb.history[self.first:]
+        assert len(done) == len(self.issued), f"{len(self.issued)} accesses queued, {len(done)} completed"
+        return list(zip(self.issued, done))
+
+    def largest_gap(self) -> int:
+        """Idle cycles between one completion and the next access phase."""
+        done = self.env.apb.history[self.first:]
+        return max((b.cycle - b.waits - a.cycle - 2 for a, b in zip(done, done[1:])), default=0)
+
+
+@cocotb.test()
+async def cases_copy_bound_under_table_traffic(dut):
+    """Seven clusters committed under records and back-to-back table accesses: done and wait bounds."""
+    harness = Harness(dut, watchdog=60_000)
+    harness.check_irq = False
+    await harness.start()
+    env = harness.env
+    for cluster in range(NUM_CLUSTERS):
+        await harness.program_cluster(cluster, lambda a: coefficient(a + 11))
+    await harness.configure(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await short_intervals(harness)
+
+    # every core reports in every interval, so records take two of any three port cycles
+    stop = [False]
+
+    async def records() -> None:
+        step = 0
+        while not stop[0]:
+            _, number = await strobe(harness)
+            for core in range(NUM_CORES):
+                env.telemetry.send_nowait(core, number, deltas_for(core, step))
+            step += 1
+            harness.advance()
+    traffic = cocotb.start_soon(records())
+    await strobe(harness)
+    await env.cycles(100)
+    committed = list(range(7))
+    written = await harness.commit_coefficients(committed)
+    boundary, _ = await strobe(harness)
+
+    # reads of every cluster, writes to the cluster left out, and COEF_DONE now and then
+    shadow7 = {}
+    counter = [0]
+
+    def next_access():
+        index = counter[0]
+        counter[0] += 1
+        if index % 7 == 6:
+            return False, R.PMC_GLB_COEF_DONE, 0
+        cluster = index % 8
+        word = 128 * cluster + (index * 37) % 128
+        if cluster == 7 and index % 2:
+            value = (index * 40503) & 0xFFFF
+            shadow7[word] = value
+            return True, R.PMC_TBL_COEF_BASE + 4 * word, value
+        return False, R.PMC_TBL_COEF_BASE + 4 * word, 0
+    burst = Burst(env, next_access)
+    burst_task = cocotb.start_soon(burst.run())
+    last_bound = boundary + COPY_FIRST_BOUND_TOP + COPY_NEXT_BOUND_TOP * (len(committed) - 1)
+    while env.cycle - harness.cycle0 < last_bound + 40:
+        await env.cycles(50)
+        env.watchdog.kick()
+    burst.stop = True
+    await burst_task
+    stop[0] = True
+    traffic.cancel()
+
+    # done bits: never before the free-port answer, always by the stated bound
+    written_words: dict[int, int] = {}
+    counts = {"read": 0, "write": 0, "done": 0}
+    waits = {"read": 0, "write": 0}
+    answers = {}
+    for (write, address, data), done in burst.completions():
+        if done.error:
+            harness.fail(f"cycle {done.cycle - harness.cycle0}: access 0x{address:04X} ended with PSLVERR")
+            continue
+        if address == R.PMC_GLB_COEF_DONE:
+            counts["done"] += 1
+            setup = done.cycle - harness.cycle0 - 1
+            for index, cluster in enumerate(committed):
+                earliest = boundary + COPY_FIRST_DONE + COPY_NEXT_DONE * index
+                latest = boundary + COPY_FIRST_BOUND_TOP + COPY_NEXT_BOUND_TOP * index
+                bit = done.rdata >> cluster & 1
+                if bit and cluster not in answers:
+                    answers[cluster] = setup - boundary
+                if setup <= earliest and bit:
+                    harness.fail(f"COEF_DONE bit {cluster} set in b+{setup - boundary}, before the copy can end "
+                                 f"(b+{earliest - boundary})")
+                if setup > latest and not bit:
+                    harness.fail(f"COEF_DONE bit {cluster} clear in b+{setup - boundary}, bound b+{latest - boundary}")
+            continue
+        word = (address - R.PMC_TBL_COEF_BASE) >> 2
+        kind = "write" if write else "read"
+        counts[kind] += 1
+        waits[kind] = max(waits[kind], done.waits)
+        limit = COEF_WRITE_WAIT if write else COEF_READ_WAIT
+        if done.waits > limit:
+            harness.fail(f"cycle {done.cycle - harness.cycle0}: COEF {kind} of word {word} took {done.waits} "
+                         f"cycles from A, bound {limit}")
+        if write:
+            written_words[word] = data
+        else:
+            expected = written_words[word] if word >= 7 * 128 and word in written_words else (
+                None if word >= 7 * 128 else coefficient(word + 11))
+            if expected is not None and done.rdata != expected:
+                harness.fail(f"cycle {done.cycle - harness.cycle0}: COEF word {word} read 0x{done.rdata:X}, "
+                             f"expected 0x{expected:X}")
+    LOG.info("burst: %s accesses, longest wait %s, largest idle gap %d, done seen in b+%s",
+             counts, waits, burst.largest_gap(), [answers.get(c) for c in committed])
+    harness.expect(burst.largest_gap() <= 1, f"table accesses were not back to back (gap {burst.largest_gap()})")
+    harness.expect(counts["read"] > 100 and counts["write"] > 20, f"too few table accesses in the burst {counts}")
+    harness.expect(all(c in answers for c in committed), f"done answers seen for clusters {sorted(answers)}")
+    harness.expect(harness.model_cycle(written) < boundary, "commit written after its boundary")
+    await env.cycles(SHORT + 60)
+    await harness.check_registers(domains=range(NUM_DOMAINS))
+    harness.finish()
+
+
+async def program_pstates(env: TopEnv, domains) -> dict[int, int]:
+    words = {}
+    for domain in domains:
+        for entry, (word0, word1) in enumerate(pstate_rows()):
+            for offset, word in ((R.PMC_PSTATE_W0(domain, entry), word0), (R.PMC_PSTATE_W1(domain, entry), word1)):
+                await apb_write(env, offset, word)
+                words[offset] = word
+        env.watchdog.kick()
+    return words
+
+
+@cocotb.test()
+async def cases_table_bus_bounds(dut):
+    """Back-to-back accesses to all four table units while nine P-state commits check and copy."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=60_000))
+    await env.start()
+    pstate = await program_pstates(env, range(NUM_DOMAINS))
+    await apb_write(env, R.PMC_GLB_PST_COMMIT, (1 << NUM_DOMAINS) - 1)
+
+    expected = dict(pstate)
+    counter = [0]
+
+    def next_access():
+        index = counter[0]
+        counter[0] += 1
+        kind = index % 6
+        if kind in (0, 3):
+            domain, entry, word = (index // 6) % NUM_DOMAINS, (index * 7) % 32, index % 2
+            return False, R.PMC_PSTATE_W0(domain, entry) + 4 * word, 0
+        if kind == 1:
+            sensor = (index * 5) % 144
+            return index % 4 == 1, R.PMC_SENSOR_CAL(sensor), (index & 0x7FF) << 16 | 0x1000 | (index & 0xFF)
+        if kind == 2:
+            monitor = (index * 3) % 128
+            return index % 4 == 2, R.PMC_MON_OFFSET(monitor), index & 0x7F
+        if kind == 4:
+            return False, R.PMC_TBL_COEF_BASE + 4 * ((index * 13) % 1024), 0
+        return False, R.PMC_GLB_PST_DONE, 0
+    burst = Burst(env, next_access)
+    task = cocotb.start_soon(burst.run())
+    start = env.cycle
+    while env.cycle - start < 3_000:
+        await env.cycles(50)
+        done = [c for (w, a, _), c in zip(burst.issued, env.apb.history[burst.first:]) if a == R.PMC_GLB_PST_DONE]
+        if done and done[-1].rdata == (1 << NUM_DOMAINS) - 1:
+            break
+    burst.stop = True
+    await task
+
+    problems = []
+    largest = {}
+    for (write, address, data), done in burst.completions():
+        if done.error:
+            problems.append(f"access 0x{address:04X} ended with PSLVERR")
+            continue
+        if address >= R.PMC_TBL_PSTATE_BASE:
+            kind, low, high = "P-state", PSTATE_WAIT_MIN, PSTATE_WAIT_MAX
+            if done.rdata != expected[address]:
+                problems.append(f"P-state word 0x{address:04X} read 0x{done.rdata:08X}, expected 0x{expected[address]:08X}")
+        elif address >= R.PMC_TBL_COEF_BASE:
+            kind, low, high = "coefficient", 1, COEF_READ_WAIT
+        elif address >= R.PMC_TBL_SENSOR_CAL_BASE:
+            kind, low, high = "sensor calibration", DIRECT_WAIT, DIRECT_WAIT
+            if write:
+                expected[address] = data & 0x0FFF_FFFF
+            elif done.rdata != expected.get(address, R.PMC_SENSOR_CAL_RESET):
+                problems.append(f"SENSOR_CAL 0x{address:04X} read 0x{done.rdata:08X}")
+        elif address >= R.PMC_TBL_MON_OFFSET_BASE:
+            kind, low, high = "monitor offset", DIRECT_WAIT, DIRECT_WAIT
+            if write:
+                expected[address] = data & 0xFF
+            elif done.rdata != expected.get(address, 0):
+                problems.append(f"MON_OFFSET 0x{address:04X} read 0x{done.rdata:08X}")
+        else:
+            continue
+        largest[kind] = max(largest.get(kind, 0), done.waits)
+        if not low <= done.waits <= high:
+            problems.append(f"{kind} {'write' if write else 'read'} at 0x{address:04X} took {done.waits} cycles "
+                            f"from A, expected {low} to {high}")
+    final = await apb_read(env, R.PMC_GLB_PST_DONE)
+    LOG.info("table bus: %d accesses, longest waits %s, largest idle gap %d, PST_DONE 0x%X",
+             len(burst.issued), largest, burst.largest_gap(), final)
+    if final != (1 << NUM_DOMAINS) - 1:
+        problems.append(f"PST_DONE 0x{final:X} after the burst")
+    if largest.get("P-state", 0) <= PSTATE_WAIT_MIN:
+        problems.append("no P-state access waited behind a check or a copy")
+    if burst.largest_gap() > 1:
+        problems.append(f"accesses were not back to back (gap {burst.largest_gap()})")
+    env.finish()
+    assert not problems, "; ".join(problems[:30])
