@@ -45,11 +45,12 @@ $(PY):
 lint:
 	scripts/lint.sh $(TOP_LIST) $(UNIT_LISTS)
 
-# pytest exits non-zero when no test is collected, so an empty run fails too
+# pytest exits non-zero when no test is collected, so an empty run fails too.
+# Tests are handed out one at a time in the order that dv/conftest.py sets.
 test: | $(PY)
 	[[ $(COVERAGE) != 1 ]] || rm -rf build/coverage
 	PMC_COVERAGE=$(COVERAGE) $(PY) -m pytest dv --rootdir=. -ra -o cache_dir=build/pytest_cache \
-	  -n $(TEST_JOBS) --dist load --junitxml=build/pytest.xml
+	  -n $(TEST_JOBS) --dist load --maxschedchunk 1 --junitxml=build/pytest.xml
 
 coverage: COVERAGE = 1
 coverage: test coverage-report

@@ -12,6 +12,33 @@ DV = Path(__file__).resolve().parent
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
+# Run order of the test files, longest kinds first. Tests of one simulator
+# wait for its single build, so one test of each build goes ahead of the rest
+# and the builds overlap instead of queueing behind one another. Every
+# top-level test file shares the one build of pmc_top.
+ORDER = ["dv/tests/test_top", "dv/loops", "dv/tests/test_target", "dv/unit"]
+
+
+def _rank(item) -> int:
+    path = item.path.relative_to(DV.parent).as_posix()
+    return next((rank for rank, prefix in enumerate(ORDER) if path.startswith(prefix)), len(ORDER))
+
+
+def _build_group(item) -> str:
+    path = item.path.relative_to(DV.parent).as_posix()
+    return ORDER[0] if path.startswith(ORDER[0]) else path
+
+
+def pytest_collection_modifyitems(config, items):
+    leaders, seen = [], set()
+    for item in items:
+        if _build_group(item) not in seen and _rank(item) < len(ORDER):
+            seen.add(_build_group(item))
+            leaders.append(item)
+    leader_ids = {id(item) for item in leaders}
+    rest = [item for item in items if id(item) not in leader_ids]
+    items[:] = sorted(leaders, key=_rank) + sorted(rest, key=_rank)
+
 
 def pytest_sessionstart(session):
     # cocotb imports a test module by its bare name, so one name in two folders

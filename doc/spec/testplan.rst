@@ -1,0 +1,218 @@
+Test plan
+=========
+
+The block is verified in cocotb on Verilator at two levels. Unit benches
+drive one unit, or a short chain of units, against its Python reference
+model. Top-level tests drive ``pmc_top`` through its ports with the shared
+environment (APB4 host, telemetry and thermal stream sources, monitor-code
+and alert drivers, regulator and clock generator models) and check every
+result against the reference model. A test passes only when its results file
+holds exactly the tests that were asked for and none of them failed. Every
+concurrent assertion of the RTL is compiled into every simulation.
+
+Each distinct simulator is built once per run, and every test that uses it
+runs from that build in its own process. ``make test COVERAGE=1`` builds the
+simulators with line and branch coverage and records the cover points, and
+``make ci`` runs the tests that way once and then reports from the data they
+left. Mutant runs are built without coverage.
+
+Code coverage
+-------------
+
+Line and branch coverage is collected by Verilator (``--coverage-line``) on
+the RTL in ``rtl/`` only, over every unit and top-level test. Each test
+process writes its own data file. ``make coverage-report`` merges them with
+``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and computes the figures below. A point of a
+module that has several instances counts as covered when any instance
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Figure
+     - Required
+     - Counted over
+   * - Line coverage
+     - 90 % or more
+     - every line with a coverage point in ``rtl/``, less the exclusions
+   * - Branch coverage
+     - 90 % or more
+     - both arms of every ``if``, every ``case`` item and both arms of every
+       conditional operator in ``rtl/``, less the exclusions
+
+The report step fails when a data file is missing or a line of the merged
+report cannot be parsed, when either figure is under 90 %, and when an
+exclusion matches no coverage point. Holes are closed with tests. Code is
+excluded only when no input sequence can reach it, and every exclusion is
+listed in ``dv/coverage/exclusions.txt`` with its reason and in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - File
+     - Lines
+     - Reason
+   * - none
+     -
+     -
+
+Cover points
+------------
+
+The cover points are recorded with cocotb-coverage by a passive monitor in
+the top-level environment. It never drives a port. Port events are sampled
+on value changes of the port, and register events are sampled from every
+APB completion, so a register event counts once a test has read it. Each
+test process exports its points, and the report step merges them. Every bin
+must be hit at least once, or be listed as unreachable with its reason in
+``dv/coverage/exclusions.txt`` and in the last table of this section.
+
+The telemetry, thermal and limiter points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.telemetry.outcome
+     - accepted, duplicate, late, gap, malformed
+     - a read of EVT_ACCEPTED, EVT_DUPLICATE, EVT_LATE, EVT_GAP or
+       EVT_MALFORMED returns a nonzero count
+   * -
+     - stale
+     - a read of EVT_STALE_LO or EVT_STALE_HI is nonzero
+   * - top.thermal.event
+     - record
+     - a read of a TSN_DOMAIN_TEMP register is nonzero
+   * -
+     - bad_index
+     - a read of TSN_BAD_INDEX is nonzero
+   * -
+     - hot_set
+     - a read of TSN_STATUS shows a domain in the hot set
+   * -
+     - hot_change
+     - a read of INT_STATUS shows HOT_CHANGE
+   * -
+     - trip
+     - ``crit_trip_o`` rises, or a read of TSN_STATUS shows the trip
+   * - top.limiter.reason
+     - none, pl1, pl2, current, thermal, alert, floor
+     - a read of LIM_STATUS returns the reason code
+   * - top.limiter.flag
+     - floors_bind, alert_active
+     - a read of LIM_STATUS shows bit 3 or bit 4
+   * - top.alert.event
+     - asserted, released
+     - ``vr_alert_i`` rises or falls
+   * - top.allocator.event
+     - publish
+     - a read of BUD_BUDGET differs from the previous read since reset
+   * -
+     - drop
+     - a read of BUD_BUDGET is below the previous read since reset
+
+The sequencer and droop points are listed below. A voltage or frequency
+change is judged against the last request of the same rail or divider since
+reset, so the first request after reset is not counted. The droop monitor
+decodes the state of a cluster from its throttles, because a cluster in hold
+or release gives all eight cores the emergency throttle. The fallback bin
+therefore assumes a nonzero emergency throttle (DRP_THROTTLE bits [2:0]).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.sequencer.event
+     - voltage_raise, voltage_lower
+     - a regulator request is accepted with a VID above or below the last
+       accepted VID of its rail
+   * -
+     - frequency_raise, frequency_lower
+     - ``div_req_o`` of a domain rises with a divider below or above the
+       last one requested for that domain
+   * -
+     - commit
+     - a read of PST_DONE is nonzero
+   * -
+     - ack_timeout, ready_timeout, div_timeout
+     - a read of SEQ_ERROR shows a bit of the field
+   * -
+     - bad_ack
+     - a read of SEQ_BAD_ACK is nonzero
+   * - top.droop.event
+     - emergency
+     - the skip ratio of a cluster rises from 0 with the cluster in hold
+   * -
+     - escalation
+     - the skip ratio of a cluster rises from a nonzero value with the
+       cluster in hold
+   * -
+     - release_step, release_end
+     - the skip ratio of a cluster falls to a nonzero value, or to 0
+   * -
+     - warning
+     - the throttle of a core rises from 0 while its cluster is idle
+   * -
+     - fallback
+     - the skip ratio of an idle cluster rises
+
+The register and interrupt points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.register.access
+     - read, write
+     - an access completes without an error
+   * -
+     - table_wait
+     - an access completes after one or more wait states
+   * -
+     - lock
+     - a write sets CTRL.LOCK
+   * - top.register.error
+     - unmapped_read
+     - a read completes with ``pslverr_o``
+   * -
+     - strobe
+     - a write with ``pstrb_i`` other than ``4'b1111`` completes with
+       ``pslverr_o``
+   * -
+     - unmapped_write, read_only, locked, pending
+     - another write completes with ``pslverr_o``, and its address is
+       unmapped, read-only, marked Lock while the lock is set, or none of
+       these (a pending shadow)
+   * - top.commit.status
+     - pst_done, pst_refused, pst_failed, coef_done, tbl_done, tbl_refused
+     - a read of the commit status register is nonzero
+   * - top.interrupt.status
+     - one bin per INT_STATUS bit
+     - a read of INT_STATUS shows the bit
+   * -
+     - irq
+     - ``irq_o`` rises
+
+No cover point is unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - none
+     -
