@@ -1,0 +1,249 @@
+# =============================================================================
+# loop_top_plant.py : plant settings and measurement of the top-level loop
+# =============================================================================
+
+from __future__ import annotations
+
+import math
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+LOOPS = Path(__file__).resolve().parents[1]
+for folder in (LOOPS, LOOPS.parent / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import plant  # noqa: E402
+import scenario  # noqa: E402
+from pmc_model.sequencer import Row, make_row  # noqa: E402
+
+DOMAINS = 9
+CLUSTERS = 8
+CORES_PER_CLUSTER = 8
+ENTRIES = 32
+EVENTS = 16
+UNCORE = 8
+CLOCK_HZ = 400e6
+BUDGET_LSB_W = 2.0 ** -7
+MAX_BUDGET_W = 500.0
+COEF_LSB_J = 2.0 ** -40
+
+# ---- Time base and windows ------------------------------------------------------
+# The shortest interval and a tick every interval put the estimate's dead time
+# (two intervals to the published estimate, one more to the new operating
+# point) at about 1 % of the short window, as on the chip.
+
+INTERVAL = 256
+TICK = 1
+THERMAL_PERIOD = 1
+PL1_ALPHA = (0x8000, 9)        # 2^-10, window of 1024 intervals
+PL2_ALPHA = (0x8000, 7)        # 2^-8, window of 256 intervals
+
+
+def code_value(code: tuple[int, int]) -> float:
+    return code[0] / 65536.0 / 2.0 ** code[1]
+
+
+def code_register(code: tuple[int, int]) -> int:
+    return code[0] | code[1] << 16
+
+
+WINDOW_PL1 = round(1.0 / code_value(PL1_ALPHA))
+WINDOW_PL2 = round(1.0 / code_value(PL2_ALPHA))
+
+# ---- Loop settings -----------------------------------------------------------------
+# The unit-level loop settings with each integral gain scaled to its window.
+
+PL1_KP = (0x8000, 0)           # 0.5 W per W
+PL1_KI = (0x8000, 4)           # 2^-5 W per W and tick
+PL2_KP = (0xFFFF, 0)           # 1 W per W
+PL2_KI = (0xC000, 8)           # 3 x 2^-9 W per W and tick
+THERMAL_KP = (0x8000, 2)
+THERMAL_KI = (0x8000, 6)
+TEMP_LIMIT_C = 95.0
+MIN_BUDGET_W = 5.0
+
+# ---- Workload ------------------------------------------------------------------------
+# Activity is the switched capacitance relative to the nominal column. Each
+# core's activity is redrawn every interval with a common part per cluster.
+
+FULL = 1.2
+HALF = 0.6
+IDLE = 0.05
+CLUSTER_NOISE = 0.02
+CORE_NOISE = 0.04
+
+# ---- Power law -------------------------------------------------------------------------
+# Events per core cycle at activity one and their energies at V squared of one.
+# The estimator gets these coefficients, and the plant charges exactly the
+# events it reports with them, so the dynamic estimate is the plant's dynamic
+# power whenever the rail is not ramping.
+
+RATES = (1.0, 0.8, 0.35, 0.2, 0.3, 0.12, 0.03, 0.005, 0.1, 0.01, 0.05, 0.02, 0.02, 0.01, 0.005, 0.0)
+COEFS = (380, 400, 350, 600, 420, 450, 2400, 9000, 200, 500, 700, 300, 400, 800, 1000, 0)
+RATE_CODES = tuple(round(r * 32768) for r in RATES)
+CORE_ENERGY_J = sum(code / 32768 * c for code, c in zip(RATE_CODES, COEFS)) * COEF_LSB_J
+
+# uncore energy per controller cycle, 34 W at 1.2 V
+UNCORE_DYN = round(34.0 / (1.44 * CLOCK_HZ) / COEF_LSB_J)
+
+# ---- Leakage surface ---------------------------------------------------------------------
+# 10 W per cluster at 1.2 V and 70 degC, cubic in voltage, doubling every
+# 20 degC. The plant's leakage is the bilinear surface through the 8 x 8 table
+# that the estimator holds, at the true temperature and mean VID.
+
+TEMP_BASE_C = 32.0
+TEMP_SHIFT = 7                 # 16 degC per point
+VID_BASE = 0
+VID_SHIFT = 5                  # 32 VID codes per point
+LEAK_AXIS = (round(TEMP_BASE_C * 8) & 0xFFF) | TEMP_SHIFT << 12 | VID_BASE << 16 | VID_SHIFT << 24
+CLUSTER_LEAK_W = 10.0
+UNCORE_LEAK_SCALE = round(0.6 * 4096)
+LEAK_SCALE = (0x1000,) * CLUSTERS + (UNCORE_LEAK_SCALE,)
+
+
+def volts(vid: float) -> float:
+    return 0.45 + 0.005 * vid
+
+
+def leak_table() -> list[int]:
+    table = []
+    for i in range(8):
+        celsius = TEMP_BASE_C + 16.0 * i
+        for j in range(8):
+            watts = CLUSTER_LEAK_W * (volts(VID_BASE + 32 * j) / 1.2) ** 3 * 2.0 ** ((celsius - 70.0) / 20.0)
+            table.append(min(round(watts * 1024), 0xFFFF))
+    return table
+
+
+def leakage_w(table: list[int], celsius: float, vid: float) -> float:
+    """Bilinear surface before the domain scale, clamped as the estimator clamps."""
+    pt = max(celsius * 8 - TEMP_BASE_C * 8, 0.0) / 2 ** TEMP_SHIFT
+    pv = max(vid - VID_BASE, 0.0) / 2 ** VID_SHIFT
+    i0, j0 = min(int(pt), 7), min(int(pv), 7)
+    i1, j1 = min(i0 + 1, 7), min(j0 + 1, 7)
+    wt = pt - i0 if i0 < 7 else 0.0
+    wv = pv - j0 if j0 < 7 else 0.0
+
+    def entry(i, j):
+        return table[8 * i + j] / 1024
+
+    a0 = entry(i0, j0) * (1 - wv) + entry(i0, j1) * wv
+    a1 = entry(i1, j0) * (1 - wv) + entry(i1, j1) * wv
+    return a0 * (1 - wt) + a1 * wt
+
+
+# ---- Thermal plant and handshakes ------------------------------------------------------------
+# The die and spreader time constant lies between the two windows, as it does
+# on the chip. The regulator slews 5 mV per 4 cycles, which keeps a full-range
+# ramp near two intervals.
+
+AMBIENT_C = plant.AMBIENT_C
+RESISTANCE_C_PER_W = tuple(float(r) for r in plant.THERMAL_RESISTANCE_C_PER_W)
+THERMAL_TAU = 512
+THERMAL_GAIN = round((1.0 - math.exp(-1.0 / THERMAL_TAU)) * 2 ** 32)
+STEP_CYCLES = 4
+SETTLE_CYCLES = 16
+INITIAL_VID = 60
+DIVIDER_DELAY = 8
+INITIAL_DIVIDER = 16
+
+# ---- P-state tables ---------------------------------------------------------------------------
+# The VID and divider columns of the unit-level loop, with the nominal power
+# of each entry from this plant's law at activity one and 70 degC.
+
+
+def pstate_tables() -> list[list[Row]]:
+    leak = leak_table()
+    tables = []
+    for d, base in enumerate(plant.build_tables()):
+        rows = []
+        for vid, divider in zip(base.vid, base.divider):
+            v = volts(int(vid))
+            if d == UNCORE:
+                dynamic = UNCORE_DYN * COEF_LSB_J * v * v * CLOCK_HZ
+            else:
+                dynamic = CORES_PER_CLUSTER * CORE_ENERGY_J * v * v * int(divider) * 25e6
+            watts = dynamic + leakage_w(leak, 70.0, int(vid)) * LEAK_SCALE[d] / 4096
+            rows.append(make_row(int(vid), int(divider), min(int(watts / BUDGET_LSB_W), 0xFFFF)))
+        tables.append(rows)
+    return tables
+
+
+# ---- Budget table ---------------------------------------------------------------------------------
+
+WEIGHTS = tuple(int(w) for w in scenario.WEIGHTS)
+FLOOR = scenario.FLOOR
+CAP = scenario.CAP
+REQUEST = ENTRIES - 1
+
+# ---- Runs, in intervals from enable ------------------------------------------------------------------
+
+SETTLE = 5 * WINDOW_PL1
+MEASURE = 2 * WINDOW_PL1
+TARGET_PL1_PERCENT = 1.0
+TARGET_PL2_PERCENT = 2.0
+POINTS_PERCENT = (5, 10, 25, 50, 75, 100)
+STEP_WATTS = (250.0, 25.0)
+
+
+def limit_code(watts: float) -> int:
+    return round(watts / BUDGET_LSB_W)
+
+
+def point_watts(percent: float) -> float:
+    return limit_code(MAX_BUDGET_W * percent / 100.0) * BUDGET_LSB_W
+
+
+# ---- Measurement ---------------------------------------------------------------------------------
+
+
+def ewma(power_w: np.ndarray, alpha: float) -> np.ndarray:
+    """The limiter's average in float64, from a zero accumulator at enable."""
+    out = np.empty(power_w.size)
+    average = 0.0
+    for index, value in enumerate(power_w):
+        average += alpha * (value - average)
+        out[index] = average
+    return out
+
+
+@dataclass
+class Span:
+    """A stretch of a run with a limit in force, in intervals from enable."""
+
+    name: str
+    start: int
+    end: int
+    limit_w: float
+    settled_from: int | None = None      # PL1 judged from here to end
+    overshoot_from_below: bool = False   # PL2 judged once the average is at or below the limit
+
+
+@dataclass
+class Figures:
+    pl1_error: dict[str, float] = field(default_factory=dict)
+    pl2_overshoot: dict[str, float] = field(default_factory=dict)
+
+
+def judge(power_w: np.ndarray, spans: list[Span]) -> Figures:
+    """PL1 settled error and PL2 overshoot of each span, in % of its limit."""
+    long_window = ewma(power_w, code_value(PL1_ALPHA))
+    short_window = ewma(power_w, code_value(PL2_ALPHA))
+    figures = Figures()
+    for span in spans:
+        short = short_window[span.start:span.end]
+        if span.overshoot_from_below:
+            below = np.nonzero(short <= span.limit_w)[0]
+            short = short[below[0]:] if below.size else short[:0]
+        if short.size:
+            figures.pl2_overshoot[span.name] = 100.0 * (float(short.max()) - span.limit_w) / span.limit_w
+        else:
+            figures.pl2_overshoot[span.name] = math.nan
+        if span.settled_from is not None:
+            deviation = 100.0 * (long_window[span.settled_from:span.end] - span.limit_w) / span.limit_w
+            figures.pl1_error[span.name] = float(deviation[np.argmax(np.abs(deviation))]) if deviation.size else math.nan
+    return figures

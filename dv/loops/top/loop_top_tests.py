@@ -1,0 +1,386 @@
+# =============================================================================
+# loop_top_tests.py : target 3 runs through the whole top level
+# =============================================================================
+
+from __future__ import annotations
+
+import json
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parents[1] / "common", HERE.parents[1] / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import loop_top_plant as lp  # noqa: E402
+import regmap  # noqa: E402
+from loop_top_plant import BUDGET_LSB_W, DOMAINS, Span  # noqa: E402
+from pmc_model.limiter import ewma_step, sat16  # noqa: E402
+
+RUN = os.environ.get("LOOP_TOP_RUN", "held_25")
+RESULTS = Path(os.environ.get("LOOP_TOP_RESULTS", "loop_top_results.json"))
+SEED = int(os.environ.get("PMC_SEED", "1"))
+PERIOD_PS = 2500
+COMMIT_LIMIT = 200_000
+POWER_LSB_W = 2.0 ** -32
+PACKAGE_LSB_W = 2.0 ** -40
+
+SAMPLES = (regmap.PMC_PWE_PACKAGE_LO, regmap.PMC_PWE_PACKAGE_HI, regmap.PMC_PWE_STATUS,
+           regmap.PMC_LIM_PL1_AVERAGE, regmap.PMC_LIM_PL2_AVERAGE, regmap.PMC_LIM_BUDGET,
+           regmap.PMC_LIM_STATUS, regmap.PMC_BUD_BUDGET)
+
+
+def pack(values, bits: int) -> int:
+    return sum((int(v) & ((1 << bits) - 1)) << (bits * i) for i, v in enumerate(values))
+
+
+def unpack(word: int, bits: int, count: int) -> list[int]:
+    return [(word >> (bits * i)) & ((1 << bits) - 1) for i in range(count)]
+
+
+# ---- Bench -------------------------------------------------------------------------------
+
+
+@dataclass
+class Record:
+    """One interval's sample, taken after its estimate's tick pass started."""
+
+    estimate_w: float
+    number: int
+    pl1_average: int
+    pl2_average: int
+    budget: int
+    reason: int
+    true_w: float
+    hottest_c: float
+
+
+@dataclass
+class Log:
+    records: list[Record] = field(default_factory=list)
+    marks: dict[str, int] = field(default_factory=dict)
+
+
+class Bench:
+    def __init__(self, dut) -> None:
+        self.dut = dut
+        self.log = Log()
+        self.true_by_number: dict[int, float] = {}
+        self.enabled = False
+        self.pl1_accumulator = 0
+        self.pl2_accumulator = 0
+        self.failures: list[str] = []
+
+    # ---- register access ---------------------------------------------------------------
+
+    async def access(self, write: bool, address: int, data: int = 0) -> tuple[int, bool]:
+        dut = self.dut
+        dut.host_write_i.value = int(write)
+        dut.host_addr_i.value = address
+        dut.host_wdata_i.value = data & 0xFFFF_FFFF
+        dut.host_req_i.value = 1 - int(dut.host_req_i.value)
+        await RisingEdge(dut.host_done_o)
+        return int(dut.host_rdata_o.value), bool(int(dut.host_error_o.value))
+
+    async def write(self, address: int, data: int) -> None:
+        _, error = await self.access(True, address, data)
+        assert not error, f"write 0x{address:04X} = 0x{data:X} ended with PSLVERR"
+
+    async def read(self, address: int) -> int:
+        data, error = await self.access(False, address)
+        assert not error, f"read 0x{address:04X} ended with PSLVERR"
+        return data
+
+    async def wait_clear(self, address: int, mask: int) -> None:
+        for _ in range(COMMIT_LIMIT // 64):
+            if not await self.read(address) & mask:
+                return
+            await Timer(64 * PERIOD_PS, unit="ps")
+        raise AssertionError(f"commit 0x{mask:X} at 0x{address:04X} still pending")
+
+    # ---- set-up ------------------------------------------------------------------------
+
+    def drive_plant(self, level: float) -> None:
+        dut = self.dut
+        dut.level_i.value = pack([round(level * 16384)] * lp.CLUSTERS, 16)
+        dut.cluster_noise_i.value = round(lp.CLUSTER_NOISE * 65536)
+        dut.core_noise_i.value = round(lp.CORE_NOISE * 65536)
+        dut.seed_i.value = 0x9E37_79B9_7F4A_7C15 ^ SEED
+        dut.rate_i.value = pack(lp.RATE_CODES, 16)
+        dut.coef_i.value = pack(lp.COEFS, 16)
+        dut.uncore_dyn_i.value = lp.UNCORE_DYN
+        dut.leak_i.value = pack(lp.leak_table(), 16)
+        dut.leak_scale_i.value = pack(lp.LEAK_SCALE, 16)
+        dut.leak_axis_i.value = lp.LEAK_AXIS
+        dut.ambient_i.value = round(lp.AMBIENT_C * 65536)
+        dut.resistance_i.value = pack([round(r * 4096) for r in lp.RESISTANCE_C_PER_W], 16)
+        dut.thermal_gain_i.value = lp.THERMAL_GAIN
+        dut.step_cycles_i.value = lp.STEP_CYCLES
+        dut.settle_cycles_i.value = lp.SETTLE_CYCLES
+        dut.initial_vid_i.value = lp.INITIAL_VID
+        dut.divider_delay_i.value = lp.DIVIDER_DELAY
+        dut.initial_divider_i.value = lp.INITIAL_DIVIDER
+        dut.sample_addr_i.value = pack(SAMPLES, 16)
+
+    def set_level(self, level: float) -> None:
+        self.dut.level_i.value = pack([round(level * 16384)] * lp.CLUSTERS, 16)
+
+    async def start(self, pl1_w: float, pl2_w: float) -> None:
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.plant_rst_ni.value = 0
+        dut.host_req_i.value = 0
+        dut.host_write_i.value = 0
+        dut.host_addr_i.value = 0
+        dut.host_wdata_i.value = 0
+        self.drive_plant(lp.FULL)
+        await Timer(10 * PERIOD_PS, unit="ps")
+        dut.plant_rst_ni.value = 1
+        await Timer(10 * PERIOD_PS, unit="ps")
+        dut.rst_ni.value = 1
+        await Timer(10 * PERIOD_PS, unit="ps")
+        await self.program(pl1_w, pl2_w)
+
+    async def program(self, pl1_w: float, pl2_w: float) -> None:
+        await self.write(regmap.PMC_PWE_INTERVAL, lp.INTERVAL)
+        await self.write(regmap.PMC_PWE_TICK, lp.TICK)
+        await self.write(regmap.PMC_PWE_THERMAL, lp.THERMAL_PERIOD)
+
+        # estimator tables
+        for core in range(lp.CLUSTERS * lp.CORES_PER_CLUSTER):
+            for event, coef in enumerate(lp.COEFS):
+                await self.write(regmap.PMC_COEF(core, event), coef)
+        await self.write(regmap.PMC_PWE_UNCORE_DYN, lp.UNCORE_DYN)
+        await self.write(regmap.PMC_PWE_LEAK_AXIS, lp.LEAK_AXIS)
+        for domain, scale in enumerate(lp.LEAK_SCALE):
+            await self.write(regmap.PMC_PWE_LEAK_SCALE(domain), scale)
+        for index, entry in enumerate(lp.leak_table()):
+            await self.write(regmap.PMC_LEAK(index), entry)
+
+        # P-state and budget tables
+        for domain, rows in enumerate(lp.pstate_tables()):
+            for entry, row in enumerate(rows):
+                word0, word1 = row.words()
+                await self.write(regmap.PMC_PSTATE_W0(domain, entry), word0)
+                await self.write(regmap.PMC_PSTATE_W1(domain, entry), word1)
+        for domain in range(DOMAINS):
+            await self.write(regmap.PMC_BUD_WEIGHT(domain), lp.WEIGHTS[domain])
+            await self.write(regmap.PMC_BUD_CAP(domain), lp.CAP)
+            await self.write(regmap.PMC_BUD_FLOOR(domain), lp.FLOOR)
+            await self.write(regmap.PMC_SEQ_REQUEST(domain), lp.REQUEST)
+
+        await self.write(regmap.PMC_GLB_COEF_COMMIT, 0xFF)
+        await self.write(regmap.PMC_GLB_PST_COMMIT, 0x1FF)
+        await self.write(regmap.PMC_GLB_TBL_COMMIT, regmap.PMC_TBL_LEAK | regmap.PMC_TBL_BUDGET)
+        await self.wait_clear(regmap.PMC_GLB_COEF_COMMIT, 0xFF)
+        await self.wait_clear(regmap.PMC_GLB_PST_COMMIT, 0x1FF)
+        await self.wait_clear(regmap.PMC_GLB_TBL_COMMIT, 0x3)
+        valid = await self.read(regmap.PMC_GLB_TABLE_VALID)
+        assert valid == (1 << 19) - 1, f"TABLE_VALID 0x{valid:05X}: a table commit was not done"
+
+        # limiter
+        await self.set_limits(pl1_w, pl2_w)
+        await self.write(regmap.PMC_LIM_CURRENT, 0xFFFF)
+        await self.write(regmap.PMC_LIM_TEMP, round(lp.TEMP_LIMIT_C * 8))
+        await self.write(regmap.PMC_LIM_MIN_BUDGET, lp.limit_code(lp.MIN_BUDGET_W))
+        await self.write(regmap.PMC_LIM_ALERT_LEVEL, lp.limit_code(lp.MIN_BUDGET_W))
+        await self.write(regmap.PMC_LIM_MAX_BUDGET, lp.limit_code(lp.MAX_BUDGET_W))
+        for address, code in ((regmap.PMC_LIM_PL1_ALPHA, lp.PL1_ALPHA), (regmap.PMC_LIM_PL2_ALPHA, lp.PL2_ALPHA),
+                              (regmap.PMC_LIM_PL1_KP, lp.PL1_KP), (regmap.PMC_LIM_PL1_KI, lp.PL1_KI),
+                              (regmap.PMC_LIM_PL2_KP, lp.PL2_KP), (regmap.PMC_LIM_PL2_KI, lp.PL2_KI),
+                              (regmap.PMC_LIM_THERMAL_KP, lp.THERMAL_KP),
+                              (regmap.PMC_LIM_THERMAL_KI, lp.THERMAL_KI)):
+            await self.write(address, lp.code_register(code))
+
+    async def set_limits(self, pl1_w: float, pl2_w: float) -> None:
+        """Both limits between two samples, so the same estimate sees both."""
+        await self.write(regmap.PMC_LIM_PL1, lp.limit_code(pl1_w))
+        await self.write(regmap.PMC_LIM_PL2, lp.limit_code(pl2_w))
+
+    async def enable(self) -> None:
+        await self.interval(record=False)
+        await self.write(regmap.PMC_GLB_CTRL, regmap.PMC_CTRL_ENABLE)
+        self.enabled = True
+
+    # ---- intervals ------------------------------------------------------------------------
+
+    async def interval(self, record: bool = True) -> None:
+        """Wait for the next sample and log it against the plant's true power."""
+        dut = self.dut
+        await RisingEdge(dut.sample_done_o)
+        words = unpack(int(dut.sample_o.value), 32, len(SAMPLES))
+        package = words[0] | (words[1] & 0xFF_FFFF) << 32
+        number = words[2] & 0xFF
+        powers = unpack(int(dut.power_o.value), 64, DOMAINS)
+        true_number = int(dut.power_number_o.value)
+        self.true_by_number[true_number] = sum(powers) * POWER_LSB_W
+        temps = [t - (1 << 32) if t >> 31 else t for t in unpack(int(dut.temp_o.value), 32, DOMAINS)]
+        if number != (true_number - 1) % 256:
+            self.failures.append(f"sample holds interval {number}, plant last closed {true_number}")
+        if not (record and self.enabled):
+            return
+
+        # the published averages against the reference model's accumulators
+        sample = package << 8
+        self.pl1_accumulator = ewma_step(self.pl1_accumulator, sample, lp.code_register(lp.PL1_ALPHA))
+        self.pl2_accumulator = ewma_step(self.pl2_accumulator, sample, lp.code_register(lp.PL2_ALPHA))
+        want = (sat16(self.pl1_accumulator >> 41), sat16(self.pl2_accumulator >> 41))
+        got = (words[3] & 0xFFFF, words[4] & 0xFFFF)
+        if got != want and len(self.failures) < 20:
+            self.failures.append(f"interval {len(self.log.records)}: averages {got}, model {want}")
+
+        self.log.records.append(Record(
+            estimate_w=package * PACKAGE_LSB_W, number=number, pl1_average=got[0], pl2_average=got[1],
+            budget=words[5] & 0xFFFF, reason=words[6] & 0x7,
+            true_w=self.true_by_number.get(number, math.nan), hottest_c=max(temps) / 65536.0))
+        if len(self.log.records) % lp.WINDOW_PL2 == 0:
+            last = self.log.records[-1]
+            dut._log.info("interval %d: estimate %.2f W, true %.2f W, PL1 %.2f W, PL2 %.2f W, budget %.2f W, "
+                          "reason %d, hottest %.1f C", len(self.log.records), last.estimate_w, last.true_w,
+                          last.pl1_average * BUDGET_LSB_W, last.pl2_average * BUDGET_LSB_W,
+                          last.budget * BUDGET_LSB_W, last.reason, last.hottest_c)
+
+    async def intervals(self, count: int) -> None:
+        for _ in range(count):
+            await self.interval()
+
+    def mark(self, name: str) -> int:
+        self.log.marks[name] = len(self.log.records)
+        return self.log.marks[name]
+
+    async def finish(self) -> None:
+        """Interface and plant checks at the end of a run."""
+        dut = self.dut
+        for name, address in (("EVT_LATE", regmap.PMC_EVT_LATE), ("EVT_DUPLICATE", regmap.PMC_EVT_DUPLICATE),
+                              ("EVT_MALFORMED", regmap.PMC_EVT_MALFORMED), ("EVT_GAP", regmap.PMC_EVT_GAP),
+                              ("SEQ_ERROR", regmap.PMC_SEQ_ERROR), ("SEQ_BAD_ACK", regmap.PMC_SEQ_BAD_ACK),
+                              ("TSN_BAD_INDEX", regmap.PMC_TSN_BAD_INDEX)):
+            value = await self.read(address)
+            if value:
+                self.failures.append(f"{name} = {value}")
+        for name in ("sample_misses_o", "overruns_o", "regulator_violations_o", "crit_trip_o"):
+            value = int(getattr(dut, name).value)
+            if value:
+                self.failures.append(f"{name} = {value}")
+
+
+# ---- Figures ---------------------------------------------------------------------------------
+
+
+def figures_line(name: str, log: Log, spans: list[Span]) -> dict:
+    estimate = np.array([r.estimate_w for r in log.records])
+    true = np.array([r.true_w for r in log.records])
+    by_estimate = lp.judge(estimate, spans)
+    by_true = lp.judge(true, spans)
+
+    def worst(values: dict[str, float], signed: bool) -> float:
+        if not values or any(math.isnan(v) for v in values.values()):
+            return math.nan
+        items = list(values.values())
+        return max(items, key=abs) if signed else max(items)
+
+    pl1 = {"estimate": worst(by_estimate.pl1_error, True), "true": worst(by_true.pl1_error, True)}
+    pl2 = {"estimate": worst(by_estimate.pl2_overshoot, False), "true": worst(by_true.pl2_overshoot, False)}
+    spans_text = ", ".join(f"{k} {v:.2f}" for k, v in by_estimate.pl2_overshoot.items())
+    pl1_text = ", ".join(f"{k} {v:+.2f}" for k, v in by_estimate.pl1_error.items())
+    settled = ~np.isnan(true)
+    agreement = 100.0 * float(np.mean((estimate[settled] - true[settled]) / true[settled]))
+    line = (f"loop_top {name}: PL1 settled error {pl1['estimate']:+.2f} % (true {pl1['true']:+.2f} %), "
+            f"PL2 overshoot {pl2['estimate']:.2f} % (true {pl2['true']:.2f} %); PL1 window {lp.WINDOW_PL1}, "
+            f"PL2 window {lp.WINDOW_PL2} intervals of N = {lp.INTERVAL}, T = {lp.TICK}; "
+            f"PL2 by span [{spans_text}], PL1 by span [{pl1_text}], estimate - true {agreement:+.3f} %, "
+            f"hottest {max(r.hottest_c for r in log.records):.1f} C (make target3)")
+    met = (all(abs(v) <= lp.TARGET_PL1_PERCENT for v in pl1.values())
+           and all(v <= lp.TARGET_PL2_PERCENT for v in pl2.values()))
+    return dict(line=line, met=bool(met), pl1=pl1, pl2=pl2, pl2_by_span=by_estimate.pl2_overshoot,
+                pl2_true_by_span=by_true.pl2_overshoot, pl1_by_span=by_estimate.pl1_error,
+                pl1_true_by_span=by_true.pl1_error, agreement_percent=agreement)
+
+
+def save(name: str, record: dict) -> None:
+    data = json.loads(RESULTS.read_text()) if RESULTS.is_file() else {}
+    data[name] = record
+    RESULTS.write_text(json.dumps(data, indent=1))
+
+
+def conclude(dut, bench: Bench, name: str, spans: list[Span]) -> None:
+    record = figures_line(name, bench.log, spans)
+    record["checks"] = bench.failures[:20]
+    record["reasons"] = sorted({r.reason for r in bench.log.records})
+    save(name, record)
+    dut._log.info(record["line"])
+    assert not bench.failures, "; ".join(bench.failures[:6])
+    assert record["met"], "target 3 missed: " + record["line"]
+
+
+# ---- Runs ----------------------------------------------------------------------------------------
+
+
+async def held_point(dut, percent: float, full: bool) -> None:
+    """Rise after enable, settling, then a burst from idle and activity steps."""
+    limit_w = lp.point_watts(percent)
+    bench = Bench(dut)
+    await bench.start(limit_w, limit_w)
+    await bench.enable()
+
+    await bench.intervals(lp.SETTLE + lp.MEASURE)
+    spans = [Span("rise", 0, lp.SETTLE + lp.MEASURE, limit_w, settled_from=lp.SETTLE)]
+    if full:
+        bench.set_level(lp.IDLE)
+        await bench.intervals(lp.WINDOW_PL1)
+        burst = bench.mark("burst")
+        bench.set_level(lp.FULL)
+        await bench.intervals(lp.WINDOW_PL1)
+        half = bench.mark("half")
+        bench.set_level(lp.HALF)
+        await bench.intervals(lp.WINDOW_PL1)
+        step_up = bench.mark("step_up")
+        bench.set_level(lp.FULL)
+        await bench.intervals(lp.WINDOW_PL1)
+        step_down = bench.mark("step_down")
+        bench.set_level(lp.HALF)
+        await bench.intervals(2 * lp.WINDOW_PL2)
+        spans += [Span("burst", burst, half, limit_w), Span("half", half, step_up, limit_w),
+                  Span("step_up", step_up, step_down, limit_w),
+                  Span("step_down", step_down, len(bench.log.records), limit_w)]
+    await bench.finish()
+    conclude(dut, bench, f"held {percent:g} % ({limit_w:g} W)", spans)
+
+
+async def tenfold(dut) -> None:
+    high_w, low_w = lp.STEP_WATTS
+    bench = Bench(dut)
+    await bench.start(high_w, high_w)
+    await bench.enable()
+    await bench.intervals(lp.SETTLE)
+    spans = [Span("lead", 0, lp.SETTLE, high_w, settled_from=lp.SETTLE - lp.MEASURE)]
+    for name, limit_w, from_below in (("down", low_w, True), ("up", high_w, False)):
+        start = bench.mark(name)
+        await bench.set_limits(limit_w, limit_w)
+        await bench.intervals(lp.SETTLE + lp.MEASURE)
+        spans.append(Span(name, start, start + lp.SETTLE + lp.MEASURE, limit_w,
+                          settled_from=start + lp.SETTLE, overshoot_from_below=from_below))
+    await bench.finish()
+    conclude(dut, bench, f"tenfold {high_w:g} W to {low_w:g} W and back", spans)
+
+
+@cocotb.test()
+async def loop_top_run(dut):
+    """One run, chosen by LOOP_TOP_RUN: held_<percent>, short_<percent> or tenfold."""
+    kind, _, value = RUN.partition("_")
+    if kind == "held":
+        await held_point(dut, float(value), full=True)
+    elif kind == "short":
+        await held_point(dut, float(value), full=False)
+    elif kind == "tenfold":
+        await tenfold(dut)
+    else:
+        raise ValueError(f"unknown run {RUN}")

@@ -1,0 +1,280 @@
+// =============================================================================
+// pmc_loop_top_tb.sv : pmc_top closed on the plant and handshake models
+// =============================================================================
+
+module pmc_loop_top_tb
+  import pmc_pkg::*;
+(
+  /*verilator public_flat_rw_on*/
+  // resets, the plant and models keep their state across a controller reset
+  input  logic                                  rst_ni,
+  input  logic                                  plant_rst_ni,
+  output logic                                  clk_o,
+
+  // test commands and samples
+  input  logic                                  host_req_i,
+  input  logic                                  host_write_i,
+  input  logic [15:0]                           host_addr_i,
+  input  logic [31:0]                           host_wdata_i,
+  output logic                                  host_done_o,
+  output logic [31:0]                           host_rdata_o,
+  output logic                                  host_error_o,
+  input  logic [7:0][15:0]                      sample_addr_i,
+  output logic [7:0][31:0]                      sample_o,
+  output logic                                  sample_done_o,
+  output logic [31:0]                           sample_misses_o,
+
+  // workload
+  input  logic [NumClusters-1:0][15:0]          level_i,
+  input  logic [15:0]                           cluster_noise_i,
+  input  logic [15:0]                           core_noise_i,
+  input  logic [63:0]                           seed_i,
+
+  // power law
+  input  logic [NumEvents-1:0][15:0]            rate_i,
+  input  logic [NumEvents-1:0][CoefW-1:0]       coef_i,
+  input  logic [UncoreDynW-1:0]                 uncore_dyn_i,
+  input  logic [LeakEntries-1:0][LeakW-1:0]     leak_i,
+  input  logic [NumDomains-1:0][GainW-1:0]      leak_scale_i,
+  input  logic [31:0]                           leak_axis_i,
+
+  // thermal plant
+  input  logic [31:0]                           ambient_i,
+  input  logic [NumDomains-1:0][15:0]           resistance_i,
+  input  logic [31:0]                           thermal_gain_i,
+
+  // regulator and clock generator
+  input  logic [15:0]                           step_cycles_i,
+  input  logic [15:0]                           settle_cycles_i,
+  input  logic [VidW-1:0]                       initial_vid_i,
+  input  logic [15:0]                           divider_delay_i,
+  input  logic [DivW-1:0]                       initial_divider_i,
+
+  // plant state
+  output logic                                  power_valid_o,
+  output logic [NumDomains-1:0][63:0]           power_o,
+  output logic [IntervalNumW-1:0]               power_number_o,
+  output logic [31:0]                           interval_count_o,
+  output logic [31:0]                           overruns_o,
+  output logic [NumDomains-1:0][31:0]           temp_o,
+  output logic [NumRails-1:0][VidW-1:0]         vid_o,
+  output logic [NumDomains-1:0][DivW-1:0]       divider_o,
+  output logic [31:0]                           regulator_violations_o,
+  output logic                                  interval_strobe_o,
+  output logic                                  irq_o,
+  output logic                                  crit_trip_o
+  /*verilator public_off*/
+);
+
+  `include "pmc_assert.svh"
+
+  // samples are read after the tick pass of the interval has started
+  localparam int unsigned SampleDelay = 72;
+
+  // ---- Clock -----------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  always #1250ps clk = ~clk;
+  assign clk_o = clk;
+
+  // ---- Wires -----------------------------------------------------------------------
+
+  logic                                psel, penable, pwrite, pready, pslverr;
+  logic [15:0]                         paddr;
+  logic [31:0]                         pwdata, prdata;
+  logic [3:0]                          pstrb;
+  logic [IntervalNumW-1:0]             interval_number;
+  logic                                tlm_tvalid, tlm_tready, tlm_tlast;
+  logic [63:0]                         tlm_tdata;
+  logic [CoreIdxW-1:0]                 tlm_tid;
+  logic [IntervalNumW-1:0]             tlm_tuser;
+  logic                                ths_tvalid, ths_tready;
+  logic [31:0]                         ths_tdata;
+  logic [NumMonitors-1:0][MonCodeW-1:0] mon_code;
+  logic [NumClusters-1:0][SkipW-1:0]   skip_ratio;
+  logic [NumCores-1:0][ThrottleW-1:0]  throttle;
+  logic [NumDomains-1:0]               div_req, div_ack;
+  logic [NumDomains-1:0][DivW-1:0]     div_value, div_ack_value;
+  logic                                vr_req_valid, vr_req_ready, vr_ack_valid;
+  logic [RailW-1:0]                    vr_req_rail, vr_ack_rail;
+  logic [VidW-1:0]                     vr_req_vid;
+  logic [TagW-1:0]                     vr_req_tag, vr_ack_tag;
+  logic [15:0]                         sample_timer_q;
+  logic                                sample;
+
+  // monitors show full margin, so the droop outputs stay at rest unless a
+  // test lowers them
+  assign mon_code = '1;
+
+  // ---- Controller ------------------------------------------------------------------
+
+  pmc_top u_top (
+    .clk_i             (clk),
+    .rst_ni            (rst_ni),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .paddr_i           (paddr[pmc_reg_pkg::AddrW-1:0]),
+    .pwrite_i          (pwrite),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pstrb),
+    .pprot_i           (3'b000),
+    .pready_o          (pready),
+    .prdata_o          (prdata),
+    .pslverr_o         (pslverr),
+    .irq_o             (irq_o),
+    .interval_strobe_o (interval_strobe_o),
+    .interval_number_o (interval_number),
+    .tlm_tvalid_i      (tlm_tvalid),
+    .tlm_tready_o      (tlm_tready),
+    .tlm_tdata_i       (tlm_tdata),
+    .tlm_tlast_i       (tlm_tlast),
+    .tlm_tid_i         (tlm_tid),
+    .tlm_tuser_i       (tlm_tuser),
+    .ths_tvalid_i      (ths_tvalid),
+    .ths_tready_o      (ths_tready),
+    .ths_tdata_i       (ths_tdata),
+    .mon_code_i        (mon_code),
+    .skip_ratio_o      (skip_ratio),
+    .throttle_o        (throttle),
+    .div_req_o         (div_req),
+    .div_value_o       (div_value),
+    .div_ack_i         (div_ack),
+    .div_ack_value_i   (div_ack_value),
+    .vr_req_valid_o    (vr_req_valid),
+    .vr_req_ready_i    (vr_req_ready),
+    .vr_req_rail_o     (vr_req_rail),
+    .vr_req_vid_o      (vr_req_vid),
+    .vr_req_tag_o      (vr_req_tag),
+    .vr_ack_valid_i    (vr_ack_valid),
+    .vr_ack_rail_i     (vr_ack_rail),
+    .vr_ack_tag_i      (vr_ack_tag),
+    .vr_alert_i        (1'b0),
+    .crit_trip_o       (crit_trip_o)
+  );
+
+  // ---- Register access -------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_timer_q <= '0;
+    end else if (interval_strobe_o) begin
+      sample_timer_q <= 16'(SampleDelay);
+    end else if (sample_timer_q != 0) begin
+      sample_timer_q <= sample_timer_q - 1'b1;
+    end
+  end
+
+  assign sample = sample_timer_q == 16'd1;
+
+  pmc_loop_apb #(
+    .NumSamples (8)
+  ) u_apb (
+    .clk_i           (clk),
+    .rst_ni          (rst_ni),
+    .host_req_i      (host_req_i),
+    .host_write_i    (host_write_i),
+    .host_addr_i     (host_addr_i),
+    .host_wdata_i    (host_wdata_i),
+    .host_done_o     (host_done_o),
+    .host_rdata_o    (host_rdata_o),
+    .host_error_o    (host_error_o),
+    .sample_i        (sample),
+    .sample_addr_i   (sample_addr_i),
+    .sample_o        (sample_o),
+    .sample_done_o   (sample_done_o),
+    .sample_misses_o (sample_misses_o),
+    .psel_o          (psel),
+    .penable_o       (penable),
+    .paddr_o         (paddr),
+    .pwrite_o        (pwrite),
+    .pwdata_o        (pwdata),
+    .pstrb_o         (pstrb),
+    .pready_i        (pready),
+    .prdata_i        (prdata),
+    .pslverr_i       (pslverr)
+  );
+
+  // ---- Plants ----------------------------------------------------------------------
+
+  pmc_loop_activity u_activity (
+    .clk_i            (clk),
+    .rst_ni           (plant_rst_ni),
+    .strobe_i         (interval_strobe_o),
+    .number_i         (interval_number),
+    .divider_i        (divider_o),
+    .vid_i            (vid_o),
+    .skip_i           (skip_ratio),
+    .throttle_i       (throttle),
+    .temp_i           (temp_o),
+    .level_i          (level_i),
+    .cluster_noise_i  (cluster_noise_i),
+    .core_noise_i     (core_noise_i),
+    .seed_i           (seed_i),
+    .rate_i           (rate_i),
+    .coef_i           (coef_i),
+    .uncore_dyn_i     (uncore_dyn_i),
+    .leak_i           (leak_i),
+    .leak_scale_i     (leak_scale_i),
+    .leak_axis_i      (leak_axis_i),
+    .tlm_tvalid_o     (tlm_tvalid),
+    .tlm_tready_i     (tlm_tready),
+    .tlm_tdata_o      (tlm_tdata),
+    .tlm_tlast_o      (tlm_tlast),
+    .tlm_tid_o        (tlm_tid),
+    .tlm_tuser_o      (tlm_tuser),
+    .power_valid_o    (power_valid_o),
+    .power_o          (power_o),
+    .power_number_o   (power_number_o),
+    .interval_count_o (interval_count_o),
+    .overruns_o       (overruns_o)
+  );
+
+  pmc_loop_thermal u_thermal (
+    .clk_i         (clk),
+    .rst_ni        (plant_rst_ni),
+    .ambient_i     (ambient_i),
+    .resistance_i  (resistance_i),
+    .gain_i        (thermal_gain_i),
+    .power_valid_i (power_valid_o),
+    .power_i       (power_o),
+    .temp_o        (temp_o),
+    .ths_tvalid_o  (ths_tvalid),
+    .ths_tready_i  (ths_tready),
+    .ths_tdata_o   (ths_tdata)
+  );
+
+  // ---- Handshake models ------------------------------------------------------------
+
+  pmc_loop_regulator u_regulator (
+    .clk_i           (clk),
+    .rst_ni          (plant_rst_ni),
+    .step_cycles_i   (step_cycles_i),
+    .settle_cycles_i (settle_cycles_i),
+    .initial_vid_i   (initial_vid_i),
+    .req_valid_i     (vr_req_valid),
+    .req_ready_o     (vr_req_ready),
+    .req_rail_i      (vr_req_rail),
+    .req_vid_i       (vr_req_vid),
+    .req_tag_i       (vr_req_tag),
+    .ack_valid_o     (vr_ack_valid),
+    .ack_rail_o      (vr_ack_rail),
+    .ack_tag_o       (vr_ack_tag),
+    .vid_o           (vid_o),
+    .violations_o    (regulator_violations_o)
+  );
+
+  pmc_loop_clock_gen u_clock_gen (
+    .clk_i             (clk),
+    .rst_ni            (plant_rst_ni),
+    .delay_i           (divider_delay_i),
+    .initial_divider_i (initial_divider_i),
+    .div_req_i         (div_req),
+    .div_value_i       (div_value),
+    .div_ack_o         (div_ack),
+    .div_ack_value_o   (div_ack_value),
+    .divider_o         (divider_o)
+  );
+
+  `PMC_ASSERT_CLK(RecordsInTime, overruns_o == 0, clk, plant_rst_ni)
+
+endmodule
