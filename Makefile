@@ -75,7 +75,10 @@ synth:
 
 # all six limit points; make test runs a reduced set
 target3: | $(PY)
-	TARGET3_FULL=1 $(PY) -m pytest dv/loops/test_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache
+	status=0; \
+	TARGET3_FULL=1 $(PY) -m pytest dv/loops/test_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache || status=1; \
+	$(PY) -m pytest dv/loops/top/loop_top_target3.py --rootdir=. -s -o cache_dir=build/pytest_cache || status=1; \
+	exit $$status
 
 # ---- Housekeeping -----------------------------------------------------------------
 
