@@ -469,7 +469,7 @@ async def check_selection(bench: Bench, requests: dict[int, int], budget: int) -
 
 @cocotb.test()
 async def capping_pstate_selection(dut):
-    """Grants to entries, raises rail first, decreases divider first, at the ports."""
+    """Grants to entries, raises rail first, decreases divider first, no floor visit, at the ports."""
     bench = Bench(dut)
     domains = list(range(DOMAINS))
     requests = {0: 31, 1: 20, 2: 10, 3: 5, 4: 31, 5: 15, 6: 25, 7: 0, 8: 12}
@@ -477,45 +477,62 @@ async def capping_pstate_selection(dut):
     await bring_up(bench, domains, requests, entries, max_budget=0xC000)
 
     visited = {d: [0] for d in domains}
-    first_requests = dict(requests)
+    marks = []
+
+    def mark() -> None:
+        marks.append({d: (len(bench.logs[d].divider_requests), len(bench.logs[d].rail_accepts)) for d in domains})
+
+    async def phase(budget: int) -> None:
+        await settle(bench, domains)
+        for domain, entry in (await check_selection(bench, requests, budget)).items():
+            visited[domain].append(entry)
+        mark()
 
     # first selection from the unknown point
+    mark()
     budget = model_ticks(bench)
-    await settle(bench, domains)
-    for domain, entry in (await check_selection(bench, requests, budget)).items():
-        visited[domain].append(entry)
+    await phase(budget)
 
     # lower requests: decreases from a known point
-    requests = {d: max(0, r // 3) for d, r in first_requests.items()}
+    requests = {d: max(0, r // 3) for d, r in requests.items()}
     for domain, request in requests.items():
         await bench.write(regmap.PMC_SEQ_REQUEST(domain), request)
-    await settle(bench, domains)
-    for domain, entry in (await check_selection(bench, requests, budget)).items():
-        visited[domain].append(entry)
+    await phase(budget)
 
     # higher requests: raises from a known point
     requests = {d: 31 for d in domains}
     for domain, request in requests.items():
         await bench.write(regmap.PMC_SEQ_REQUEST(domain), request)
-    await settle(bench, domains)
-    for domain, entry in (await check_selection(bench, requests, budget)).items():
-        visited[domain].append(entry)
+    await phase(budget)
 
-    # lower budget: a drop to the floors, then the new grants
+    # lower budget: an ordinary decrease moves straight to the new grants
     await bench.set_limiter(max_budget=0x5000)
     budget = model_ticks(bench)
-    await settle(bench, domains)
-    for domain, entry in (await check_selection(bench, requests, budget)).items():
-        visited[domain].append(entry)
+    await phase(budget)
 
-    # each move went straight to a selected row; a drop pulse may pass by the floor row
+    # every request of a phase belongs to its old or new entry, never to one below both
+    names = ("first selection", "lower requests", "higher requests", "lower budget")
     for domain in domains:
         rows = bench.active[domain]
-        allowed = {rows[e].divider for e in visited[domain]}
-        allowed |= {rows[select(rows, r, entries[domain].floor)].divider for r in (first_requests[domain], first_requests[domain] // 3, 31)}
-        values = [value for _, value in bench.logs[domain].divider_requests]
-        bench.expect(set(values) <= allowed and values[-1:] == [rows[visited[domain][-1]].divider],
-                     f"domain {domain}: divider requests {values}, allowed {sorted(allowed)}")
+        log = bench.logs[domain]
+        for index, name in enumerate(names):
+            old, new = visited[domain][index], visited[domain][index + 1]
+            begin, end = marks[index][domain], marks[index + 1][domain]
+            seen = [("divider", value, rows[old].divider, rows[new].divider)
+                    for _, value in log.divider_requests[begin[0]:end[0]]]
+            seen += [("VID", vid, rows[old].vid, rows[new].vid) for _, vid, _ in log.rail_accepts[begin[1]:end[1]]]
+            for kind, value, from_value, to_value in seen:
+                if value < min(from_value, to_value):
+                    bench.fail(f"domain {domain}, {name}: floor visit, {kind} {value} requested while the "
+                               f"entry moved from {old} ({from_value}) to {new} ({to_value})")
+                elif value not in (from_value, to_value):
+                    bench.fail(f"domain {domain}, {name}: {kind} {value} requested while the entry moved "
+                               f"from {old} ({from_value}) to {new} ({to_value})")
+        values = [value for _, value in log.divider_requests]
+        bench.expect(values[-1:] == [rows[visited[domain][-1]].divider],
+                     f"domain {domain}: last divider request {values[-1:]}, entry {visited[domain][-1]}")
+    lowered = sum(visited[d][-1] < visited[d][-2] for d in domains)
+    bench.expect(lowered >= 5, f"only {lowered} domains lowered their entry with the budget: {visited}")
     moved = sum(len(set(v)) > 2 for v in visited.values())
     bench.expect(moved >= 5, f"only {moved} domains moved in both directions: {visited}")
     error = await bench.read(regmap.PMC_SEQ_ERROR)
