@@ -366,7 +366,8 @@ queued with a VID below ``vid_high`` (after any acknowledge of the same
 cycle), and falls in the cycle after the matching acknowledge or a rail
 timeout (acknowledge or ready) of the domain, unless such a decrease is
 queued in that same cycle. After a matching acknowledge it also stays high if
-a request still queued is below the acknowledged VID. Reset clears it. A matching regulator acknowledge at the ports in cycle
+a request still queued, and not past its ready timeout, is below the
+acknowledged VID. Reset clears it. A matching regulator acknowledge at the ports in cycle
 a changes ``oppoint_o`` and SEQ_STATE from cycle a+1. A divider acknowledge
 changes only ``div_high``, which is not part of ``oppoint_o``. The known flag
 rises in cycle a+2 at the earliest, where a is the cycle of the later of the
@@ -597,7 +598,10 @@ covers any value the full RAM could hold.
 
 The voltage safety property is proved for both domains without a depth bound,
 by k-induction. The same proof covers ``ChannelVidValid``, the assertions of
-the store and the domains, and a set of invariants in the harness. The
+the store and the domains, and a set of invariants in the harness. Among the
+store's assertions is the table bus bound, 2J + 4 = 18 cycles with
+``Entries`` = 4, together with the invariants on the engine state that carry
+it through the induction. The
 invariants tie the checker's table copies, rail range and divider bound to
 the RAM, the store and the domain state, so that the induction closes. They
 are assertions, proved together with the property, not assumptions. The
@@ -615,8 +619,9 @@ results are listed below. Each task runs in under two minutes.
      - pass, unbounded, every assertion
    * - reach
      - cover, smtbmc with Yices, depth 30
-     - known point at step 21, timeout while known at step 22, commit while
-       known at step 29
+     - table access answered at the bound at step 20, known point at step
+       21, timeout while known at step 22, rail decrease in flight while
+       known at step 24, commit while known at step 29
 
 Reset
 -----

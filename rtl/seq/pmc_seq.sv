@@ -59,6 +59,7 @@ module pmc_seq
     output oppoint_t           [NumDomains-1:0] oppoint_o,
     output budget_t            [NumDomains-1:0] demand_o,
     output logic               [NumDomains-1:0] div_failed_o,
+    output logic               [NumDomains-1:0] vid_falling_o,
     output seq_domain_status_t [NumDomains-1:0] domain_status_o,
     output logic               [NumDomains-1:0] ack_timeout_o,
     output logic               [NumDomains-1:0] ready_timeout_o,
@@ -243,6 +244,7 @@ module pmc_seq
         .ack_i(ack[d]),
         .ack_tag_i(vr_ack_tag_i),
         .rail_bad_o(rail_bad[d]),
+        .falling_o(vid_falling_o[d]),
         .error_clear_i({
           error_clear_i[2*NumDomains+d], error_clear_i[NumDomains+d], error_clear_i[d]
         }),

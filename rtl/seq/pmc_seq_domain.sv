@@ -55,6 +55,7 @@ module pmc_seq_domain
     input  logic ack_i,
     input  tag_t ack_tag_i,
     output logic rail_bad_o,
+    output logic falling_o,
 
     // errors
     input  logic [2:0] error_clear_i,
@@ -116,6 +117,7 @@ module pmc_seq_domain
   vinv_t      vinv_low_q;
   vid_t       vid_high_q;
   vsq_t       vsq_high_q;
+  logic       falling_q;
 
   logic       err_ack_q;
   logic       err_ready_q;
@@ -465,6 +467,7 @@ module pmc_seq_domain
       vinv_low_q      <= VinvUnknown;
       vid_high_q      <= VidUnknownHigh;
       vsq_high_q      <= VsqUnknown;
+      falling_q       <= 1'b0;
       err_ack_q       <= 1'b0;
       err_ready_q     <= 1'b0;
       known_q         <= 1'b0;
@@ -525,6 +528,15 @@ module pmc_seq_domain
         vsq_high_q <= row_shadow_q.vsq;
       end
 
+      // decrease in flight
+      if (rail_issue && want_vid < high_base) begin
+        falling_q <= 1'b1;
+      end else if (ack_fire || ready_fire) begin
+        falling_q <= 1'b0;
+      end else if (rail_match) begin
+        falling_q <= rail_queued_q && !rail_noack_q && rail_vid_q < accepted_vid_q;
+      end
+
       // Point known once divider and rail are both acknowledged. Not in the
       // cycle of a flip, which makes a table active that the point was not
       // reached for.
@@ -550,6 +562,7 @@ module pmc_seq_domain
   assign err_ready_o        = err_ready_q;
   assign err_div_o          = err_div_q;
   assign rail_fire_o        = ack_fire || ready_fire;
+  assign falling_o          = falling_q;
   assign div_fire_o         = div_fire;
 
   assign oppoint_o.known    = known_q;
@@ -581,5 +594,6 @@ module pmc_seq_domain
   `PMC_ASSERT(AcceptOnlyQueued, !accept_i || rail_queued_q)
   `PMC_ASSERT(RangeOrdered, vid_low_q <= vid_high_q)
   `PMC_ASSERT(HighCoversValue, div_high_q >= div_value_q)
+  `PMC_ASSERT(FallingInFlight, !falling_q || (rail_queued_q && !rail_noack_q) || rail_wait_q)
 
 endmodule

@@ -521,4 +521,44 @@ module pmc_seq_store
   `PMC_ASSERT(FetchNotOnEngineRam, !fetch_go || !engine_busy[fetch_ram])
   `PMC_ASSERT(TableDomainInRange, !table_i.valid || bus_in_range)
 
+`ifndef SYNTHESIS
+  // table bus answer bound
+  localparam int unsigned AnswerMax = 2 * JobCycles + 4;
+  localparam int unsigned WaitW = $clog2(AnswerMax + 1);
+
+  logic [WaitW-1:0] table_wait_q;
+  logic             table_waiting;
+  logic             own_copy;
+  logic             own_table;
+
+  assign table_waiting = table_i.valid && !table_o.ready;
+  assign own_copy      = job_q == JobCopy && job_domain_q == bus_domain && bus_in_range;
+  assign own_table     = job_q == JobTable && count_q <= JobCountW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait_q <= '0;
+    end else if (!table_waiting) begin
+      table_wait_q <= '0;
+    end else if (table_wait_q != WaitW'(AnswerMax)) begin
+      table_wait_q <= table_wait_q + WaitW'(1);
+    end
+  end
+
+  // The access waits for at most the running job and the copy of its own
+  // domain. The invariants below carry that argument through the proof.
+  `PMC_ASSERT(TableAnswerBound, !table_waiting || table_wait_q < WaitW'(AnswerMax))
+  `PMC_ASSERT(TableWaitIdle, !(table_waiting && job_q == JobNone) ||
+                             table_wait_q <= WaitW'(bus_in_range && bus_copy_want ? JobCycles
+                                                                                  : 2 * JobCycles + 1))
+  `PMC_ASSERT(TableWaitOwnCopy, !(table_waiting && own_copy) ||
+                                table_wait_q <= WaitW'(JobCycles + 1) + WaitW'(count_q))
+  `PMC_ASSERT(TableWaitOwnTable, !(table_waiting && own_table) ||
+                                 table_wait_q <= WaitW'(2 * JobCycles + 2) + WaitW'(count_q))
+  `PMC_ASSERT(TableWaitOtherJob, !(table_waiting && job_q != JobNone && !own_copy && !own_table) ||
+                                 table_wait_q <= WaitW'(count_q))
+  `PMC_ASSERT(CopyNotDueAgain, !(job_q == JobCopy && (copy_want_q[job_domain_q] ||
+                                                       checked_q[job_domain_q])))
+`endif
+
 endmodule

@@ -52,6 +52,7 @@ module seq_vsafe_harness
   oppoint_t           [Domains-1:0] oppoint;
   budget_t            [Domains-1:0] demand;
   logic               [Domains-1:0] div_failed;
+  logic               [Domains-1:0] vid_falling;
   seq_domain_status_t [Domains-1:0] domain_status;
   logic               [Domains-1:0] ack_timeout;
   logic               [Domains-1:0] ready_timeout;
@@ -97,6 +98,7 @@ module seq_vsafe_harness
       .oppoint_o          (oppoint),
       .demand_o           (demand),
       .div_failed_o       (div_failed),
+      .vid_falling_o      (vid_falling),
       .domain_status_o    (domain_status),
       .ack_timeout_o      (ack_timeout),
       .ready_timeout_o    (ready_timeout),
@@ -460,6 +462,9 @@ module seq_vsafe_harness
       known_reached : cover (oppoint[0].known && domain_status[0].applied != '0);
       commit_after_known : cover (oppoint[1].known && commit_rsp[1].done);
       timeout_while_known : cover (oppoint[0].known && ack_timeout[0]);
+      decrease_while_known : cover (oppoint[0].known && vid_falling[0]);
+      table_wait_worst : cover (u_seq.u_store.table_waiting &&
+                                u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end
   end
 

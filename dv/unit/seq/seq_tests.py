@@ -8,10 +8,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from seq_model import ENTRIES, Row, check_table, make_row, minimum_vid, random_table, select
+from seq_model import (ENTRIES, Row, check_table, make_row, minimum_vid, move_requests, random_table,
+                       select)
 
 N = 9
-TABLE_WAIT_MAX = 96
+
+# table bus bound of the specification, 2J + 4 with J = ENTRIES + 3
+TABLE_WAIT_MAX = 2 * (ENTRIES + 3) + 4
+
+# drop pulse to the first divider request, when the first fetch needs a lower divider
+DROP_TO_DIVIDER = 6
 
 
 def field(value: int, index: int, width: int) -> int:
@@ -634,3 +640,73 @@ async def table_readback_under_load(dut):
         assert data == rows[e].word1()
     dut.commit_i.value = 0
     assert worst <= TABLE_WAIT_MAX
+
+
+def falling(bench, d):
+    return (int(bench.dut.vid_falling_o.value) >> d) & 1
+
+
+@cocotb.test()
+async def ordinary_decrease_direct(dut):
+    """A lower published grant moves every domain straight to its new entry."""
+    bench = await new_bench(dut, 23)
+    await bench.bring_up()
+    await bench.grant([0xFFFF] * N)
+    await bench.settle(range(N))
+    for d in range(N):
+        bench.check_point(d, 31)
+        assert not falling(bench, d)
+
+    entries = [bench.rng.randint(3, 28) for _ in range(N)]
+    grants = [bench.tables[d][entries[d]].nominal for d in range(N)]
+    targets = [select(bench.tables[d], 31, grants[d]) for d in range(N)]
+    divider_mark = [len(bench.clk.requests[d]) for d in range(N)]
+    accepted_mark = len(bench.reg.accepted)
+    await bench.grant(grants)
+
+    seen_falling = [False] * N
+    for cycle in range(6000):
+        await FallingEdge(dut.clk_i)
+        for d in range(N):
+            status = bench.status(d)
+            assert status["target"] in (31, targets[d]), f"domain {d} passed entry {status['target']}"
+            if falling(bench, d):
+                seen_falling[d] = True
+                assert status["vid_low"] < status["vid_high"], f"domain {d} falling with a collapsed range"
+        if cycle > 6 and all(not bench.status(d)["busy"] for d in range(N)):
+            break
+
+    for d in range(N):
+        bench.check_point(d, targets[d])
+        dividers, vids = move_requests(bench.tables[d], 31, targets[d])
+        got_dividers = [value for _, value in bench.clk.requests[d][divider_mark[d]:]]
+        got_vids = [vid for rail, vid, _ in bench.reg.accepted[accepted_mark:] if rail == d]
+        assert got_dividers == dividers, f"domain {d} dividers {got_dividers}, expected {dividers}"
+        assert got_vids == vids, f"domain {d} VIDs {got_vids}, expected {vids}"
+        assert seen_falling[d] == bool(vids), f"domain {d} vid_falling_o seen {seen_falling[d]}"
+        assert not falling(bench, d)
+
+
+@cocotb.test()
+async def alert_drop_latency(dut):
+    """A drop pulse gives the first divider request six cycles later."""
+    bench = await new_bench(dut, 24)
+    await bench.bring_up()
+    await bench.grant([0xFFFF] * N)
+    await bench.settle(range(N))
+    for d in range(N):
+        assert bench.tables[d][0].divider < bench.tables[d][31].divider
+
+    floors = [bench.tables[d][0].nominal for d in range(N)]
+    dut.grant_i.value = pack(floors, 16)
+    dut.grant_drop_i.value = 1
+    first = None
+    for cycle in range(1, 20):
+        await FallingEdge(dut.clk_i)
+        dut.grant_drop_i.value = 0
+        if first is None and int(dut.div_req_o.value):
+            first = cycle
+    assert first == DROP_TO_DIVIDER, f"first divider request {first} cycles after the drop"
+    await bench.settle(range(N))
+    for d in range(N):
+        bench.check_point(d, select(bench.tables[d], 31, floors[d]))

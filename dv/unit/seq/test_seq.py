@@ -26,6 +26,8 @@ TESTS = [
     "reset_mid_transition",
     "divider_timeout",
     "table_readback_under_load",
+    "ordinary_decrease_direct",
+    "alert_drop_latency",
 ]
 
 
