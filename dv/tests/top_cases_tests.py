@@ -1059,8 +1059,13 @@ async def cases_hot_set_in_alert_pass(dut):
     cases = [(-20, 101), (5, 90), (6, 101), (6, 90), (0, 101), (99, 90)]
     problems = []
     for offset, temperature in cases:
-        await bench.settle()
-        boundary = next(b for b, tick, thermal in upcoming(bench, 12) if thermal and not tick)
+        # the next thermal boundary, which must not be a tick and must leave time for the records
+        while True:
+            await bench.settle()
+            boundary, tick = next((b, tick) for b, tick, thermal in upcoming(bench, 12) if thermal)
+            if not tick and boundary + offset - 3 - (env.cycle - bench.cycle0) >= 40:
+                break
+            await env.clock_reset.to_cycle(bench.cycle0 + boundary + 10)
         # eight samples reach the filter at least 9 cycles before the boundary
         for _ in range(8):
             env.thermal.send_nowait(0, celsius(temperature))
@@ -1120,7 +1125,7 @@ class Burst:
     async def run(self) -> None:
         host = self.env.apb.host
         while not self.stop:
-            while host.count_tx() < 3 and not self.stop:
+            while host.count_tx < 3 and not self.stop:
                 write, address, data = self.next_access()
                 if write:
                     host.write_nowait(address, data & MASK32)
@@ -1128,17 +1133,23 @@ class Burst:
                     host.read_nowait(address)
                 self.issued.append((write, address, data))
             await RisingEdge(self.env.dut.clk_i)
-        await self.env.apb.idle()
+        await host.wait()
+        await self.env.cycles(3)
 
     def completions(self):
         done = self.env.apb.history[self.first:]
         assert len(done) == len(self.issued), f"{len(self.issued)} accesses queued, {len(done)} completed"
         return list(zip(self.issued, done))
 
-    def largest_gap(self) -> int:
-        """Idle cycles between one completion and the next access phase."""
+    def gaps(self) -> list[tuple[int, int, int]]:
+        """Idle cycles between one completion and the next access phase, with both addresses."""
         done = self.env.apb.history[self.first:]
-        return max((b.cycle - b.waits - a.cycle - 2 for a, b in zip(done, done[1:])), default=0)
+        # the queue drains after the stop, so the last accesses do not count
+        done = done[:-4]
+        return [(b.cycle - b.waits - a.cycle - 2, a.address, b.address) for a, b in zip(done, done[1:])]
+
+    def largest_gap(self) -> int:
+        return max((gap for gap, _, _ in self.gaps()), default=0)
 
 
 @cocotb.test()
@@ -1233,9 +1244,8 @@ async def cases_copy_bound_under_table_traffic(dut):
         if write:
             written_words[word] = data
         else:
-            expected = written_words[word] if word >= 7 * 128 and word in written_words else (
-                None if word >= 7 * 128 else coefficient(word + 11))
-            if expected is not None and done.rdata != expected:
+            expected = written_words.get(word, coefficient(word + 11))
+            if done.rdata != expected:
                 harness.fail(f"cycle {done.cycle - harness.cycle0}: COEF word {word} read 0x{done.rdata:X}, "
                              f"expected 0x{expected:X}")
     LOG.info("burst: %s accesses, longest wait %s, largest idle gap %d, done seen in b+%s",
@@ -1293,7 +1303,7 @@ async def cases_table_bus_bounds(dut):
     while env.cycle - start < 3_000:
         await env.cycles(50)
         done = [c for (w, a, _), c in zip(burst.issued, env.apb.history[burst.first:]) if a == R.PMC_GLB_PST_DONE]
-        if done and done[-1].rdata == (1 << NUM_DOMAINS) - 1:
+        if done and done[-1].rdata == (1 << NUM_DOMAINS) - 1 and env.cycle - start > 1_500:
             break
     burst.stop = True
     await task
@@ -1336,6 +1346,206 @@ async def cases_table_bus_bounds(dut):
     if largest.get("P-state", 0) <= PSTATE_WAIT_MIN:
         problems.append("no P-state access waited behind a check or a copy")
     if burst.largest_gap() > 1:
-        problems.append(f"accesses were not back to back (gap {burst.largest_gap()})")
+        problems.append(f"accesses were not back to back {[g for g in burst.gaps() if g[0] > 1]}")
     env.finish()
     assert not problems, "; ".join(problems[:30])
+
+
+# =============================================================================
+# Errors table, acknowledges and refused commits
+# =============================================================================
+
+
+VR_BAD_ACK = 1 << INT["VR_BAD_ACK"]
+TBL_REFUSED = 1 << INT["TBL_REFUSED"]
+PST_REFUSED = 1 << INT["PST_REFUSED"]
+STATE_RESET = 0x9600_0000
+
+
+def rise_after(trace, start: int) -> int | None:
+    for cycle in sorted(trace.values):
+        if cycle > start and trace.values[cycle] == 1 and trace.values.get(cycle - 1) == 0:
+            return cycle
+    return None
+
+
+@cocotb.test()
+async def cases_errors_bad_ack(dut):
+    """Acknowledges with no request: counted one by one, VR_BAD_ACK and irq_o, no effect; a clear meets a drop."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=40_000))
+    await env.start()
+    irq = env.trace("irq_o")
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, VR_BAD_ACK)
+    problems = []
+
+    cases = [
+        ("regulator, rail without a request", [("vr", 3, 0)]),
+        ("regulator, rail 12", [("vr", 12, 5)]),
+        ("divider, no request", [("div", 4, 9)]),
+        ("divider on three domains and the regulator in one cycle", [("div", 0, 1), ("div", 1, 2), ("div", 8, 3),
+                                                                      ("vr", 2, 1)]),
+    ]
+    for label, acks in cases:
+        before = await apb_read(env, R.PMC_SEQ_BAD_ACK)
+        await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
+        await env.cycles(4)
+        marks = (len(env.regulator.acks), len(env.clock_generator.acks))
+        for kind, index, value in acks:
+            (env.regulator if kind == "vr" else env.clock_generator).inject_ack(index, value)
+        await env.cycles(12)
+        stamps = [c for c, _, _ in env.regulator.acks[marks[0]:]] + [c for c, _, _ in env.clock_generator.acks[marks[1]:]]
+        after = await apb_read(env, R.PMC_SEQ_BAD_ACK)
+        status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+        rise = rise_after(irq, min(stamps) - 1) if stamps else None
+        LOG.info("%s: acknowledges in cycles %s, SEQ_BAD_ACK %d -> %d, irq_o rose in %s", label, stamps, before,
+                 after, rise)
+        if len(set(stamps)) != 1:
+            problems.append(f"{label}: acknowledges driven in cycles {stamps}, expected one cycle")
+            continue
+        if after != before + len(acks):
+            problems.append(f"{label}: SEQ_BAD_ACK {before} -> {after}, expected {len(acks)} more")
+        if not status & VR_BAD_ACK:
+            problems.append(f"{label}: INT_STATUS 0x{status:X} without VR_BAD_ACK")
+        if rise != stamps[0] + 3:
+            problems.append(f"{label}: irq_o rose in cycle {rise}, acknowledge in {stamps[0]}, expected {stamps[0] + 3}")
+    for domain in range(NUM_DOMAINS):
+        state = await apb_read(env, R.PMC_SEQ_STATE(domain))
+        if state != STATE_RESET:
+            problems.append(f"SEQ_STATE[{domain}] 0x{state:08X} after dropped acknowledges, expected 0x{STATE_RESET:08X}")
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    if error:
+        problems.append(f"SEQ_ERROR 0x{error:X} after dropped acknowledges")
+
+    # SEQ_CLEAR in the cycle of a drop leaves the count at that drop
+    await apb_idle_for(env)
+    setup = env.cycle + 2
+    drive_at = setup + 1
+    await env.clock_reset.to_cycle(setup)
+    drive_access(dut, R.PMC_SEQ_CLEAR, True, 1, 0)
+    await env.clock_reset.to_cycle(drive_at - 1)
+    await Timer(1, unit="ps")
+    mark = len(env.regulator.acks)
+    env.regulator.inject_ack(5, 7)
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await FallingEdge(dut.clk_i)
+    completed = env.cycle if as_int(dut.pready_o) == 1 else None
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    await env.cycles(4)
+    stamp = env.regulator.acks[mark][0] if len(env.regulator.acks) > mark else None
+    count = await apb_read(env, R.PMC_SEQ_BAD_ACK)
+    LOG.info("SEQ_CLEAR completed in cycle %s with a drop in %s: SEQ_BAD_ACK %d", completed, stamp, count)
+    if completed is None or stamp != completed:
+        problems.append(f"SEQ_CLEAR completed in {completed}, the acknowledge came in {stamp}; they should meet")
+    elif count != 1:
+        problems.append(f"SEQ_CLEAR with a drop in the same cycle: SEQ_BAD_ACK {count}, expected 1")
+    env.finish()
+    assert not problems, "; ".join(problems)
+
+
+async def apb_idle_for(env: TopEnv) -> None:
+    await env.apb.idle()
+    await env.cycles(2)
+
+
+async def commit_and_watch(env: TopEnv, irq, commit: int, bit: int, answer_register: int, limit: int) -> tuple:
+    """Commit, wait for the answer register bit; returns the answer register and the irq_o rise."""
+    written = await apb_write(env, commit, bit)
+    start = env.cycle
+    while not (await apb_read(env, answer_register)) & bit:
+        if env.cycle - start > limit:
+            return None, None, written
+        await env.cycles(10)
+    return await apb_read(env, answer_register), rise_after(irq, written), written
+
+
+@cocotb.test()
+async def cases_errors_commit_refusals(dut):
+    """Budget commits refused for a floor above its cap and for floors summing above 0xFFFF, a P-state commit
+    refused for a VID above 150: status, interrupt, old table kept, shadow writable again."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=40_000))
+    await env.start()
+    irq = env.trace("irq_o")
+    strobes = env.trace("interval_strobe_o")
+    await apb_write(env, R.PMC_PWE_INTERVAL, SHORT)
+    problems = []
+
+    # a valid budget table first
+    for domain in range(NUM_DOMAINS):
+        await apb_write(env, R.PMC_BUD_WEIGHT(domain), 0x1000)
+        await apb_write(env, R.PMC_BUD_CAP(domain), 0x400)
+        await apb_write(env, R.PMC_BUD_FLOOR(domain), 0x40)
+    await apb_write(env, R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_BUDGET)
+    await wait_bits(env, R.PMC_GLB_TBL_DONE, R.PMC_TBL_BUDGET, 3_000, "budget commit")
+    floor_sum = await apb_read(env, R.PMC_BUD_FLOOR_SUM)
+    if floor_sum != 9 * 0x40:
+        problems.append(f"BUD_FLOOR_SUM 0x{floor_sum:X} after the first commit, expected 0x{9 * 0x40:X}")
+
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, TBL_REFUSED)
+    for label, floors, caps in (("floor above its cap", {3: 0x100}, {3: 0xC0}),
+                                ("floors summing above 0xFFFF", {d: 0x2000 for d in range(NUM_DOMAINS)},
+                                 {d: 0x2000 for d in range(NUM_DOMAINS)})):
+        for domain, value in caps.items():
+            await apb_write(env, R.PMC_BUD_CAP(domain), value)
+        for domain, value in floors.items():
+            await apb_write(env, R.PMC_BUD_FLOOR(domain), value)
+        await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
+        await apb_write(env, R.PMC_GLB_TBL_REFUSED, MASK32)
+        refused, rise, written = await commit_and_watch(env, irq, R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_BUDGET,
+                                                        R.PMC_GLB_TBL_REFUSED, 3_000)
+        boundary = strobes.first(1, written + 1)
+        done = await apb_read(env, R.PMC_GLB_TBL_DONE)
+        pending = await apb_read(env, R.PMC_GLB_TBL_COMMIT)
+        status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+        kept = await apb_read(env, R.PMC_BUD_FLOOR_SUM)
+        valid = await apb_read(env, R.PMC_GLB_TABLE_VALID)
+        LOG.info("%s: TBL_REFUSED %s, boundary %s, irq_o rose in %s, BUD_FLOOR_SUM 0x%X", label, refused, boundary,
+                 rise, kept)
+        if refused is None:
+            problems.append(f"{label}: no refused answer")
+            continue
+        if boundary is None or rise != boundary + 3:
+            problems.append(f"{label}: irq_o rose in {rise}, answer expected in b+1 of the boundary {boundary}, "
+                            "irq_o in b+3")
+        if not status & TBL_REFUSED or pending & R.PMC_TBL_BUDGET:
+            problems.append(f"{label}: INT_STATUS 0x{status:X}, TBL_COMMIT 0x{pending:X}")
+        if kept != floor_sum or not valid & R.PMC_VALID_BUDGET:
+            problems.append(f"{label}: BUD_FLOOR_SUM 0x{kept:X}, TABLE_VALID 0x{valid:X}, the old table must stay")
+        # the shadow is open again
+        done_write = await env.apb.write(R.PMC_BUD_FLOOR(3), 0x40)
+        if done_write.error:
+            problems.append(f"{label}: shadow write refused after the refused commit")
+        for domain in range(NUM_DOMAINS):
+            await apb_write(env, R.PMC_BUD_CAP(domain), 0x400)
+            await apb_write(env, R.PMC_BUD_FLOOR(domain), 0x40)
+        del done
+
+    # a P-state table with a VID above 150 in its last entry
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, PST_REFUSED)
+    await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
+    rows = pstate_rows()
+    for entry, (word0, word1) in enumerate(rows):
+        if entry == 31:
+            word0 = (word0 & ~0xFF) | 151
+        await apb_write(env, R.PMC_PSTATE_W0(2, entry), word0)
+        await apb_write(env, R.PMC_PSTATE_W1(2, entry), word1)
+    refused, rise, written = await commit_and_watch(env, irq, R.PMC_GLB_PST_COMMIT, 1 << 2, R.PMC_GLB_PST_REFUSED, 2_000)
+    done = await apb_read(env, R.PMC_GLB_PST_DONE)
+    valid = await apb_read(env, R.PMC_GLB_TABLE_VALID)
+    status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+    LOG.info("P-state VID 151: PST_REFUSED %s, irq_o rose in %s (commit written in %d)", refused, rise, written)
+    if refused != 1 << 2 or done or valid & (1 << (R.PMC_VALID_PST_LSB + 2)) or not status & PST_REFUSED:
+        problems.append(f"P-state VID 151: PST_REFUSED {refused}, PST_DONE 0x{done:X}, TABLE_VALID 0x{valid:X}, "
+                        f"INT_STATUS 0x{status:X}")
+    if rise is None:
+        problems.append("P-state VID 151: irq_o did not rise with PST_REFUSED enabled")
+    fixed = await env.apb.write(R.PMC_PSTATE_W0(2, 31), rows[31][0])
+    if fixed.error:
+        problems.append("P-state shadow write refused after the refused commit")
+    await apb_write(env, R.PMC_GLB_PST_COMMIT, 1 << 2)
+    await wait_bits(env, R.PMC_GLB_PST_DONE, 1 << 2, 2_000, "P-state commit of the corrected table")
+    env.finish()
+    assert not problems, "; ".join(problems)
