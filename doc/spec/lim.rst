@@ -6,7 +6,10 @@ predicted temperature into one package budget. It keeps two exponentially
 weighted averages of package power, the long-window PL1 average and the
 short-window PL2 average, and computes the current of the last interval. On
 each control tick four PI loops (PL1, PL2, current and thermal) each propose a
-budget, and a min-select picks the package budget and a reason code. The
+budget, and a min-select picks the package budget and a reason code. The PL2
+loop acts on a forecast of its own average over the estimate's dead time, and
+both power loops bind at their limit when their measurement first crosses it
+from below, so the budget is already cut when the average arrives. The
 regulator alert clamps the budget at once and starts a budget pass of its own.
 Every budget the unit requests is at least the effective minimum, so it always
 covers the committed floors of the allocator.
@@ -57,6 +60,11 @@ The unit's ports are listed below.
      - in
      - U13.7
      - sum of the allocator's committed floors (``floor_sum_o`` of pmc_bud)
+   * - ``vid_falling_i``
+     - in
+     - 9
+     - one bit per domain, high while a VID decrease requested by the
+       sequencer is in flight and not yet acknowledged
    * - ``budget_o``
      - out
      - ``budget_req_t``
@@ -93,7 +101,9 @@ Processing of an estimate
 
 While ``enable_i`` is high, every ``estimate_i.valid`` starts one run of the
 pipeline below. The unit samples ``cfg_i``, ``estimate_i.package_power``,
-``estimate_i.tick`` and ``thermal_i.hottest`` in cycle e, and every later step
+``estimate_i.tick`` and ``thermal_i.hottest`` in cycle e, and forms the hold
+flag of the current loop (section `PI loops`_) from ``vid_falling_i`` and
+``status_o.reason`` of cycle e. Every later step
 of that run uses the sampled copies, except the issue step, which uses
 ``cfg_i.alert_level``, ``cfg_i.min_budget`` and ``floor_sum_i`` of the cycle
 before it. ``estimate_i.power`` and ``estimate_i.vinv`` are read in cycles e
@@ -111,13 +121,23 @@ follow only when ``estimate_i.tick`` was high.
      - e+6
    * - ``status_o.pl1_average``, ``pl2_average``
      - e+7
-   * - ``status_o.current``
+   * - loop averages and PL2 forecast input registered
+     - e+7
+   * - PL2 forecast
+     - e+11
+   * - ``status_o.current``, loop errors formed
      - e+12
+   * - integrator step (section `PI loops`_)
+     - e+16
+   * - min-select
+     - e+18
+   * - issue step
+     - e+19
    * - ``budget_o.start`` of a tick pass, with ``status_o`` budget, reason
        and floor bind
-     - e+19
-   * - integrators updated
      - e+20
+   * - integrators hold the tracked value
+     - e+21
 
 Estimates are at least 256 cycles apart, so two runs never overlap.
 
@@ -146,6 +166,41 @@ The 21 bits of alpha cover 2^-47 to almost 1, so every window from 1 µs to
 60 s is reachable at every N from 256 to 65,536. The published average is
 avg = sat16(A >> 41), in U9.7 W.
 
+The loops use a finer copy of each average and of the latest package power,
+both U9.17 W in 26 bits, registered in cycle e+7 (the same cycle as the
+published averages):
+
+.. code-block:: text
+
+   sat26(v) = min(v, 2^26 - 1)
+   af1      = sat26(A1 >> 31)                       PL1 accumulator of e+6
+   af2      = sat26(A2 >> 31)                       PL2 accumulator of e+6
+   xf       = sat26(package_power >> 23)            sampled in cycle e
+
+PL2 forecast
+------------
+
+The PL2 loop regulates F, the PL2 average that the plant will reach if the
+latest interval's power holds for D more intervals. D is the LEAD field of
+LIM_PL2_ALPHA (4 bits) and should be set to the number of intervals between
+the end of a measured interval and the first interval that runs under the
+budget computed from it. With the PL2 alpha as frac and shift, the weight is
+k = D x frac / 2^(16 + shift), the first-order value of 1 - (1 - alpha)^D:
+
+.. code-block:: text
+
+   kq   = D * frac                                  20 bits
+   d    = xf - af2                                  27 bits signed
+   F    = xf                                        if kq >= 2^(16 + shift)
+          af2 + ((kq * d) >>> (16 + shift))         otherwise
+
+kq * d is exact (47 bits signed). The first case caps k at one, so F always
+lies between af2 and xf and fits in 26 bits unsigned. With D = 0 the loop
+acts on the average alone (F = af2). The latest power enters F only with the
+weight k, which is a few times alpha, so a single interval's power moves the
+PL2 proposal by kp x k times its own deviation and cannot ratchet the budget
+below PL1 through the min-select.
+
 Current
 -------
 
@@ -162,11 +217,12 @@ Loop errors
 -----------
 
 On a tick each loop forms a signed error in cycle e+12, positive while its
-measurement is below its limit. The averages and the current are those of the
-same estimate (the status values of cycle e+12), and the temperature is
-``thermal_i.hottest`` as sampled in cycle e. The current and thermal errors are scaled by a fixed power of
-two so that a gain of one means 8 W per ampere and 8 W per degree Celsius.
-Every error fits in 21 signed bits.
+measurement is below its limit. The averages, the forecast and the current
+are those of the same estimate, and the temperature is ``thermal_i.hottest``
+as sampled in cycle e. Each error is scaled by a fixed power of two, so a
+gain of one means 1024 W per W in the power loops, 8 W per ampere in the
+current loop and 8 W per degree Celsius in the thermal loop. Every error fits
+in 28 signed bits.
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +232,11 @@ Every error fits in 21 signed bits.
      - Error (signed)
      - Unit of one error LSB
    * - PL1
-     - LIM_PL1 - avg of PL1
-     - 2^-7 W
+     - LIM_PL1 x 2^10 - af1
+     - 2^-17 W
    * - PL2
-     - LIM_PL2 - avg of PL2
-     - 2^-7 W
+     - LIM_PL2 x 2^10 - F
+     - 2^-17 W
    * - Current
      - (LIM_CURRENT - current) x 2^4
      - 2^-10 A
@@ -203,26 +259,48 @@ that LSB. The clamp bounds of a tick are
 
 and clamp(v) = max(lo_f, min(v, hi_f)). For a gain register with fraction
 frac and shift s, gain(err) = (frac x err) >>> s, a signed value in fine
-units (frac is unsigned, the product has 38 bits). Each loop then computes
+units (frac is unsigned, the product is exact in 45 bits). Each loop then
+computes, with I as stored before the tick,
 
 .. code-block:: text
 
-   p  = gain_kp(err)
-   I1 = clamp(I + gain_ki(err))                      integrator clamp
-   u  = clamp(p + I1)                                proposed budget, fine
+   p    = gain_kp(err)
+   bind = err < 0 and I >= hi_f                      PL1 and PL2 only
+   hold = err < 0 and the hold flag of the run       current loop only
+   I1   = clamp(L x 2^16)                            if bind
+          clamp(I)                                   if hold
+          clamp(I + gain_ki(err))                    otherwise
+   u    = clamp(p + I1)                              proposed budget, fine
 
-The sums are signed and wide enough not to wrap. Integrator clamping stops
-windup at both bounds, so a tenfold limit step in one write moves u by at most
-the clamp range and never overflows.
+where L is LIM_PL1 for the PL1 loop and LIM_PL2 for the PL2 loop, as sampled
+in cycle e. I1 is formed in cycle e+16 and u in cycle e+17. The sums are
+signed and wide enough not to wrap. Integrator clamping stops windup at both
+bounds, so a tenfold limit step in one write moves u by at most the clamp
+range and never overflows.
+
+A power loop whose integrator sits at the upper bound is open, which is the
+state after enable and after any period with the measurement below the limit.
+The bind rule starts such a loop from its limit on the first tick at which its
+measurement (the forecast for PL2) is above the limit, and the negative p
+takes the budget further down while the forecast still exceeds the limit. A
+loop already regulating has its integrator below hi_f and is never rebound,
+so the rule does not ratchet the budget at an activity below the one the
+nominal powers assume.
+
+The hold flag is set when any bit of ``vid_falling_i`` is high and
+``status_o.reason`` is 3 (current) in cycle e. While a VID decrease is in
+flight, the current estimate shows only part of the cut, so the current loop
+then stops integrating downward and acts through p alone. Integration upward
+and tracking are not affected.
 
 Min-select and reason
 ---------------------
 
 The tick result is the smallest u of the four loops. On a tie the loop with
 the higher reason code is selected (thermal, then current, PL2, PL1). Let m
-be that smallest u and ``sel`` the selected loop. The issue step (cycle e+18)
-then forms the budget, in fine units, from ``cfg_i`` and ``floor_sum_i`` of
-cycle e+17:
+be that smallest u and ``sel`` the selected loop (cycle e+18). The issue
+step (cycle e+19) then forms the budget, in fine units, from ``cfg_i`` and
+``floor_sum_i`` of cycle e+18:
 
 .. code-block:: text
 
@@ -257,7 +335,8 @@ next pass.
 Tracking
 --------
 
-After the issue step (cycle e+19) every loop stores its integrator:
+In cycle e+20 every loop stores its integrator, which holds the new value
+from cycle e+21:
 
 .. code-block:: text
 
@@ -267,7 +346,8 @@ After the issue step (cycle e+19) every loop stores its integrator:
 A loop whose measurement is above its limit is pulled down to the issued
 budget, so when it becomes the binding loop the budget changes without a
 jump. A loop at or below its own limit is never pulled down by another loop's
-budget. It integrates its own error up to hi, and the minimum of the four
+budget. Tracking follows the bind and hold rules, so a bound loop is tracked
+from I1 = clamp(L x 2^16). It integrates its own error up to hi, and the minimum of the four
 proposals still moves smoothly when the binding limit changes. The value
 b - p is at least b because p is not positive when err is negative.
 
@@ -281,9 +361,10 @@ synchronized level starts an alert pass in the next cycle, with
 
    budget = max(min(last, aeff), emin_now)           U9.7
 
-where last is the budget of the previous pass (0 before the first pass) and
-aeff and emin_now are formed as in the issue step, from ``cfg_i`` and
-``floor_sum_i`` of cycle 0 below. Its reason is floor if
+where last is the budget of the previous pass, or ``cfg_i.max_budget`` of
+cycle 0 below if no pass has started since reset or since ``enable_i`` was
+last low. aeff and emin_now are formed as in the issue step, from ``cfg_i``
+and ``floor_sum_i`` of cycle 0 below. Its reason is floor if
 budget = emin_now and sat16(floor_sum_i) > cfg_i.min_budget, else alert if
 aeff <= last, else the previous reason. While the synchronized alert stays
 high, every tick result is clamped to aeff as shown above. Alert passes do not
@@ -319,7 +400,7 @@ still runs a tick pass (section `Pass`_) replaces it, and its budget already
 includes the tick result through last.
 The next tick pass in turn aborts a running alert pass, so no pass is still
 running when the next tick pass starts. A tick pass that is not replaced
-publishes within 48 + 19 + 100 = 167 cycles of its interval boundary.
+publishes within 48 + 20 + 100 = 168 cycles of its interval boundary.
 
 An alert edge and a tick issue in the same cycle start one pass only. It is
 the tick pass, with ``budget_o.alert`` low and the budget clamped because the
@@ -359,13 +440,55 @@ Enable and reset
 ----------------
 
 Reset clears the accumulators, the last budget, the reason, the status and
-the synchronizer, and sets every integrator to 2^32 - 1, so the first tick
-clamps it to hi and the loops start open. While ``enable_i`` is low the
-accumulators are held at zero, every integrator is loaded with
-``cfg_i.max_budget`` x 2^16 each cycle, no estimate is processed and no pass
-is requested, and a run already in progress is dropped. Limit, level, alpha
+the synchronizer, and sets every integrator to 2^32 - 1, so the loops start
+open and the power loops bind on the first tick at which their measurement
+exceeds the limit. While ``enable_i`` is low the accumulators are held at
+zero, every integrator is loaded with ``cfg_i.max_budget`` x 2^16 each cycle,
+no estimate is processed and no pass is requested, a run already in progress
+is dropped, and the next alert pass starts from the maximum budget. Limit, level, alpha
 and gain registers are written directly. A write takes effect at the next
 estimate, and the alert level and minimum also at the next alert pass.
+
+Loop settings
+-------------
+
+The settings below meet target 3 at N = 256 and T = 1 against the testbench's
+activity and thermal plants, with a PL2 window of 1,024 intervals and a PL1
+window of 4,096. The gains scale with the window, so for a window w times
+shorter the alphas and the integral gains are multiplied by w and the
+proportional gains by w as well, while D stays the dead time in intervals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Register
+     - Value
+     - Meaning
+   * - LIM_PL1_ALPHA
+     - 0x000B8000
+     - alpha 2^-12
+   * - LIM_PL2_ALPHA
+     - 0x00698000
+     - alpha 2^-10, D = 3
+   * - LIM_PL1_KP
+     - 0x00004000
+     - 256 W per W
+   * - LIM_PL1_KI
+     - 0x00098000
+     - 1 W per W and tick
+   * - LIM_PL2_KP
+     - 0x00004000
+     - 256 W per W
+   * - LIM_PL2_KI
+     - 0x00058000
+     - 16 W per W and tick
+   * - LIM_THERMAL_KP
+     - 0x00028000
+     - 1 W per degC
+   * - LIM_THERMAL_KI
+     - 0x00068000
+     - 0.0625 W per degC and tick
 
 Checks
 ------
@@ -378,5 +501,6 @@ The following concurrent assertions run in every simulation:
 * no estimate arrives while a run is in progress;
 * in the select step every proposal u lies within the clamp bounds of its
   tick;
+* a forecast lies between the PL2 loop average and the latest power;
 * tracking never raises an integrator, and a tracked integrator is not
   below the issued budget.

@@ -386,7 +386,10 @@ Limiter registers
 
 Limit registers are written directly and take effect at the next use. The
 averaging weights and loop gains share one layout, [15:0] fraction U0.16 and
-[20:16] shift, with value = fraction / 2^16 / 2^shift.
+[20:16] shift, with value = fraction / 2^16 / 2^shift. A gain of one means
+1024 W per W in the PL1 and PL2 loops, and 8 W per ampere and 8 W per degree
+Celsius in the current and thermal loops. LIM_PL2_ALPHA also holds the dead
+time D of the PL2 forecast in intervals.
 
 .. list-table::
    :header-rows: 1
@@ -450,8 +453,9 @@ averaging weights and loop gains share one layout, [15:0] fraction U0.16 and
      - LIM_PL2_ALPHA
      - RW
      - yes
-     - 0x8000
-     - [15:0] PL2 average weight fraction, [20:16] shift
+     - 0x608000
+     - [15:0] PL2 average weight fraction, [20:16] shift, [24:21] forecast
+       dead time D in intervals
    * - 0x424
      - LIM_PL1_KP
      - RW
