@@ -8,6 +8,8 @@ from dataclasses import dataclass, field
 
 INTEGRATOR_RESET = (1 << 32) - 1
 FINE_SHIFT = 16
+POWER_SHIFT = 10            # power loop errors in 2^-17 W, limits in 2^-7 W
+MASK26 = (1 << 26) - 1
 
 REASON_NONE = 0
 REASON_PL1 = 1
@@ -25,9 +27,18 @@ def sat16(value: int) -> int:
     return min(value, 0xFFFF)
 
 
+def sat26(value: int) -> int:
+    return min(value, MASK26)
+
+
 def split_alpha(register: int) -> tuple[int, int]:
     """Fraction and shift of an alpha or gain register."""
     return register & 0xFFFF, (register >> 16) & 0x1F
+
+
+def lead_of(register: int) -> int:
+    """Forecast dead time D in intervals, LIM_PL2_ALPHA[24:21]."""
+    return (register >> 21) & 0xF
 
 
 def to_signed(value: int, bits: int) -> int:
@@ -45,7 +56,7 @@ class LimiterConfig:
     min_budget: int = 0x280
     max_budget: int = 0xFA00
     pl1_alpha: int = 0x8000
-    pl2_alpha: int = 0x8000
+    pl2_alpha: int = 0x608000
     gains: dict[str, int] = field(default_factory=lambda: {
         "pl1_kp": 0, "pl1_ki": 0, "pl2_kp": 0, "pl2_ki": 0,
         "current_kp": 0, "current_ki": 0, "thermal_kp": 0, "thermal_ki": 0,
@@ -75,6 +86,15 @@ def interval_current(powers: list[int], reciprocals: list[int]) -> int:
     return sat16(total >> 24)
 
 
+def forecast(fine_average: int, fine_power: int, alpha_register: int) -> int:
+    """PL2 average after D more intervals at the latest power, U9.17 W."""
+    frac, shift = split_alpha(alpha_register)
+    weight = lead_of(alpha_register) * frac
+    if weight >= 1 << (16 + shift):
+        return fine_power
+    return fine_average + ((weight * (fine_power - fine_average)) >> (16 + shift))
+
+
 def gain(register: int, error: int) -> int:
     frac, shift = split_alpha(register)
     return (frac * error) >> shift
@@ -91,8 +111,10 @@ class LimiterModel:
         self.pl1_accumulator = 0
         self.pl2_accumulator = 0
         self.current = 0
+        self.forecast = 0
         self.integrators = [INTEGRATOR_RESET] * len(LOOPS)
         self.last_budget = 0
+        self.passed = False
         self.reason = REASON_NONE
         self.floor_bind = False
         self.alert_level = False
@@ -104,6 +126,7 @@ class LimiterModel:
         self.pl1_accumulator = 0
         self.pl2_accumulator = 0
         self.integrators = [self.config.max_budget << FINE_SHIFT] * len(LOOPS)
+        self.passed = False
 
     # ---- published values -----------------------------------------------------
 
@@ -121,14 +144,17 @@ class LimiterModel:
     # ---- one estimate --------------------------------------------------------
 
     def estimate(self, package_power: int, powers: list[int], reciprocals: list[int], tick: bool,
-                 hottest: int, floor_sum: int, issue_floor_sum: int | None = None) -> Pass | None:
+                 hottest: int, floor_sum: int, issue_floor_sum: int | None = None,
+                 vid_falling: int = 0) -> Pass | None:
         """Averages, current and, on a tick, the loops and the issued pass.
 
         package_power is U16.40 W, hottest S9.3 as 12 bits. floor_sum is the
         allocator's floor sum at the loop step, issue_floor_sum at the issue
-        step (the same unless a commit falls between them).
+        step (the same unless a commit falls between them). vid_falling is
+        the sequencer's decrease mask in the cycle of the estimate.
         """
         config = self.config
+        hold = bool(vid_falling) and self.reason == REASON_CURRENT
         sample = package_power << 8
         self.pl1_accumulator = ewma_step(self.pl1_accumulator, sample, config.pl1_alpha)
         self.pl2_accumulator = ewma_step(self.pl2_accumulator, sample, config.pl2_alpha)
@@ -136,14 +162,21 @@ class LimiterModel:
         if not tick:
             return None
 
+        # loop measurements in U9.17 W
+        average1 = sat26(self.pl1_accumulator >> 31)
+        average2 = sat26(self.pl2_accumulator >> 31)
+        ahead = forecast(average2, sat26(package_power >> 23), config.pl2_alpha)
+        self.forecast = ahead
+
         # loop errors
         errors = [
-            config.pl1 - self.pl1_average,
-            config.pl2 - self.pl2_average,
+            (config.pl1 << POWER_SHIFT) - average1,
+            (config.pl2 << POWER_SHIFT) - ahead,
             (config.current - self.current) << 4,
             (to_signed(config.temp, 12) - to_signed(hottest, 12)) << 7,
         ]
         names = ("pl1", "pl2", "current", "thermal")
+        limits = (config.pl1, config.pl2)
 
         # clamp bounds
         emin = self.effective_minimum(floor_sum)
@@ -156,7 +189,13 @@ class LimiterModel:
         proportional, integrated, proposals = [], [], []
         for index, name in enumerate(names):
             p = gain(config.gains[f"{name}_kp"], errors[index])
-            i1 = clamp(self.integrators[index] + gain(config.gains[f"{name}_ki"], errors[index]))
+            error = errors[index]
+            if index < 2 and error < 0 and self.integrators[index] >= high_fine:
+                i1 = clamp(limits[index] << FINE_SHIFT)
+            elif LOOPS[index] == REASON_CURRENT and error < 0 and hold:
+                i1 = clamp(self.integrators[index])
+            else:
+                i1 = clamp(self.integrators[index] + gain(config.gains[f"{name}_ki"], error))
             proportional.append(p)
             integrated.append(i1)
             proposals.append(clamp(p + i1))
@@ -194,6 +233,7 @@ class LimiterModel:
                 self.integrators[index] = integrated[index]
 
         self.last_budget = budget
+        self.passed = True
         self.reason = reason
         self.floor_bind = floor_bind
         return Pass(budget=budget, reason=reason, alert=False, floor_bind=floor_bind)
@@ -201,19 +241,25 @@ class LimiterModel:
     # ---- alert ---------------------------------------------------------------
 
     def alert_edge(self, floor_sum: int) -> Pass:
-        """Alert pass started by a rising edge of the synchronized level."""
+        """Alert pass started by a rising edge of the synchronized level.
+
+        Before the first pass since reset or since enable was low, the pass
+        starts from the maximum budget.
+        """
         self.alert_level = True
         emin_now = self.effective_minimum(floor_sum)
         alert_effective = max(self.config.alert_level, emin_now)
-        budget = max(min(self.last_budget, alert_effective), emin_now)
+        last = self.last_budget if self.passed else self.config.max_budget
+        budget = max(min(last, alert_effective), emin_now)
         floor_bind = budget == emin_now and sat16(floor_sum) > self.config.min_budget
         if floor_bind:
             reason = REASON_FLOOR
-        elif alert_effective <= self.last_budget:
+        elif alert_effective <= last:
             reason = REASON_ALERT
         else:
             reason = self.reason
         self.last_budget = budget
+        self.passed = True
         self.reason = reason
         self.floor_bind = floor_bind
         return Pass(budget=budget, reason=reason, alert=True, floor_bind=floor_bind)

@@ -15,18 +15,26 @@ DOMAINS = 9
 STAGE_AVG = 6        # accumulator value in e+6
 STAGE_CURRENT = 12   # status current in e+12
 STAGE_ERROR = 12
-STAGE_ISSUE = 18
-STAGE_TRACK = 19
+STAGE_ISSUE = 19
+STAGE_TRACK = 20
+
+FINE_POWER = 10      # power loop errors in 2^-17 W, limits in 2^-7 W
+MASK26 = (1 << 26) - 1
 
 
 def sat16(value: int) -> int:
     return min(value, MASK16)
 
 
+def sat26(value: int) -> int:
+    return min(value, MASK26)
+
+
 @dataclass
 class Gain:
     frac: int = 0
     shift: int = 0
+    lead: int = 0             # forecast dead time D, PL2 alpha only
 
     def apply(self, error: int) -> int:
         return (self.frac * error) >> self.shift
@@ -59,6 +67,7 @@ class Inputs:
     hottest: int = 0          # signed S9.3
     alert: bool = False
     floor_sum: int = 0
+    vid_falling: int = 0      # one bit per domain
 
 
 @dataclass
@@ -90,6 +99,15 @@ def current_of(power: list[int], vinv: list[int]) -> int:
     return sat16(total >> 24)
 
 
+def forecast(fine_average: int, fine_power: int, alpha: Gain) -> int:
+    """PL2 average after D more intervals at the latest power, U9.17."""
+    weight = alpha.lead * alpha.frac
+    shift = 16 + alpha.shift
+    if weight >= 1 << shift:
+        return fine_power
+    return fine_average + ((weight * (fine_power - fine_average)) >> shift)
+
+
 def temp_signed(value: int) -> int:
     value &= 0xFFF
     return value - 0x1000 if value & 0x800 else value
@@ -109,7 +127,9 @@ class LimModel:
         self.power_hold: tuple[list[int], list[int]] | None = None
         self.tick_state: dict | None = None
         self.issued_fine = 0
-        self.bounds = (0, 0, False)   # minimum, alert clamp, floors above minimum, of cycle t-1
+        self.hold = False
+        self.passed = False           # a pass has started since reset or since enable was low
+        self.bounds = (0, 0, False, 0)  # minimum, alert clamp, floors above minimum, maximum, of cycle t-1
 
     def emin(self, min_budget: int, floor_sum: int) -> int:
         return max(min_budget, sat16(floor_sum))
@@ -125,6 +145,7 @@ class LimModel:
             self.acc = [0, 0]
             self.integ = [i.cfg.max_budget << FINE] * 4
             self.run_age = None
+            self.passed = False
             nxt.pl1_average = nxt.pl2_average = 0
         else:
             # averages are published one cycle after the accumulator
@@ -157,9 +178,11 @@ class LimModel:
             if i.valid:
                 self.snap = replace(i)
                 self.run_age = 1
+                self.hold = bool(i.vid_falling) and o.reason == REASON_CURRENT
 
         emin_now = self.emin(i.cfg.min_budget, i.floor_sum)
-        self.bounds = (emin_now, max(i.cfg.alert_level, emin_now), sat16(i.floor_sum) > i.cfg.min_budget)
+        self.bounds = (emin_now, max(i.cfg.alert_level, emin_now), sat16(i.floor_sum) > i.cfg.min_budget,
+                       i.cfg.max_budget)
         nxt.alert_active = self.meta
         self.prev = self.sync
         self.sync = self.meta
@@ -178,16 +201,28 @@ class LimModel:
         def clamp(value: int) -> int:
             return max(low_f, min(value, high_f))
 
+        # loop measurements in U9.17
+        average1 = sat26(self.acc[0] >> 31)
+        average2 = sat26(self.acc[1] >> 31)
+        latest = sat26(snap.package_power >> 23)
+        ahead = forecast(average2, latest, cfg.pl2_alpha)
+
         errors = [
-            cfg.pl1 - self.out.pl1_average,
-            cfg.pl2 - self.out.pl2_average,
+            (cfg.pl1 << FINE_POWER) - average1,
+            (cfg.pl2 << FINE_POWER) - ahead,
             (cfg.current - self.out.current) << 4,
             (temp_signed(cfg.temp) - temp_signed(snap.hottest)) << 7,
         ]
+        limits = (cfg.pl1, cfg.pl2)
         props, integ1, us = [], [], []
         for k in range(4):
             p = cfg.kp[k].apply(errors[k])
-            i1 = clamp(self.integ[k] + cfg.ki[k].apply(errors[k]))
+            if k < 2 and errors[k] < 0 and self.integ[k] >= high_f:
+                i1 = clamp(limits[k] << FINE)
+            elif LOOP_REASONS[k] == REASON_CURRENT and errors[k] < 0 and self.hold:
+                i1 = clamp(self.integ[k])
+            else:
+                i1 = clamp(self.integ[k] + cfg.ki[k].apply(errors[k]))
             props.append(p)
             integ1.append(i1)
             us.append(clamp(p + i1))
@@ -196,11 +231,11 @@ class LimModel:
             if us[k] <= smallest:
                 smallest, selected = us[k], LOOP_REASONS[k]
         return dict(errors=errors, props=props, integ1=integ1, smallest=smallest, selected=selected,
-                    max_budget=cfg.max_budget)
+                    max_budget=cfg.max_budget, forecast=ahead)
 
     def issue_tick(self, i: Inputs, nxt: Outputs) -> None:
         t = self.tick_state
-        emin_now, aeff, floors_above = self.bounds
+        emin_now, aeff, floors_above, _ = self.bounds
         tick_alert = self.sync and (aeff << FINE) <= t["smallest"]
         b = (aeff << FINE) if tick_alert else t["smallest"]
         b = max(b, emin_now << FINE)
@@ -217,8 +252,8 @@ class LimModel:
         self.publish(nxt, b >> FINE, reason, floor_bind, alert=False)
 
     def issue_alert(self, i: Inputs, nxt: Outputs) -> None:
-        emin_now, aeff, floors_above = self.bounds
-        last = self.out.budget
+        emin_now, aeff, floors_above, max_budget = self.bounds
+        last = self.out.budget if self.passed else max_budget
         budget = max(min(last, aeff), emin_now)
         floor_bind = budget == emin_now and floors_above
         if floor_bind:
@@ -230,6 +265,7 @@ class LimModel:
         self.publish(nxt, budget, reason, floor_bind, alert=True)
 
     def publish(self, nxt: Outputs, budget: int, reason: int, floor_bind: bool, alert: bool) -> None:
+        self.passed = True
         nxt.start = True
         nxt.alert = alert
         nxt.budget = budget
