@@ -32,8 +32,9 @@ register block.
      - monitor codes, captured every cycle
    * - ``cfg_i``
      - in
-     - ``cfg_cpm_t``
-     - warning and emergency threshold per cluster (CPM_THRESHOLD)
+     - 8 x ``cpm_threshold_t``
+     - warning and emergency threshold per cluster (CPM_THRESHOLD), in the
+       layout of ``cfg_cpm_t``
    * - ``table_i``, ``table_o``
      - in, out
      - table bus
@@ -56,8 +57,33 @@ register block.
      - emergency of any input-flop code of the cluster, same cycle
    * - ``status_o``
      - out
-     - ``cpm_status_t``
-     - live and lowest minima per core and per cluster
+     - 144 x U8
+     - live and lowest minima per core and per cluster, in the layout of
+       ``cpm_status_t``
+
+Monitor parameters
+------------------
+
+The unit is sized by the two parameters below, whose defaults give the chip.
+Every array of the unit and every port width above follows from them, with
+two monitors per core, so a core count per cluster of ``MonitorsPerCluster``
+/ 2. That count must be a power of two. The widths above are those of the
+defaults. The droop path proof builds the unit with one cluster of two
+monitors (section `Droop path proof`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NumClusters``
+     - 8
+     - clusters, each with its own thresholds
+   * - ``MonitorsPerCluster``
+     - 16
+     - monitors per cluster
 
 Input flops and calibration
 ---------------------------
@@ -140,6 +166,10 @@ high, so the register block may drop the request in that cycle or hold it
 one cycle longer. A request presented in the cycle after the ready cycle is
 a new request. The answer never waits, so a table access to this unit takes
 two cycles of the table bus.
+
+The answer bound of the offset table bus is one cycle: a request whose first
+cycle is v is answered in cycle v+1, for reads and writes alike. The unit
+carries this bound as an assertion.
 
 Minima
 ------

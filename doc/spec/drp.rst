@@ -55,8 +55,18 @@ cycle in which they are presented, without a copy.
      - cluster not idle, to pmc_seq
    * - ``status_o``
      - out
-     - ``drp_status_t``
-     - state and skip ratio per cluster, droop event pulse
+     - 49
+     - state and skip ratio per cluster, droop event pulse, in the layout
+       of ``drp_status_t``
+
+Response parameters
+-------------------
+
+The unit takes the same two size parameters as the monitor unit (section
+`Monitor parameters`_), ``NumClusters`` (default 8) and
+``MonitorsPerCluster`` (default 16). Every array and port width follows from
+them, with one throttle per two monitors. The widths above are those of the
+defaults.
 
 State per cluster
 -----------------
@@ -219,8 +229,15 @@ Droop path proof
 ----------------
 
 The two rules of section `Skip ratio and fallback`_ are proved with
-SymbiYosys at full size (128 monitors, eight clusters) in three jobs, whose
-results combine as follows.
+SymbiYosys in one job over the whole path, from the monitor input flops of
+pmc_cpm to the skip ratio flop of pmc_drp. The job builds both units at a
+reduced size of one cluster with two monitors (``NumClusters`` = 1 and
+``MonitorsPerCluster`` = 2, section `Response parameters`_) and wires them as
+the top level does. The harness forms its own crossing from the ports, from
+the codes, the thresholds and the offset writes of the table bus, with the
+saturating compare of section `Input flops and calibration`_, and checks the
+two rules against that crossing. The proof is unbounded (``abc pdr``) and
+ends in about two to three minutes. The four jobs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -230,31 +247,29 @@ results combine as follows.
      - Design
      - Kind
      - Property
+   * - path
+     - pmc_cpm and pmc_drp, one cluster of two monitors
+     - unbounded, property-directed reachability
+     - the two rules, with the crossing formed from the ports
    * - compare
      - raw threshold helpers
      - exhaustive, every code, offset and threshold
      - ``code <= raw`` (with "never") equals ``cal <= E``
    * - monitors
-     - pmc_cpm
+     - pmc_cpm at full size
      - unbounded, k-induction of depth 2
      - ``raw[m]`` equals the raw threshold of the current offset and
        threshold in every cycle
    * - response
-     - pmc_drp
+     - pmc_drp at full size
      - bounded, 40 cycles from reset
      - the two rules, with ``emergency_now_i`` standing for the crossing
 
-The first two jobs show that ``emergency_now_o[c]`` equals the OR of the
-saturating compare of the cluster's input flops in every cycle. The registered
-flags are that compare one cycle later, so a cluster with ``emergency_now_o``
-high in cycle t has an emergency flag in cycle t+1. The response job assumes
-exactly this and proves, for any settings, divider failures and mix of
-clusters, that the skip ratio reaches the emergency level two edges after
-``emergency_now_i`` and never falls in a cycle in which it is high. The same
-rules run as concurrent assertions (``droop_path_two_edges``,
-``skip_holds_in_emergency``, ``now_leads_flags`` and ``fast_compare_exact``)
-in every simulation.
-
-A direct bounded proof of the pair against a reference compare built from the
-ports was tried and stalls the solvers after three cycles, because they must
-equate 128 adders that are built differently. It is not part of the jobs.
+The path job replaces the argument that joined the other three. Every
+cluster is its own copy of the same logic, and every monitor of a cluster
+enters the response through the same OR, so the reduced size has the logic of
+the full one per cluster and per monitor. The step from one cluster of two
+monitors to the full size rests on that replication and is not itself
+proved, so the three full-size jobs are kept. The same rules run as
+concurrent assertions (``DroopPathTwoEdges``, ``SkipHoldsInEmergency``,
+``NowLeadsFlags`` and ``FastCompareExact``) in every simulation.

@@ -114,6 +114,10 @@ address of 144 or more reads as zero, and a write to it changes nothing. A
 request that is still valid in the cycle of its answer is not answered
 again, and the register block must drop ``table_i.valid`` after the answer.
 
+The answer bound of the calibration table bus is one cycle: a request whose
+first cycle is r is answered in cycle r+1, for reads and writes alike and
+whatever the record traffic. The unit carries this bound as an assertion.
+
 History and filter
 ------------------
 

@@ -3,27 +3,49 @@
 // =============================================================================
 
 module pmc_cpm
-  import pmc_pkg::*;
+  import pmc_pkg::DataW;
+  import pmc_pkg::MonCodeW;
+  import pmc_pkg::MonOffsetW;
+  import pmc_pkg::MonitorsPerCore;
+  import pmc_pkg::TableAddrW;
+  import pmc_pkg::data_t;
+  import pmc_pkg::mon_code_t;
+  import pmc_pkg::mon_offset_t;
+  import pmc_pkg::cpm_threshold_t;
+  import pmc_pkg::table_req_t;
+  import pmc_pkg::table_rsp_t;
   import pmc_cpm_pkg::*;
-(
+#(
+    parameter  int unsigned NumClusters        = pmc_pkg::NumClusters,
+    parameter  int unsigned MonitorsPerCluster = pmc_pkg::MonitorsPerCluster,
+    localparam int unsigned NumMonitors        = NumClusters * MonitorsPerCluster,
+    localparam int unsigned NumCores           = NumMonitors / MonitorsPerCore,
+    localparam int unsigned StatusCodes        = 2 * NumCores + 2 * NumClusters
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     [NumMonitors-1:0][MonCodeW-1:0] mon_code_i,
-    input cfg_cpm_t                                 cfg_i,
+    input logic [NumMonitors-1:0][MonCodeW-1:0] mon_code_i,
+
+    // thresholds in the layout of cfg_cpm_t
+    input cpm_threshold_t [NumClusters-1:0] cfg_i,
 
     input  table_req_t table_i,
     output table_rsp_t table_o,
 
     input logic min_clear_i,
 
-    output logic        [NumMonitors-1:0] emergency_o,
-    output logic        [NumMonitors-1:0] warning_o,
-    output logic        [NumClusters-1:0] emergency_now_o,
-    output cpm_status_t                   status_o
+    output logic [NumMonitors-1:0] emergency_o,
+    output logic [NumMonitors-1:0] warning_o,
+    output logic [NumClusters-1:0] emergency_now_o,
+
+    // minima in the layout of cpm_status_t
+    output mon_code_t [StatusCodes-1:0] status_o
 );
 
   `include "pmc_assert.svh"
+
+  localparam int unsigned MonitorIdxW = $clog2(NumMonitors);
 
   // ===========================================================================
   // Input flops and threshold copy
@@ -38,7 +60,7 @@ module pmc_cpm
       threshold_q <= '0;
     end else begin
       code_q      <= mon_code_i;
-      threshold_q <= cfg_i.threshold;
+      threshold_q <= cfg_i;
     end
   end
 
@@ -97,7 +119,7 @@ module pmc_cpm
       raw_q <= {NumMonitors{raw_threshold(mon_code_t'(0), mon_offset_t'(0))}};
     end else begin
       for (int m = 0; m < NumMonitors; m++) begin
-        raw_q[m] <= raw_threshold(cfg_i.threshold[m/MonitorsPerCluster].emergency, offset_d[m]);
+        raw_q[m] <= raw_threshold(cfg_i[m/MonitorsPerCluster].emergency, offset_d[m]);
       end
     end
   end
@@ -143,13 +165,26 @@ module pmc_cpm
   // Minima
   // ===========================================================================
 
-  pmc_cpm_min u_min (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .calibrated_i(calibrated),
-      .clear_i     (min_clear_i),
-      .status_o    (status_o)
+  mon_code_t [   NumCores-1:0] core_live;
+  mon_code_t [   NumCores-1:0] core_lowest;
+  mon_code_t [NumClusters-1:0] cluster_live;
+  mon_code_t [NumClusters-1:0] cluster_lowest;
+
+  pmc_cpm_min #(
+      .NumClusters       (NumClusters),
+      .MonitorsPerCluster(MonitorsPerCluster)
+  ) u_min (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .calibrated_i    (calibrated),
+      .clear_i         (min_clear_i),
+      .core_live_o     (core_live),
+      .core_lowest_o   (core_lowest),
+      .cluster_live_o  (cluster_live),
+      .cluster_lowest_o(cluster_lowest)
   );
+
+  assign status_o = {core_live, core_lowest, cluster_live, cluster_lowest};
 
   // ===========================================================================
   // Assertions
@@ -158,17 +193,20 @@ module pmc_cpm
   // The full compare equality is left to simulation, because 128 adder
   // equivalences stall the solver. The proof covers it as the exhaustive
   // compare lemma plus raw_tracks_offset below.
-  `PMC_ASSERT_SEQ(fast_compare_exact, emergency_fast == emergency_d)
+  `PMC_ASSERT_SEQ(FastCompareExact, emergency_fast == emergency_d)
 
   for (genvar m = 0; m < NumMonitors; m++) begin : g_raw
-    `PMC_ASSERT(raw_tracks_offset, raw_q[m] == raw_threshold(
+    `PMC_ASSERT(RawTracksOffset, raw_q[m] == raw_threshold(
                 threshold_q[m/MonitorsPerCluster].emergency, offset_q[m]))
   end
 
-  `PMC_ASSERT_SEQ(table_ready_pulse, ready_q |=> !ready_q)
+  `PMC_ASSERT_SEQ(TableReadyPulse, ready_q |=> !ready_q)
+
+  // table bus answer bound of one cycle
+  `PMC_ASSERT_SEQ(TableAnsweredInTime, table_i.valid && !table_o.ready |=> table_o.ready)
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_lead
-    `PMC_ASSERT_SEQ(now_leads_flags,
+    `PMC_ASSERT_SEQ(NowLeadsFlags,
                     emergency_now_o[c] |=> |emergency_o[c*MonitorsPerCluster+:MonitorsPerCluster])
   end
 

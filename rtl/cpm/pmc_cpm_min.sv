@@ -3,16 +3,27 @@
 // =============================================================================
 
 module pmc_cpm_min
-  import pmc_pkg::*;
+  import pmc_pkg::MonCodeW;
+  import pmc_pkg::MonitorsPerCore;
+  import pmc_pkg::mon_code_t;
   import pmc_cpm_pkg::*;
-(
+#(
+    parameter  int unsigned NumClusters        = pmc_pkg::NumClusters,
+    parameter  int unsigned MonitorsPerCluster = pmc_pkg::MonitorsPerCluster,
+    localparam int unsigned NumMonitors        = NumClusters * MonitorsPerCluster,
+    localparam int unsigned CoresPerCluster    = MonitorsPerCluster / MonitorsPerCore,
+    localparam int unsigned NumCores           = NumClusters * CoresPerCluster
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [NumMonitors-1:0][MonCodeW-1:0] calibrated_i,
     input logic                                 clear_i,
 
-    output cpm_status_t status_o
+    output mon_code_t [   NumCores-1:0] core_live_o,
+    output mon_code_t [   NumCores-1:0] core_lowest_o,
+    output mon_code_t [NumClusters-1:0] cluster_live_o,
+    output mon_code_t [NumClusters-1:0] cluster_lowest_o
 );
 
   `include "pmc_assert.svh"
@@ -69,17 +80,18 @@ module pmc_cpm_min
   mon_code_t [NumClusters-1:0] cluster_live_q;
   mon_code_t [NumClusters-1:0] cluster_lowest_q;
 
-  // three-level tree over the eight cores of a cluster
+  // balanced tree over the cores of a cluster, node i above nodes 2i and 2i+1
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
-      mon_code_t [3:0] level1;
-      mon_code_t [1:0] level2;
-      for (int i = 0; i < 4; i++) begin
-        level1[i] = min2(core_live_q[CoresPerCluster*c+2*i], core_live_q[CoresPerCluster*c+2*i+1]);
+      mon_code_t [2*CoresPerCluster-1:0] node;
+      node = {(2 * CoresPerCluster) {CodeMax}};
+      for (int k = 0; k < CoresPerCluster; k++) begin
+        node[CoresPerCluster+k] = core_live_q[CoresPerCluster*c+k];
       end
-      level2[0]         = min2(level1[0], level1[1]);
-      level2[1]         = min2(level1[2], level1[3]);
-      cluster_live_d[c] = min2(level2[0], level2[1]);
+      for (int i = CoresPerCluster - 1; i >= 1; i--) begin
+        node[i] = min2(node[2*i], node[2*i+1]);
+      end
+      cluster_live_d[c] = node[1];
     end
   end
 
@@ -100,13 +112,20 @@ module pmc_cpm_min
   // Status
   // ===========================================================================
 
-  assign status_o.core_live      = core_live_q;
-  assign status_o.core_lowest    = core_lowest_q;
-  assign status_o.cluster_live   = cluster_live_q;
-  assign status_o.cluster_lowest = cluster_lowest_q;
+  assign core_live_o      = core_live_q;
+  assign core_lowest_o    = core_lowest_q;
+  assign cluster_live_o   = cluster_live_q;
+  assign cluster_lowest_o = cluster_lowest_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `PMC_ASSERT_INIT(CoresArePowerOfTwo, (CoresPerCluster & (CoresPerCluster - 1)) == 0)
+  `PMC_ASSERT_INIT(WholeCores, CoresPerCluster * MonitorsPerCore == MonitorsPerCluster)
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_check
-    `PMC_ASSERT(lowest_not_above_live, cluster_lowest_q[c] <= cluster_live_q[c])
+    `PMC_ASSERT(LowestNotAboveLive, cluster_lowest_q[c] <= cluster_live_q[c])
   end
 
 endmodule

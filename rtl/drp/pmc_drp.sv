@@ -3,8 +3,20 @@
 // =============================================================================
 
 module pmc_drp
-  import pmc_pkg::*;
-(
+  import pmc_pkg::MonitorsPerCore;
+  import pmc_pkg::SkipW;
+  import pmc_pkg::ThrottleW;
+  import pmc_pkg::cfg_drp_t;
+  import pmc_pkg::droop_state_e;
+  import pmc_pkg::DroopIdle;
+#(
+    parameter  int unsigned NumClusters        = pmc_pkg::NumClusters,
+    parameter  int unsigned MonitorsPerCluster = pmc_pkg::MonitorsPerCluster,
+    localparam int unsigned NumMonitors        = NumClusters * MonitorsPerCluster,
+    localparam int unsigned CoresPerCluster    = MonitorsPerCluster / MonitorsPerCore,
+    localparam int unsigned NumCores           = NumClusters * CoresPerCluster,
+    localparam int unsigned StatusW            = NumClusters * ($bits(droop_state_e) + SkipW) + 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -14,10 +26,12 @@ module pmc_drp
     input logic     [NumClusters-1:0] emergency_now_i,
     input logic     [NumClusters-1:0] div_failed_i,
 
-    output logic        [NumClusters-1:0][    SkipW-1:0] skip_ratio_o,
-    output logic        [   NumCores-1:0][ThrottleW-1:0] throttle_o,
-    output logic        [NumClusters-1:0]                busy_o,
-    output drp_status_t                                  status_o
+    output logic [NumClusters-1:0][    SkipW-1:0] skip_ratio_o,
+    output logic [   NumCores-1:0][ThrottleW-1:0] throttle_o,
+    output logic [NumClusters-1:0]                busy_o,
+
+    // state, skip ratios and event in the layout of drp_status_t
+    output logic [StatusW-1:0] status_o
 );
 
   `include "pmc_assert.svh"
@@ -40,7 +54,9 @@ module pmc_drp
       assign warning[k] = warning_i[Monitor] | warning_i[Monitor+1];
     end
 
-    pmc_drp_cluster u_cluster (
+    pmc_drp_cluster #(
+        .CoresPerCluster(CoresPerCluster)
+    ) u_cluster (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .cfg_i          (cfg_i),
@@ -54,9 +70,7 @@ module pmc_drp
         .leave_idle_o   (leave_idle[c])
     );
 
-    assign busy_o[c]         = state[c] != DroopIdle;
-    assign status_o.state[c] = state[c];
-    assign status_o.skip[c]  = skip_ratio_o[c];
+    assign busy_o[c] = state[c] != DroopIdle;
   end
 
   // ===========================================================================
@@ -73,8 +87,9 @@ module pmc_drp
     end
   end
 
-  assign status_o.droop_event = droop_event_q;
+  assign status_o = {state, skip_ratio_o, droop_event_q};
 
-  `PMC_ASSERT_SEQ(event_on_leaving_idle, |leave_idle |=> droop_event_q)
+  `PMC_ASSERT_INIT(WholeCores, CoresPerCluster * MonitorsPerCore == MonitorsPerCluster)
+  `PMC_ASSERT_SEQ(EventOnLeavingIdle, |leave_idle |=> droop_event_q)
 
 endmodule

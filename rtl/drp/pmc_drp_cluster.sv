@@ -3,8 +3,19 @@
 // =============================================================================
 
 module pmc_drp_cluster
-  import pmc_pkg::*;
-(
+  import pmc_pkg::SkipW;
+  import pmc_pkg::ThrottleW;
+  import pmc_pkg::cfg_drp_t;
+  import pmc_pkg::cycles_t;
+  import pmc_pkg::skip_t;
+  import pmc_pkg::throttle_t;
+  import pmc_pkg::droop_state_e;
+  import pmc_pkg::DroopIdle;
+  import pmc_pkg::DroopHold;
+  import pmc_pkg::DroopRelease;
+#(
+    parameter int unsigned CoresPerCluster = pmc_pkg::CoresPerCluster
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -153,12 +164,12 @@ module pmc_drp_cluster
   // Assertions
   // ===========================================================================
 
-  `PMC_ASSERT(state_legal, state_q inside {DroopIdle, DroopHold, DroopRelease})
-  `PMC_ASSERT(idle_level_zero, (state_q != DroopIdle) || (level_q == '0 && peak_q == '0))
-  `PMC_ASSERT(level_below_peak, level_q <= peak_q)
-  `PMC_ASSERT_SEQ(skip_holds_in_emergency, emergency_now_i |=> skip_q >= $past(skip_q))
-  `PMC_ASSERT_SEQ(flag_sets_level, emergency_i |=> skip_q >= $past(cfg_i.emergency_level))
-  `PMC_ASSERT_SEQ(droop_path_two_edges, emergency_now_i |-> ##2 (skip_q >= $past
-                                        (cfg_i.emergency_level)))
+  `PMC_ASSERT(StateLegal, state_q inside {DroopIdle, DroopHold, DroopRelease})
+  `PMC_ASSERT(IdleLevelZero, (state_q != DroopIdle) || (level_q == '0 && peak_q == '0))
+  `PMC_ASSERT(LevelBelowPeak, level_q <= peak_q)
+  `PMC_ASSERT_SEQ(SkipHoldsInEmergency, emergency_now_i |=> skip_q >= $past(skip_q))
+  `PMC_ASSERT_SEQ(FlagSetsLevel, emergency_i |=> skip_q >= $past(cfg_i.emergency_level))
+  `PMC_ASSERT_SEQ(DroopPathTwoEdges, emergency_now_i |-> ##2 (skip_q >= $past
+                                     (cfg_i.emergency_level)))
 
 endmodule

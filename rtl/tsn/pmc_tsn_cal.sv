@@ -96,6 +96,8 @@ module pmc_tsn_cal
 
   `PMC_ASSERT(SelectInRange, !select_i || sensor_i < SensorIdxW'(NumSensors))
   `PMC_ASSERT_SEQ(AnswerOnce, table_o.ready |=> !table_o.ready)
-  `PMC_ASSERT_SEQ(AnswerFollowsRequest, table_i.valid && !table_o.ready |=> table_o.ready)
+
+  // table bus answer bound of one cycle
+  `PMC_ASSERT_SEQ(TableAnsweredInTime, table_i.valid && !table_o.ready |=> table_o.ready)
 
 endmodule

@@ -2,6 +2,7 @@
 compare
 monitors
 response
+path
 
 [options]
 compare: mode bmc
@@ -10,9 +11,13 @@ monitors: mode prove
 monitors: depth 2
 response: mode bmc
 response: depth 40
+path: mode prove
 
 [engines]
-smtbmc yices
+compare: smtbmc yices
+monitors: smtbmc yices
+response: smtbmc yices
+path: abc pdr
 
 [script]
 compare: read_slang -D FORMAL -I . pmc_pkg.sv pmc_cpm_pkg.sv droop_compare.sv --top droop_compare
@@ -21,6 +26,8 @@ monitors: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_cpm_pkg.sv pmc
 monitors: prep -top droop_formal
 response: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_drp_cluster.sv pmc_drp.sv droop_response.sv --top droop_response
 response: prep -top droop_response
+path: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_cpm_pkg.sv pmc_cpm_min.sv pmc_cpm.sv pmc_drp_cluster.sv pmc_drp.sv droop_path.sv --top droop_path
+path: prep -top droop_path
 
 [files]
 ../../../rtl/common/pmc_assert.svh
@@ -33,4 +40,5 @@ response: prep -top droop_response
 ../../../rtl/drp/pmc_drp.sv
 droop_compare.sv
 droop_formal.sv
+droop_path.sv
 droop_response.sv

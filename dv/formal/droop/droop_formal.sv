@@ -19,7 +19,7 @@ module droop_formal
   logic        [NumMonitors-1:0] warning;
   logic        [NumClusters-1:0] emergency_now;
 
-  // raw_tracks_offset and the other checks of pmc_cpm are the properties
+  // RawTracksOffset and the other checks of pmc_cpm are the properties
   pmc_cpm u_cpm (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
