@@ -34,7 +34,6 @@ def sat26(value: int) -> int:
 class Gain:
     frac: int = 0
     shift: int = 0
-    lead: int = 0             # forecast dead time D, PL2 alpha only
 
     def apply(self, error: int) -> int:
         return (self.frac * error) >> self.shift
@@ -51,6 +50,7 @@ class Config:
     max_budget: int = 0xFA00
     pl1_alpha: Gain = field(default_factory=lambda: Gain(0x8000, 0))
     pl2_alpha: Gain = field(default_factory=lambda: Gain(0x8000, 0))
+    pl2_lead: int = 0         # forecast dead time D in intervals, LIM_PL2_ALPHA[24:21]
     kp: list[Gain] = field(default_factory=lambda: [Gain() for _ in range(4)])
     ki: list[Gain] = field(default_factory=lambda: [Gain() for _ in range(4)])
 
@@ -99,9 +99,9 @@ def current_of(power: list[int], vinv: list[int]) -> int:
     return sat16(total >> 24)
 
 
-def forecast(fine_average: int, fine_power: int, alpha: Gain) -> int:
+def forecast(fine_average: int, fine_power: int, alpha: Gain, lead: int) -> int:
     """PL2 average after D more intervals at the latest power, U9.17."""
-    weight = alpha.lead * alpha.frac
+    weight = lead * alpha.frac
     shift = 16 + alpha.shift
     if weight >= 1 << shift:
         return fine_power
@@ -205,7 +205,7 @@ class LimModel:
         average1 = sat26(self.acc[0] >> 31)
         average2 = sat26(self.acc[1] >> 31)
         latest = sat26(snap.package_power >> 23)
-        ahead = forecast(average2, latest, cfg.pl2_alpha)
+        ahead = forecast(average2, latest, cfg.pl2_alpha, cfg.pl2_lead)
 
         errors = [
             (cfg.pl1 << FINE_POWER) - average1,
