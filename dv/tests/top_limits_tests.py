@@ -36,7 +36,7 @@ VINV_UNKNOWN = 36_409
 
 # cycle offsets from a boundary cycle
 ESTIMATE_DELAY = 39
-TICK_START_DELAY = ESTIMATE_DELAY + 19
+TICK_START_DELAY = ESTIMATE_DELAY + 20
 PASS_LENGTH = 100
 ALERT_START_DELAY = 3             # pin changed inside cycle c, alert pass starts in c + 3
 
@@ -325,6 +325,27 @@ async def limits_alert_before_first_pass(dut):
         await bench.to_cycle(first_tick + INTERVAL + PASS_LENGTH + 10)
         await bench.check_limiter_status(f"{label}, tick after release", tick.budget, tick.reason,
                                          tick.floor_bind, False)
+        publication = bench.allocator.publish(tick.budget, False, demand)
+        await bench.check_published(f"{label}, tick after release", publication.budget, publication.grants)
+
+        # enable dropped and raised again: the next alert starts from the maximum budget once more
+        await bench.write(regmap.PMC_GLB_CTRL, 0)
+        first_tick = await enable_after_estimate(bench) + TICK_START_DELAY
+        await bench.cycles(30)
+        await bench.env.alert.drive(1)
+        pin = bench.cycle
+        expected = bench.limiter.alert_edge(floor_sum)
+        await bench.to_cycle(pin + ALERT_START_DELAY + 10)
+        await bench.check_limiter_status(f"{label}, alert after re-enable", expected.budget, expected.reason,
+                                         expected.floor_bind, True)
+        publication = bench.allocator.publish(expected.budget, True, demand)
+        await bench.check_published(f"{label}, alert drop after re-enable", publication.budget, floors)
+        await bench.to_cycle(pin + ALERT_START_DELAY + PASS_LENGTH + 10)
+        await bench.check_published(f"{label}, alert pass after re-enable", publication.budget,
+                                    publication.grants)
+        bench.expect(bench.cycle < first_tick, f"{label}: checks ran past the first tick pass after re-enable")
+        await bench.env.alert.drive(0)
+        bench.limiter.alert_release()
         if len(bench.failures) > 20:
             break
     bench.finish()
