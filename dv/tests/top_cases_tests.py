@@ -1549,3 +1549,151 @@ async def cases_errors_commit_refusals(dut):
     await wait_bits(env, R.PMC_GLB_PST_DONE, 1 << 2, 2_000, "P-state commit of the corrected table")
     env.finish()
     assert not problems, "; ".join(problems)
+
+
+# =============================================================================
+# Errors table, timeouts at the ports
+# =============================================================================
+
+
+VR_TIMEOUT = 1 << INT["VR_TIMEOUT"]
+DIV_TIMEOUT = 1 << INT["DIV_TIMEOUT"]
+TIMEOUT = 100
+ERROR_ACK = R.PMC_SEQ_ERR_ACK_LSB
+ERROR_READY = R.PMC_SEQ_ERR_READY_LSB
+ERROR_DIV = R.PMC_SEQ_ERR_DIV_LSB
+
+
+async def wait_until(env: TopEnv, condition, limit: int, label: str) -> int:
+    for _ in range(limit):
+        if condition():
+            return env.cycle
+        await RisingEdge(env.dut.clk_i)
+    raise AssertionError(f"{label} did not happen within {limit} cycles")
+
+
+async def commit_domain(env: TopEnv, domain: int) -> None:
+    for entry, (word0, word1) in enumerate(pstate_rows()):
+        await apb_write(env, R.PMC_PSTATE_W0(domain, entry), word0)
+        await apb_write(env, R.PMC_PSTATE_W1(domain, entry), word1)
+    await apb_write(env, R.PMC_GLB_PST_COMMIT, 1 << domain)
+    await wait_bits(env, R.PMC_GLB_PST_DONE, 1 << domain, 5_000, f"P-state commit of domain {domain}")
+    env.watchdog.kick()
+
+
+@cocotb.test()
+async def cases_errors_timeouts(dut):
+    """Divider, acknowledge and ready timeouts: SEQ_ERROR, interrupt and irq_o timing, and the stated actions."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=40_000))
+    await env.start()
+    irq = env.trace("irq_o")
+    valid = env.trace("vr_req_valid_o")
+    skip = env.trace("skip_ratio_o")
+    problems = []
+    await apb_write(env, R.PMC_PWE_INTERVAL, SHORT)
+    for offset in (R.PMC_SEQ_ACK_TIMEOUT, R.PMC_SEQ_READY_TIMEOUT, R.PMC_SEQ_DIV_TIMEOUT):
+        await apb_write(env, offset, TIMEOUT)
+    fallback = await apb_read(env, R.PMC_DRP_FALLBACK)
+
+    # divider timeout of domain 0, on the first move of its unknown point
+    env.clock_generator.withhold.add(0)
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, DIV_TIMEOUT)
+    await commit_domain(env, 0)
+    await apb_write(env, R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    requests = env.clock_generator.requests
+    await wait_until(env, lambda: any(d == 0 for _, d, _ in requests), 3_000, "divider request of domain 0")
+    request = next(c for c, d, _ in requests if d == 0)
+    await env.clock_reset.to_cycle(request + TIMEOUT + 10)
+    rise = rise_after(irq, request)
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+    ratio = skip.values[env.cycle - 1] & 0xF
+    LOG.info("divider timeout: request in %d, irq_o rose in %s, SEQ_ERROR 0x%X, skip ratio %d", request, rise, error,
+             ratio)
+    if rise != request + TIMEOUT + 3:
+        problems.append(f"divider timeout: irq_o rose in {rise}, request in {request}, expected {request + TIMEOUT + 3}")
+    if error != 1 << ERROR_DIV or not status & DIV_TIMEOUT:
+        problems.append(f"divider timeout: SEQ_ERROR 0x{error:X}, INT_STATUS 0x{status:X}")
+    if ratio != fallback:
+        problems.append(f"divider timeout: skip_ratio_o[0] {ratio}, expected the fallback {fallback}")
+    retries = [c for c, d, _ in requests if d == 0 and c > request + TIMEOUT]
+    if retries:
+        problems.append(f"divider timeout: domain 0 divider requested again in {retries} with the error set")
+
+    # the clear ends the fallback, and with the acknowledge still missing the divider is retried
+    count = len(requests)
+    cleared = await apb_write(env, R.PMC_SEQ_ERROR, 1 << ERROR_DIV)
+    await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
+    await env.cycles(20)
+    if skip.values[env.cycle - 1] & 0xF:
+        problems.append(f"skip_ratio_o[0] {skip.values[env.cycle - 1] & 0xF} after the divider error cleared")
+    retry = [c for c, d, _ in requests[count:] if d == 0]
+    LOG.info("divider error cleared in %d, retries in %s", cleared, retry)
+    if not retry:
+        problems.append(f"divider timeout: no retry within 20 cycles of the clear in {cleared}")
+    env.clock_generator.withhold.clear()
+    await env.cycles(20)
+    bad = await apb_read(env, R.PMC_SEQ_BAD_ACK)
+    if bad:
+        problems.append(f"divider timeout: SEQ_BAD_ACK {bad} after the acknowledge of the retry")
+
+    # acknowledge timeout of domain 1
+    env.regulator.withhold_ack.add(1)
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, VR_TIMEOUT)
+    await commit_domain(env, 1)
+    rail = env.regulator.rails[1]
+    await wait_until(env, lambda: rail.requests, 5_000, "rail 1 request")
+    accepted, vid, tag = rail.requests[0]
+    await env.clock_reset.to_cycle(accepted + TIMEOUT + 10)
+    rise = rise_after(irq, accepted)
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    state = await apb_read(env, R.PMC_SEQ_STATE(1))
+    low, high = state >> 16 & 0xFF, state >> 24 & 0xFF
+    LOG.info("acknowledge timeout: VID %d accepted in %d, irq_o rose in %s, SEQ_ERROR 0x%X, range %d to %d",
+             vid, accepted, rise, error, low, high)
+    if rise != accepted + TIMEOUT + 3:
+        problems.append(f"acknowledge timeout: irq_o rose in {rise}, accepted in {accepted}, "
+                        f"expected {accepted + TIMEOUT + 3}")
+    if error != 1 << (ERROR_ACK + 1):
+        problems.append(f"acknowledge timeout: SEQ_ERROR 0x{error:X}, expected bit {ERROR_ACK + 1}")
+    if not low <= vid <= high:
+        problems.append(f"acknowledge timeout: range {low} to {high} lost the VID {vid} of the request")
+    await env.cycles(300)
+    if len(rail.requests) != 1:
+        problems.append(f"acknowledge timeout: rail 1 requested again with the error set {rail.requests[1:]}")
+    # with the acknowledge still missing, the clear raises a new request with the next tag
+    cleared = await apb_write(env, R.PMC_SEQ_ERROR, 1 << (ERROR_ACK + 1))
+    await wait_until(env, lambda: len(rail.requests) > 1, 1_000, "rail 1 request after the clear")
+    LOG.info("acknowledge error cleared in %d, new request %s", cleared, rail.requests[1])
+    if rail.requests[1][2] != (tag + 1) % 16 or rail.requests[1][1] != vid:
+        problems.append(f"acknowledge timeout: new request {rail.requests[1]}, expected VID {vid} tag {(tag + 1) % 16}")
+    env.regulator.withhold_ack.clear()
+
+    # ready timeout of domain 2; the request stays on the channel
+    await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
+    await wait_until(env, lambda: not env.regulator.active_rails(), 2_000, "regulator idle")
+    env.regulator.hold_ready = True
+    rail = env.regulator.rails[2]
+    await commit_domain(env, 2)
+    first = await wait_until(env, lambda: as_int(dut.vr_req_valid_o) == 1 and as_int(dut.vr_req_rail_o) == 2,
+                             5_000, "rail 2 request on the channel")
+    await env.clock_reset.to_cycle(first + TIMEOUT + 10)
+    rise = rise_after(irq, first)
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    held = all(valid.values.get(c) == 1 for c in range(first, env.cycle - 1))
+    LOG.info("ready timeout: request on the channel from %d, irq_o rose in %s, SEQ_ERROR 0x%X", first, rise, error)
+    if rise is None or not first + TIMEOUT - 1 <= rise <= first + TIMEOUT + 2:
+        problems.append(f"ready timeout: irq_o rose in {rise}, request valid from {first}, T {TIMEOUT}")
+    if error != 1 << (ERROR_READY + 2):
+        problems.append(f"ready timeout: SEQ_ERROR 0x{error:X}, expected bit {ERROR_READY + 2}")
+    if not held:
+        problems.append("ready timeout: the request left the channel before acceptance")
+    env.regulator.hold_ready = False
+    await wait_until(env, lambda: rail.requests, 200, "rail 2 acceptance after ready returns")
+    await apb_write(env, R.PMC_SEQ_ERROR, 1 << (ERROR_READY + 2))
+    await env.cycles(200)
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    if error:
+        problems.append(f"SEQ_ERROR 0x{error:X} after every clear")
+    env.finish()
+    assert not problems, "; ".join(problems)
