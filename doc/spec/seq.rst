@@ -2,8 +2,8 @@ Sequencer (pmc_seq)
 ===================
 
 The sequencer keeps a 32-entry P-state table per domain, selects an entry for
-every domain whenever the allocator publishes grants and moves the domain's rail and divider to
-it through the regulator and clock generator handshakes. Voltage rises before
+every domain whenever the allocator publishes grants and moves the domain's
+rail and divider to it through the regulator and clock generator handshakes. Voltage rises before
 frequency, and frequency falls before voltage. The unit is built with the
 parameter ``NumDomains`` (9 in ``pmc_top``, 2 for the proof), and domain d
 always drives rail d and divider d.
@@ -363,7 +363,13 @@ both ends of the range.
 
 Every update takes effect at the end of the cycle of its event. A rail
 request widens the range from the cycle in which it is queued, before it
-reaches the channel.
+reaches the channel. A matching regulator acknowledge at the ports in cycle
+a changes ``oppoint_o`` and SEQ_STATE from cycle a+1. A divider acknowledge
+changes only ``div_high``, which is not part of ``oppoint_o``. The known flag
+rises in cycle a+2 at the earliest, where a is the cycle of the later of the
+two acknowledges that settle the first point. pmc_pwe reads ``oppoint_i`` in
+the same cycle, so a value shown in cycle t counts for the interval that
+contains cycle t.
 
 ``vid_falling_o[d]`` is high from the first cycle in which a rail request is
 queued with a VID below ``vid_high`` (after any acknowledge of the same
@@ -371,13 +377,7 @@ cycle), and falls in the cycle after the matching acknowledge or a rail
 timeout (acknowledge or ready) of the domain, unless such a decrease is
 queued in that same cycle. After a matching acknowledge it also stays high if
 a request still queued, and not past its ready timeout, is below the
-acknowledged VID. Reset clears it. A matching regulator acknowledge at the ports in cycle
-a changes ``oppoint_o`` and SEQ_STATE from cycle a+1. A divider acknowledge
-changes only ``div_high``, which is not part of ``oppoint_o``. The known flag
-rises in cycle a+2 at the earliest, where a is the cycle of the later of the
-two acknowledges that settle the first point. pmc_pwe reads ``oppoint_i`` in
-the same cycle, so a value shown in cycle t counts for the interval that
-contains cycle t.
+acknowledged VID. Reset clears it.
 
 A request whose VID equals an end of the range leaves that end with the V
 squared or 1/V it already holds, which can come from an earlier row, from
@@ -605,11 +605,10 @@ by k-induction. The same proof covers ``ChannelVidValid``, the assertions of
 the store and the domains, and a set of invariants in the harness. Among the
 store's assertions is the table bus bound, 2J + 4 = 18 cycles with
 ``Entries`` = 4, together with the invariants on the engine state that carry
-it through the induction. The
-invariants tie the checker's table copies, rail range and divider bound to
-the RAM, the store and the domain state, so that the induction closes. They
-are assertions, proved together with the property, not assumptions. The
-results are listed below. Each task runs in under two minutes.
+it through the induction. The invariants tie the checker's table copies, rail
+range and divider bound to the RAM, the store and the domain state, so that
+the induction closes. They are assertions, proved together with the
+property, not assumptions. The results are listed below. Each task runs in under two minutes.
 
 .. list-table::
    :header-rows: 1
