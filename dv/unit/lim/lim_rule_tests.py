@@ -184,3 +184,100 @@ async def random_intervals_bit_exact(dut):
     LOG.info("%d estimates, %d passes, reasons %s", estimates, len(bench.passes), reasons)
     assert len(bench.passes) > 900
     assert {REASON_PL1, REASON_PL2, REASON_CURRENT} <= set(reasons)
+
+
+# =============================================================================
+# PL2 forecast binding
+# =============================================================================
+
+PL2_LIMIT_W = 120.0
+PL1_OPEN_W = 400.0
+DEMAND_W = 400.0
+
+
+def first_crossing(bench: RuleBench, cfg: Config) -> bool:
+    return bench.forecast > cfg.pl2 << FINE_POWER
+
+
+async def engage(bench: RuleBench, plant: Plant, label: str, limit_ticks: int = 2000) -> int:
+    """Ticks until the forecast first crosses the PL2 limit; checks that tick binds."""
+    cfg = bench.inputs.cfg
+    for count in range(limit_ticks):
+        plant.drive()
+        result = await bench.tick()
+        if first_crossing(bench, cfg):
+            average = bench.model.acc[1] >> 31
+            LOG.info("%s: forecast crossed %.1f W after %d ticks with the PL2 average at %.3f W, budget %.3f W, "
+                     "reason %d", label, cfg.pl2 / BUDGET_WATT, count + 1, average / 2.0 ** 17,
+                     result.budget / BUDGET_WATT, result.reason)
+            assert result.reason == REASON_PL2, f"{label}: reason {result.reason} on the crossing tick"
+            assert result.budget <= cfg.pl2, f"{label}: budget 0x{result.budget:X} above the PL2 limit on the crossing"
+            assert average <= cfg.pl2 << FINE_POWER, f"{label}: the average was already above the limit"
+            return count + 1
+        assert result.budget == max(cfg.max_budget, cfg.min_budget) and result.reason == REASON_NONE, \
+            f"{label}: budget 0x{result.budget:X} reason {result.reason} before the forecast crossed"
+    raise AssertionError(f"{label}: the forecast never crossed the limit")
+
+
+async def overshoot_after(bench: RuleBench, plant: Plant, ticks: int, label: str) -> float:
+    """Highest PL2 average over the following ticks, relative to the limit."""
+    limit = bench.inputs.cfg.pl2 / BUDGET_WATT
+    peak = 0.0
+    for _ in range(ticks):
+        plant.drive()
+        await bench.tick()
+        peak = max(peak, average_w(bench, 1))
+    overshoot = peak / limit - 1.0
+    LOG.info("%s: PL2 average peak %.4f W, overshoot %.3f %% (target 3: at most 2 %%)", label, peak, 100 * overshoot)
+    return overshoot
+
+
+@cocotb.test()
+async def forecast_binds_at_enable(dut):
+    """First engagement after enable: the PL2 loop binds when the forecast crosses, overshoot within target 3."""
+    cfg = loop_settings(PL1_OPEN_W, PL2_LIMIT_W)
+    bench = await enabled_bench(dut, cfg, check_every=False)
+    plant = Plant(bench, DEMAND_W)
+    await engage(bench, plant, "enable")
+    overshoot = await overshoot_after(bench, plant, 600, "enable")
+    assert overshoot <= TARGET3_OVERSHOOT, f"PL2 overshoot {100 * overshoot:.3f} % after enable"
+
+
+async def after_low_phase(dut, activity: float, low_ticks: int, label: str) -> None:
+    cfg = loop_settings(PL1_OPEN_W, PL2_LIMIT_W)
+    bench = await enabled_bench(dut, cfg, check_every=False)
+    plant = Plant(bench, DEMAND_W)
+    await engage(bench, plant, f"{label}, first engagement")
+    for _ in range(200):
+        plant.drive()
+        await bench.tick()
+
+    # low phase: the loops open again and the budget returns to the maximum
+    top = max(cfg.max_budget, cfg.min_budget)
+    opened = None
+    for count in range(low_ticks):
+        plant.drive(activity)
+        result = await bench.tick()
+        if opened is None and result.budget == top:
+            opened = count + 1
+    LOG.info("%s: low phase at activity %.2f, budget back at the maximum after %s ticks, PL2 average %.3f W",
+             label, activity, opened, average_w(bench, 1))
+    assert opened is not None and bench.model.out.budget == top and bench.model.out.reason == REASON_NONE, \
+        f"{label}: budget 0x{bench.model.out.budget:X} reason {bench.model.out.reason} after the low phase"
+
+    # burst at full demand
+    await engage(bench, plant, f"{label}, burst")
+    overshoot = await overshoot_after(bench, plant, 400, f"{label}, burst")
+    assert overshoot <= TARGET3_OVERSHOOT, f"{label}: PL2 overshoot {100 * overshoot:.3f} % after the burst"
+
+
+@cocotb.test()
+async def forecast_binds_after_idle(dut):
+    """A burst after idle: the loops reopen during idle and the forecast binds the burst."""
+    await after_low_phase(dut, 0.0, 300, "after idle")
+
+
+@cocotb.test()
+async def forecast_binds_on_burst(dut):
+    """A burst from light load below the limit binds on the forecast, overshoot within target 3."""
+    await after_low_phase(dut, 0.2, 400, "burst from light load")
