@@ -8,8 +8,8 @@ system request and, for a hot domain, its weighted share of B, and never
 below its floor. A tick pass publishes its budget and grants together when it
 completes, so the pair in force changes in one step. An alert pass first
 drops every grant to its floor and then raises the grants again. The unit
-also holds the active budget table and applies its commits. The number of domains is the parameter ``NumDomains`` (9 in
-``pmc_top``, 2 in the proof).
+also holds the active budget table and applies its commits. The number of
+domains is the parameter ``NumDomains`` (9 in ``pmc_top``, 2 in the proof).
 
 Cycle t below is a cycle of ``clk_i``, with the convention of the limiter
 section. Cycle s is a cycle in which ``budget_i.start`` and ``enable_i`` are
@@ -237,11 +237,13 @@ The following properties are concurrent assertions in every simulation:
 * ``floor_sum_o`` equals the sum of the active floors and is at most
   ``16'hFFFF``.
 
-The first property, with the invariants of the pass that it rests on, is also
-proved by the job ``dv/formal/bud_grants``, which ``make formal`` runs. The
-unit is built with ``NumDomains`` = 2, starts in reset and then takes every
-input freely, reset included. The bound is the published budget
-``budget_o``, not the budget of a running pass. The results are listed below.
+The grant sum, the drop rule and every other property above that needs no
+temporal operator are also proved by the job ``dv/formal/bud_grants``, which
+``make formal`` runs, together with the invariants of the pass that they rest
+on. The grant sum is bounded by the published budget ``budget_o``, not by the
+budget of a running pass. The unit is built with ``NumDomains`` = 2, starts
+in reset and then takes every input freely, reset included. The results are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +258,7 @@ input freely, reset included. The bound is the published budget
    * - cover
      - cover, smtbmc with Yices, depth 110
      - a published pass with two different grants above zero, and an alert
-       drop followed by the publication of its pass
+       drop followed by a publication
 
 The limiter keeps every requested budget at or above its effective minimum,
 which covers ``floor_sum_o``, and asserts it. The allocator does not rely on
