@@ -246,8 +246,8 @@ the register block turns into interrupt status bits, as listed below.
      - an accepted record counted a gap
    * - ``stale_event``
      - TLM_STALE
-     - a boundary b with V set set at least one stale flag that was clear
-       in cycle b (a = b)
+     - at a boundary b with V set, at least one stale flag went from clear
+       to set (a = b)
 
 Reset
 -----
