@@ -21,8 +21,8 @@ import regmap as R  # noqa: E402
 from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
 from pmc_model import INT  # noqa: E402
 from pmc_model.estimator import (  # noqa: E402
-    INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, VSQ_UNKNOWN, CappingInputModel, clamp, core_energy,
-    domain_result, reciprocal)
+    COPY_FIRST_FREE, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, VSQ_UNKNOWN, CappingInputModel, clamp,
+    copy_done_window, core_energy, domain_result, reciprocal)
 from pmc_model.allocator import BudgetEntry, water_fill  # noqa: E402
 from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
 from pmc_model.thermal import ThermalModel  # noqa: E402
@@ -41,14 +41,6 @@ TLM_GAP = 1 << INT["TLM_GAP"]
 TLM_STALE = 1 << INT["TLM_STALE"]
 TELEMETRY_BITS = TLM_ERROR | TLM_GAP | TLM_STALE
 COEF_DONE = 1 << INT["COEF_DONE"]
-
-# coefficient copy with the RAM port free, from the commit boundary
-COPY_FIRST_DONE = 51
-COPY_NEXT_DONE = 49
-
-# latest answers under any records and back-to-back table accesses
-COPY_FIRST_BOUND_TOP = 211
-COPY_NEXT_BOUND_TOP = 209
 
 # alert pin set inside cycle s - 3 starts its pass in s, which publishes in s + 100
 PASS_PUBLISH = 100
@@ -582,11 +574,10 @@ async def quiet_after_reset(harness: Harness, label: str, boundaries: int = 2) -
     await harness.write(R.PMC_GLB_INT_ENABLE, 0)
 
 
-async def check_done_times(harness: Harness, boundary: int, clusters: int, label: str,
-                           first: int = COPY_FIRST_DONE, spacing: int = COPY_NEXT_DONE) -> None:
-    """Poll COEF_DONE; a read set up in cycle s shows every answer given in s - 1 or earlier."""
-    answers = [boundary + first + spacing * index for index in range(clusters)]
-    await to_model_cycle(harness, boundary + first - 8)
+async def check_done_times(harness: Harness, boundary: int, clusters: int, label: str) -> None:
+    """Poll COEF_DONE with the port free; a read set up in cycle s shows every answer given before s."""
+    answers = [copy_done_window(boundary, index)[0] for index in range(clusters)]
+    await to_model_cycle(harness, answers[0] - 8)
     while True:
         completion = await harness.read(R.PMC_GLB_COEF_DONE)
         setup = harness.model_cycle(completion) - 1
@@ -636,11 +627,11 @@ async def cases_reset_in_coef_commit(dut):
     boundary, _ = await strobe(harness)
     harness.expect(boundary >= harness.model_cycle(written) + 1, "commit written after the boundary it waited for")
     await check_done_times(harness, boundary, 1, "before the reset")
-    await to_model_cycle(harness, boundary + COPY_FIRST_DONE + 20)
-    first = harness.cycle0 + boundary + COPY_FIRST_DONE + 2
+    await to_model_cycle(harness, boundary + COPY_FIRST_FREE + 20)
+    first = harness.cycle0 + boundary + COPY_FIRST_FREE + 2
     harness.expect(irq.values.get(first - 1) == 0 and irq.values.get(first) == 1,
                    f"first done: irq_o {irq.values.get(first - 1)}, {irq.values.get(first)} in cycles "
-                   f"b+{COPY_FIRST_DONE + 1}, b+{COPY_FIRST_DONE + 2}, expected 0, 1")
+                   f"b+{COPY_FIRST_FREE + 1}, b+{COPY_FIRST_FREE + 2}, expected 0, 1")
     await harness.reset_assert()
     word = 128 * 1 + 37
     value = 0xBEEF
@@ -668,10 +659,10 @@ async def cases_reset_in_coef_commit(dut):
     await harness.commit_coefficients([0, 1])
     boundary, _ = await strobe(harness)
     await check_done_times(harness, boundary, 2, "after the reset")
-    first = harness.cycle0 + boundary + COPY_FIRST_DONE + 2
+    first = harness.cycle0 + boundary + COPY_FIRST_FREE + 2
     harness.expect(irq.values.get(first - 1) == 0 and irq.values.get(first) == 1,
                    f"done after the reset: irq_o {irq.values.get(first - 1)}, {irq.values.get(first)} "
-                   f"in b+{COPY_FIRST_DONE + 1}, b+{COPY_FIRST_DONE + 2}, expected 0, 1")
+                   f"in b+{COPY_FIRST_FREE + 1}, b+{COPY_FIRST_FREE + 2}, expected 0, 1")
     valid = (await harness.read(R.PMC_GLB_TABLE_VALID)).rdata
     harness.expect(valid == 0x3 << R.PMC_VALID_COEF_LSB, f"TABLE_VALID 0x{valid:X}, expected clusters 0 and 1")
 
@@ -1200,7 +1191,7 @@ async def cases_copy_bound_under_table_traffic(dut):
         return False, R.PMC_TBL_COEF_BASE + 4 * word, 0
     burst = Burst(env, next_access)
     burst_task = cocotb.start_soon(burst.run())
-    last_bound = boundary + COPY_FIRST_BOUND_TOP + COPY_NEXT_BOUND_TOP * (len(committed) - 1)
+    last_bound = copy_done_window(boundary, len(committed) - 1)[1]
     while env.cycle - harness.cycle0 < last_bound + 40:
         await env.cycles(50)
         env.watchdog.kick()
@@ -1222,8 +1213,7 @@ async def cases_copy_bound_under_table_traffic(dut):
             counts["done"] += 1
             setup = done.cycle - harness.cycle0 - 1
             for index, cluster in enumerate(committed):
-                earliest = boundary + COPY_FIRST_DONE + COPY_NEXT_DONE * index
-                latest = boundary + COPY_FIRST_BOUND_TOP + COPY_NEXT_BOUND_TOP * index
+                earliest, latest = copy_done_window(boundary, index)
                 bit = done.rdata >> cluster & 1
                 if bit and cluster not in answers:
                     answers[cluster] = setup - boundary
@@ -1494,6 +1484,7 @@ async def cases_errors_commit_refusals(dut):
             await apb_write(env, R.PMC_BUD_FLOOR(domain), value)
         await apb_write(env, R.PMC_GLB_INT_STATUS, MASK32)
         await apb_write(env, R.PMC_GLB_TBL_REFUSED, MASK32)
+        await apb_write(env, R.PMC_GLB_TBL_DONE, MASK32)
         refused, rise, written = await commit_and_watch(env, irq, R.PMC_GLB_TBL_COMMIT, R.PMC_TBL_BUDGET,
                                                         R.PMC_GLB_TBL_REFUSED, 3_000)
         boundary = strobes.first(1, written + 1)
@@ -1510,8 +1501,8 @@ async def cases_errors_commit_refusals(dut):
         if boundary is None or rise != boundary + 3:
             problems.append(f"{label}: irq_o rose in {rise}, answer expected in b+1 of the boundary {boundary}, "
                             "irq_o in b+3")
-        if not status & TBL_REFUSED or pending & R.PMC_TBL_BUDGET:
-            problems.append(f"{label}: INT_STATUS 0x{status:X}, TBL_COMMIT 0x{pending:X}")
+        if not status & TBL_REFUSED or pending & R.PMC_TBL_BUDGET or done:
+            problems.append(f"{label}: INT_STATUS 0x{status:X}, TBL_COMMIT 0x{pending:X}, TBL_DONE 0x{done:X}")
         if kept != floor_sum or not valid & R.PMC_VALID_BUDGET:
             problems.append(f"{label}: BUD_FLOOR_SUM 0x{kept:X}, TABLE_VALID 0x{valid:X}, the old table must stay")
         # the shadow is open again
@@ -1521,7 +1512,6 @@ async def cases_errors_commit_refusals(dut):
         for domain in range(NUM_DOMAINS):
             await apb_write(env, R.PMC_BUD_CAP(domain), 0x400)
             await apb_write(env, R.PMC_BUD_FLOOR(domain), 0x40)
-        del done
 
     # a P-state table with a VID above 150 in its last entry
     await apb_write(env, R.PMC_GLB_INT_ENABLE, PST_REFUSED)

@@ -37,6 +37,8 @@ LEAK_SCALE_UNITY  = 0x1000
 
 # a reset this soon after a bank flip may cut the background copy; the last
 # of eight clusters committed at one boundary answers by b + 211 + 209 * 7
+COPY_FIRST_FREE   = 51
+COPY_NEXT_FREE    = 49
 COPY_FIRST_BOUND  = 211
 COPY_NEXT_BOUND   = 209
 COPY_WINDOW       = COPY_FIRST_BOUND + COPY_NEXT_BOUND * (NUM_CLUSTERS - 1)
@@ -44,6 +46,17 @@ COPY_WINDOW       = COPY_FIRST_BOUND + COPY_NEXT_BOUND * (NUM_CLUSTERS - 1)
 POWER_MAX         = (1 << 52) - 1
 ENERGY_BITS       = 64
 NUMBER_MODULO     = 256
+
+def copy_done_window(boundary: int, rank: int) -> tuple[int, int]:
+    """Earliest and latest done answer of the rank-th cluster committed at a boundary.
+
+    The earliest is the answer with the RAM port free, the latest the stated
+    bound under any records and back-to-back table accesses.
+    """
+    earliest = boundary + COPY_FIRST_FREE + COPY_NEXT_FREE * rank
+    latest = boundary + COPY_FIRST_BOUND + COPY_NEXT_BOUND * rank
+    return earliest, latest
+
 
 def reciprocal(length: int) -> int:
     return RECIP_NUMERATOR // length
