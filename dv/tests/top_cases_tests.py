@@ -392,6 +392,8 @@ async def cases_interval_wrap_gap(dut):
             if core == steady or step == 0 or step > silences[core]:
                 harness.env.telemetry.send_nowait(core, number, deltas_for(core, step))
         await harness.env.telemetry.idle()
+        # cleared every interval, so a repeated event would raise irq_o again
+        await harness.write(R.PMC_GLB_INT_STATUS, MASK32)
         harness.advance()
         if step % 16 == 0:
             harness.env.watchdog.kick()
@@ -406,6 +408,7 @@ async def cases_interval_wrap_gap(dut):
     gap_cores = sorted({record.core for cycle, outcome, record in harness.model.outcomes
                         if outcome == "accepted" and cycle in harness.model.gaps})
     harness.expect(gap_cores == [9, 10], f"model counts gaps for cores {gap_cores}")
+    LOG.info("stale events in model cycles %s, gaps in %s", harness.model.stale_boundaries, harness.model.gaps)
     harness.finish()
 
 
