@@ -1690,3 +1690,76 @@ async def cases_errors_timeouts(dut):
         problems.append(f"SEQ_ERROR 0x{error:X} after every clear")
     env.finish()
     assert not problems, "; ".join(problems)
+
+
+PST_FAILED = 1 << INT["PST_FAILED"]
+STATE_KNOWN = R.PMC_SEQ_STATE_KNOWN
+STATE_BUSY = R.PMC_SEQ_STATE_BUSY
+
+
+@cocotb.test()
+async def cases_errors_commit_failed(dut):
+    """A P-state commit whose rail raise times out fails: status, interrupt, old table in force, shadow open."""
+    env = TopEnv(dut, TopConfig(watchdog_cycles=40_000))
+    await env.start()
+    irq = env.trace("irq_o")
+    problems = []
+    await apb_write(env, R.PMC_PWE_INTERVAL, SHORT)
+    await apb_write(env, R.PMC_SEQ_ACK_TIMEOUT, TIMEOUT)
+    await commit_domain(env, 0)
+    await apb_write(env, R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+
+    # the first tick selects entry 0 and the point becomes known there
+    start = env.cycle
+    while True:
+        state = await apb_read(env, R.PMC_SEQ_STATE(0))
+        if state & STATE_KNOWN and not state & STATE_BUSY:
+            break
+        if env.cycle - start > 6_000:
+            raise AssertionError(f"domain 0 never settled, SEQ_STATE 0x{state:08X}")
+        await env.cycles(20)
+    old_vid = pstate_rows()[0][0] & 0xFF
+
+    # every VID three codes higher, so the commit must raise the rail before its flip
+    env.regulator.withhold_ack.add(0)
+    rail = env.regulator.rails[0]
+    mark = len(rail.requests)
+    for entry, (word0, word1) in enumerate(pstate_rows()):
+        await apb_write(env, R.PMC_PSTATE_W0(0, entry), word0 + 3)
+    for offset in (R.PMC_GLB_INT_STATUS, R.PMC_GLB_PST_DONE, R.PMC_GLB_PST_FAILED):
+        await apb_write(env, offset, MASK32)
+    await apb_write(env, R.PMC_GLB_INT_ENABLE, PST_FAILED)
+    failed, rise, written = await commit_and_watch(env, irq, R.PMC_GLB_PST_COMMIT, 1, R.PMC_GLB_PST_FAILED, 3_000)
+    accepted = rail.requests[mark][0] if len(rail.requests) > mark else None
+    done = await apb_read(env, R.PMC_GLB_PST_DONE)
+    status = await apb_read(env, R.PMC_GLB_INT_STATUS)
+    valid = await apb_read(env, R.PMC_GLB_TABLE_VALID)
+    error = await apb_read(env, R.PMC_SEQ_ERROR)
+    LOG.info("failed commit: written in %d, rail raise accepted in %s, PST_FAILED %s, irq_o rose in %s", written,
+             accepted, failed, rise)
+    if failed != 1 or done or not status & PST_FAILED:
+        problems.append(f"PST_FAILED {failed}, PST_DONE 0x{done:X}, INT_STATUS 0x{status:X}")
+    if accepted is None or rise is None or rise < accepted + TIMEOUT + 3:
+        problems.append(f"irq_o rose in {rise}, the raise accepted in {accepted} times out in {TIMEOUT} cycles")
+    if not valid & 1 or error != 1 << ERROR_ACK:
+        problems.append(f"TABLE_VALID 0x{valid:X}, SEQ_ERROR 0x{error:X} after the failed commit")
+    reopened = await env.apb.write(R.PMC_PSTATE_W0(0, 0), pstate_rows()[0][0])
+    if reopened.error:
+        problems.append("shadow write refused after the failed commit")
+
+    # after the clear the domain goes back to the old table's entry 0
+    env.regulator.withhold_ack.clear()
+    await apb_write(env, R.PMC_SEQ_ERROR, MASK32)
+    start = env.cycle
+    while True:
+        state = await apb_read(env, R.PMC_SEQ_STATE(0))
+        if not state & STATE_BUSY and state >> 16 & 0xFF == state >> 24 & 0xFF:
+            break
+        if env.cycle - start > 3_000:
+            break
+        await env.cycles(20)
+    LOG.info("after the clear: SEQ_STATE 0x%08X", state)
+    if state >> 16 & 0xFF != old_vid or state >> 24 & 0xFF != old_vid:
+        problems.append(f"SEQ_STATE 0x{state:08X} after the clear, expected the old table's VID {old_vid}")
+    env.finish()
+    assert not problems, "; ".join(problems)
