@@ -157,6 +157,9 @@
 #define PMC_FRAC_LSB              0
 #define PMC_SHIFT_LSB             16
 
+/* LIM_PL2_ALPHA bits 24:21 hold the PL2 forecast dead time in intervals,    */
+/* 3 after reset, so the register resets to 0x608000                         */
+
 #define PMC_REASON_NONE           0u
 #define PMC_REASON_PL1            1u
 #define PMC_REASON_PL2            2u

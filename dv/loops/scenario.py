@@ -1,5 +1,5 @@
 # =============================================================================
-# scenario.py : held-limit and step runs of the limit loops
+# scenario.py : unit-level target 3 runs of the limit loops
 # =============================================================================
 
 from __future__ import annotations
@@ -21,14 +21,17 @@ def code_value(code: tuple[int, int]) -> float:
     return code[0] / 65536.0 / 2.0 ** code[1]
 
 
-PL1_ALPHA = (0x8000, 8)        # 2^-9, window of 512 intervals
-PL2_ALPHA = (0x8000, 4)        # 2^-5, window of 32 intervals
-PL1_KP = (0x8000, 0)           # 0.5 W per W
-PL1_KI = (0x8000, 3)           # 2^-4 W per W and tick
-PL2_KP = (0xFFFF, 0)           # 1 W per W
-PL2_KI = (0xC000, 4)           # 3 x 2^-6 W per W and tick
-THERMAL_KP = (0x8000, 2)
-THERMAL_KI = (0x8000, 6)
+# A power gain code of one means 1024 W per W
+POWER_GAIN = 1024.0
+PL1_ALPHA = (0x8000, 11)       # 2^-12, window of 4,096 intervals
+PL2_ALPHA = (0x8000, 9)        # 2^-10, window of 1,024 intervals
+PL2_LEAD = 3                   # forecast dead time, intervals
+PL1_KP = (0x4000, 0)           # 256 W per W
+PL1_KI = (0x8000, 9)           # 1 W per W and tick
+PL2_KP = (0x4000, 0)           # 256 W per W
+PL2_KI = (0x8000, 5)           # 16 W per W and tick
+THERMAL_KP = (0x8000, 2)       # 1 W per degC
+THERMAL_KI = (0x8000, 6)       # 0.0625 W per degC and tick
 TEMP_LIMIT_C = 95.0
 MIN_BUDGET_W = 5.0
 
@@ -41,19 +44,29 @@ REQUEST = ENTRIES - 1
 # ---- Run lengths, in intervals -----------------------------------------------------
 
 WINDOW_PL1 = round(1.0 / code_value(PL1_ALPHA))
+WINDOW_PL2 = round(1.0 / code_value(PL2_ALPHA))
 SETTLE_WINDOWS = 6
 SETTLE = SETTLE_WINDOWS * WINDOW_PL1
-MEASURE = 4 * WINDOW_PL1
+MEASURE = WINDOW_PL1
 THERMAL_TAU = 400.0
-WORKLOAD_LEVEL = 1.2           # activity over the nominal column's reference
+WORKLOAD_LEVEL = 1.2           # activity over the nominal column's reference, full activity
+HALF_LEVEL = 0.6
+IDLE_LEVEL = 0.1
+INTERVAL_NOISE = 0.05          # white activity noise per domain and interval
+PHASE = 2 * WINDOW_PL2         # length of each idle, burst and step phase
 PIPELINE = 2                   # the estimate of interval m is published in interval m + 2
+
+# Activity schedule of a held-limit run after its settled part: idle, burst, half, full, half
+PHASES = (("idle", IDLE_LEVEL), ("burst", WORKLOAD_LEVEL), ("half", HALF_LEVEL),
+          ("half to full", WORKLOAD_LEVEL), ("full to half", HALF_LEVEL))
+HELD_RUN = SETTLE + MEASURE + PHASE * len(PHASES)
 
 TARGET_PL1_PERCENT = 1.0
 TARGET_PL2_PERCENT = 2.0
 POINTS_PERCENT = (5, 10, 25, 50, 75, 100)
 STEP_PERCENT = (50, 5)
 STEP_LEAD = 2 * WINDOW_PL1
-STEP_HOLD = SETTLE + 2 * WINDOW_PL1
+STEP_HOLD = SETTLE + MEASURE
 
 
 def limit_code(percent: float) -> int:
@@ -82,12 +95,12 @@ class Trace:
 class LoopRun:
     """Plant side of one run, shared by the float and the RTL loops."""
 
-    def __init__(self, seed: int, level: float = WORKLOAD_LEVEL) -> None:
+    def __init__(self, seed: int, level: float = WORKLOAD_LEVEL, noise: float = INTERVAL_NOISE) -> None:
         self.tables = plant.build_tables()
         self.nominal = np.array([t.nominal for t in self.tables])
         self.vinv = np.array([np.round(2.0 ** 14 / t.volts).astype(np.int64) for t in self.tables])
         self.rng = np.random.default_rng(seed)
-        self.activity = plant.ActivityPlant(self.tables, self.rng, level)
+        self.activity = plant.ActivityPlant(self.tables, self.rng, level, noise_sigma=noise)
         self.thermal = plant.ThermalPlant(THERMAL_TAU)
         self.entries = np.zeros(DOMAINS, dtype=np.int64)
         self.pending: list[Estimate] = []
@@ -115,6 +128,15 @@ class LoopRun:
     def demand(self) -> np.ndarray:
         return self.nominal[:, REQUEST]
 
+    def set_level(self, level: float) -> None:
+        self.activity.level[:] = level
+
+
+def schedule() -> dict[int, tuple[str, float]]:
+    """Interval at which each phase of a held-limit run starts."""
+    start = SETTLE + MEASURE
+    return {start + PHASE * k: phase for k, phase in enumerate(PHASES)}
+
 
 # ---- Measurement ---------------------------------------------------------------------
 
@@ -125,54 +147,54 @@ class Result:
     limit_w: float
     settled_error: float       # signed worst deviation of the long-window power, % of limit
     settled_mean: float        # mean deviation over the settled run, % of limit
-    overshoot: float           # worst excess of the short-window power, % of limit
-    engaged: int               # first interval of the overshoot measurement
-    startup_peak: float        # excess of the short-window power before engagement, % of limit
+    overshoot: float           # worst excess of the short-window power from enable on, % of limit
     settled_overshoot: float   # worst excess of the short-window power over the settled run
+    phases: dict[str, float] = field(default_factory=dict)   # worst excess in each later phase
 
     def line(self) -> str:
-        return (f"target3: PL1 {self.percent:g}% settled error {self.settled_error:+.2f} %, "
-                f"PL2 overshoot {self.overshoot:.2f} % (make target3)")
+        steps = ", ".join(f"{name} {value:.2f} %" for name, value in self.phases.items())
+        text = (f"target3 (unit level): PL1 {self.percent:g}% settled error {self.settled_error:+.2f} %, "
+                f"PL2 overshoot {self.overshoot:.2f} % from enable")
+        return text + (f", in phases {steps}" if steps else "")
+
+    @property
+    def worst_overshoot(self) -> float:
+        return max([self.overshoot, *self.phases.values()])
 
     @property
     def met(self) -> bool:
-        return abs(self.settled_error) <= TARGET_PL1_PERCENT and self.overshoot <= TARGET_PL2_PERCENT
+        return abs(self.settled_error) <= TARGET_PL1_PERCENT and self.worst_overshoot <= TARGET_PL2_PERCENT
 
     @property
     def settled(self) -> bool:
         return abs(self.settled_error) <= TARGET_PL1_PERCENT and self.settled_overshoot <= TARGET_PL2_PERCENT
 
 
-def measure(percent: float, trace: Trace, start: int = 0, settle: int = SETTLE, end: int | None = None) -> Result:
+def measure(percent: float, trace: Trace, start: int = 0, settle: int = SETTLE, end: int | None = None,
+            phases: dict[int, tuple[str, float]] | None = None) -> Result:
     """Long- and short-window power of the plant's own power trace.
 
     The limit is held from interval start to end. Settling is judged from
-    start + settle on. The overshoot is taken from the first interval at which
-    the short-window power is at or below the limit while the allocator has
-    published a budget below the maximum since start, so the open-loop rise
-    after enable is left out but every later excursion counts.
+    start + settle to end, and the overshoot over the whole run from start,
+    including the first engagement. Each phase of the schedule gets its own
+    worst excess, from its first interval to the next phase.
     """
     limit = limit_code(percent) * BUDGET_LSB_W
     power = np.asarray(trace.power_w)
-    end = power.size if end is None else end
-    long_window = plant.ewma(power, code_value(PL1_ALPHA))[:end]
-    short_window = plant.ewma(power, code_value(PL2_ALPHA))[:end]
+    long_window = plant.ewma(power, code_value(PL1_ALPHA))
+    short_window = plant.ewma(power, code_value(PL2_ALPHA))
+    phases = phases or {}
+    first_phase = min(phases, default=power.size)
+    end = min(power.size if end is None else end, first_phase)
 
-    deviation = 100.0 * (long_window[start + settle:] - limit) / limit
+    deviation = 100.0 * (long_window[start + settle:end] - limit) / limit
     worst = float(deviation[np.argmax(np.abs(deviation))])
-
-    bound = np.asarray(trace.budget_w[:end]) < MAX_BUDGET_W
-    bound[:start] = False
-    bound = np.maximum.accumulate(bound)
-    ready = np.nonzero(bound & (short_window <= limit))[0]
-    ready = ready[ready >= start]
-    if ready.size == 0 or ready[0] >= start + settle:
-        raise AssertionError(f"{percent:g}%: the loops did not engage within the settling time")
-    engaged = int(ready[0])
-    overshoot = 100.0 * (float(short_window[engaged:].max()) - limit) / limit
-    startup = 100.0 * (float(short_window[start:engaged + 1].max()) - limit) / limit
-    settled = 100.0 * (float(short_window[start + settle:].max()) - limit) / limit
-    return Result(percent, limit, worst, float(deviation.mean()), overshoot, engaged, startup, settled)
+    excess = 100.0 * (short_window - limit) / limit
+    overshoot = float(excess[start:end].max())
+    settled = float(excess[start + settle:end].max())
+    bounds = sorted(phases) + [power.size]
+    worst_phase = {phases[a][0]: float(excess[a:b].max()) for a, b in zip(bounds, bounds[1:])}
+    return Result(percent, limit, worst, float(deviation.mean()), overshoot, settled, worst_phase)
 
 
 # ---- Float loop -------------------------------------------------------------------------
@@ -183,23 +205,27 @@ def float_limiter(limits: list[float]):
     sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "lim"))
     from loop_model import THERMAL_W_PER_C, FloatLimiter, LoopGains
 
-    gains = [LoopGains(code_value(PL1_KP), code_value(PL1_KI)), LoopGains(code_value(PL2_KP), code_value(PL2_KI)),
-             LoopGains(0.0, 0.0), LoopGains(code_value(THERMAL_KP), code_value(THERMAL_KI))]
+    def power_gain(kp: tuple[int, int], ki: tuple[int, int]) -> LoopGains:
+        return LoopGains(POWER_GAIN * code_value(kp), POWER_GAIN * code_value(ki))
+
+    gains = [power_gain(PL1_KP, PL1_KI), power_gain(PL2_KP, PL2_KI), LoopGains(0.0, 0.0),
+             LoopGains(code_value(THERMAL_KP), code_value(THERMAL_KI))]
     limiter = FloatLimiter((code_value(PL1_ALPHA), code_value(PL2_ALPHA)), gains,
-                           min_w=max(MIN_BUDGET_W, DOMAINS * FLOOR * BUDGET_LSB_W))
+                           min_w=max(MIN_BUDGET_W, DOMAINS * FLOOR * BUDGET_LSB_W), lead=PL2_LEAD)
 
     def tick(estimate: Estimate) -> float:
-        averages = limiter.average_power(estimate.package_w)
-        errors = np.array([limits[0] - averages[0], limits[1] - averages[1], 0.0,
+        limiter.average_power(estimate.package_w)
+        errors = np.array([*limiter.power_errors(limits[0], limits[1]), 0.0,
                            THERMAL_W_PER_C * (TEMP_LIMIT_C - estimate.hottest_c)])
-        return limiter.tick(errors)
+        return limiter.tick(errors, limits_w=(limits[0], limits[1]))
 
     return tick
 
 
-def run_float(percent: float, seed: int = 1, intervals: int = SETTLE + MEASURE,
-              pl2_percent: float | None = None, steps: dict[int, float] | None = None) -> LoopRun:
-    run = LoopRun(seed)
+def run_float(percent: float, seed: int = 1, intervals: int = HELD_RUN, pl2_percent: float | None = None,
+              steps: dict[int, float] | None = None, levels: dict[int, tuple[str, float]] | None = None,
+              noise: float = INTERVAL_NOISE) -> LoopRun:
+    run = LoopRun(seed, noise=noise)
     pl1_w = limit_code(percent) * BUDGET_LSB_W
     pl2_w = limit_code(percent if pl2_percent is None else pl2_percent) * BUDGET_LSB_W
     limits = [pl1_w, pl2_w]
@@ -211,6 +237,8 @@ def run_float(percent: float, seed: int = 1, intervals: int = SETTLE + MEASURE,
     for k in range(intervals):
         if steps and k in steps:
             limits[:] = [limit_code(steps[k]) * BUDGET_LSB_W] * 2
+        if levels and k in levels:
+            run.set_level(levels[k][1])
         estimate = run.interval()
         if estimate is not None:
             budget = tick(estimate)

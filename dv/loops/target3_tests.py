@@ -1,5 +1,5 @@
 # =============================================================================
-# target3_tests.py : limiter and allocator RTL closed on the plants
+# target3_tests.py : unit-level target 3, limiter and allocator RTL on the plants
 # =============================================================================
 
 from __future__ import annotations
@@ -17,7 +17,7 @@ import bud_model
 import plant
 import scenario
 from lim_chain_tests import pack_table
-from lim_model import DOMAINS, REASON_NONE, Config, Gain, Inputs, LimModel
+from lim_model import DOMAINS, REASON_NONE, Config, Gain, Inputs
 from lim_tests import pack_cfg, pack_estimate, pack_thermal
 from scenario import BUDGET_LSB_W, LoopRun
 
@@ -39,6 +39,7 @@ def register_config(pl1_w: float, pl2_w: float) -> Config:
     cfg.alert_level = cfg.min_budget
     cfg.max_budget = round(plant.MAX_BUDGET_W / BUDGET_LSB_W)
     cfg.pl1_alpha, cfg.pl2_alpha = Gain(*scenario.PL1_ALPHA), Gain(*scenario.PL2_ALPHA)
+    cfg.pl2_lead = scenario.PL2_LEAD
     cfg.kp = [Gain(*scenario.PL1_KP), Gain(*scenario.PL2_KP), Gain(), Gain(*scenario.THERMAL_KP)]
     cfg.ki = [Gain(*scenario.PL1_KI), Gain(*scenario.PL2_KI), Gain(), Gain(*scenario.THERMAL_KI)]
     return cfg
@@ -52,95 +53,71 @@ def budget_table() -> list[bud_model.Entry]:
 
 
 class LoopBench:
-    """Drives the chain once per interval and steps the cycle models alongside."""
+    """Drives the chain once per interval and closes the loop on its grants.
+
+    The chain's bit-exact behaviour is checked by the unit benches. Here the
+    plant reads the allocator's grants, and every interval checks the grants
+    against the published budget, the request against its bounds and the
+    published averages against float64 ones.
+    """
 
     def __init__(self, dut, run: LoopRun) -> None:
         self.dut = dut
         self.run = run
-        self.lim = LimModel()
-        self.bud = bud_model.BudModel(DOMAINS)
-        self.demand = [int(v) for v in run.demand()]
-        self.table = budget_table()
         self.li = Inputs()
-        self.bi = bud_model.Inputs(table=self.table, demand=self.demand, hot=[False] * DOMAINS)
+        self.table = budget_table()
+        self.demand = [int(v) for v in run.demand()]
         self.cycle = 0
         self.averages_w = np.zeros(2)
         self.alphas = np.array([scenario.code_value(scenario.PL1_ALPHA), scenario.code_value(scenario.PL2_ALPHA)])
         self.budgets: list[int] = []
         self.reasons: list[int] = []
+        self.started = False
 
     async def start(self, cfg: Config) -> None:
         dut = self.dut
         self.li.cfg = cfg
         dut.rst_ni.value = 0
-        self.drive()
-        dut.thermal_i.value = 0
+        self.drive(commit=False)
         for _ in range(3):
             await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
 
         # budget table commit at a tick boundary, then enable
-        self.bi.boundary = self.bi.tick = self.bi.commit = True
+        self.drive(commit=True)
         await self.cycles(1)
-        self.bi.boundary = self.bi.tick = self.bi.commit = False
-        await self.cycles(2)
-        assert self.bud.out.floor_sum == DOMAINS * scenario.FLOOR
+        self.drive(commit=False)
+        await self.cycles(4)
+        assert int(dut.floor_sum_o.value) == DOMAINS * scenario.FLOOR, "budget table not committed"
         self.li.enable = True
+        self.drive()
         await self.cycles(4)
 
-    def drive(self) -> None:
-        dut, li, bi = self.dut, self.li, self.bi
+    def drive(self, commit: bool = False) -> None:
+        dut, li = self.dut, self.li
         dut.enable_i.value = int(li.enable)
         dut.cfg_i.value = pack_cfg(li.cfg)
         dut.estimate_i.value = pack_estimate(li)
         dut.thermal_i.value = pack_thermal(li)
         dut.alert_i.value = 0
-        dut.timebase_i.value = (int(bi.boundary) << 10) | (int(bi.tick) << 9)
-        dut.demand_i.value = sum(v << (16 * d) for d, v in enumerate(bi.demand))
-        dut.table_i.value = pack_table(bi.table)
-        dut.commit_i.value = int(bi.commit)
-
-    def step_models(self) -> None:
-        lo = self.lim.out
-        self.bi.enable = self.li.enable
-        self.bi.start, self.bi.alert, self.bi.budget = lo.start, lo.alert, lo.budget
-        self.li.floor_sum = self.bud.out.floor_sum
-        self.lim.step(self.li)
-        self.bud.step(self.bi)
-
-    def idle(self) -> bool:
-        lo, bo = self.lim.out, self.bud.out
-        return (self.lim.run_age is None and self.bud.publish_in == 0 and not (lo.start or lo.alert_event
-                or lo.floor_event or bo.valid or bo.drop or bo.done or bo.refused))
+        dut.vid_falling_i.value = 0
+        dut.timebase_i.value = (int(commit) << 10) | (int(commit) << 9)
+        dut.demand_i.value = sum(v << (16 * d) for d, v in enumerate(self.demand))
+        dut.table_i.value = pack_table(self.table)
+        dut.commit_i.value = int(commit)
 
     async def cycles(self, count: int) -> None:
-        """Hold the inputs for count cycles, then compare the chain with the models.
-
-        The models stop stepping once both are idle with no pulse pending,
-        because further cycles with unchanged inputs leave them unchanged.
-        """
-        self.drive()
-        for index in range(count):
-            self.step_models()
-            if index >= 2 and self.idle():
-                break
         # one timer instead of an edge trigger per cycle, landing on a falling edge
         await Timer(count * PERIOD_PS, unit="ps")
         self.cycle += count
-        self.check()
 
-    def check(self) -> None:
-        dut, lo, bo = self.dut, self.lim.out, self.bud.out
+    def read(self) -> dict:
+        dut = self.dut
         request = int(dut.budget_req_o.value)
         status = int(dut.status_o.value)
         grants = [(int(dut.grant_o.value) >> (16 * d)) & MASK16 for d in range(DOMAINS)]
-        got = dict(request=request >> 3 & MASK16, reason=request & 7, pl1=status >> 34 & MASK16,
-                   pl2=status >> 18 & MASK16, budget=int(dut.budget_o.value), grants=grants,
-                   floor_sum=int(dut.floor_sum_o.value))
-        want = dict(request=lo.budget, reason=lo.reason, pl1=lo.pl1_average, pl2=lo.pl2_average,
-                    budget=bo.budget, grants=bo.grants, floor_sum=bo.floor_sum)
-        assert got == want, f"cycle {self.cycle}: chain {got}, model {want}"
-        assert sum(grants) <= got["budget"], f"cycle {self.cycle}: grants above the budget"
+        return dict(request=request >> 3 & MASK16, reason=request & 7, pl1=status >> 34 & MASK16,
+                    pl2=status >> 18 & MASK16, budget=int(dut.budget_o.value), grants=grants)
 
     async def interval(self) -> None:
         """One estimation interval: plant, estimate, tick pass, selection."""
@@ -152,27 +129,33 @@ class LoopBench:
             self.li.vinv = [int(v) for v in estimate.vinv]
             self.li.hottest = round(estimate.hottest_c * 8) & 0xFFF
             self.li.valid = self.li.tick = True
+            self.drive()
             await self.cycles(1)
             self.li.valid = self.li.tick = False
+            self.drive()
             await self.cycles(INTERVAL - 1)
             self.check_averages(self.li.package_power * 2.0 ** -40)
+            self.started = True
         else:
             await self.cycles(INTERVAL)
+
+        got = self.read()
+        assert sum(got["grants"]) <= got["budget"], f"cycle {self.cycle}: grants above the budget"
         # no pass has run before the first estimate, so nothing is bound yet
-        budget_w = plant.MAX_BUDGET_W
-        if estimate is not None or self.budgets:
-            budget_w = self.bud.out.budget * BUDGET_LSB_W
-        self.run.apply_grants(np.array(self.bud.out.grants), budget_w)
-        if estimate is not None or self.budgets:
+        budget_w = got["budget"] * BUDGET_LSB_W if self.started else plant.MAX_BUDGET_W
+        grants = np.array(got["grants"]) if self.started else np.array(self.demand)
+        self.run.apply_grants(grants, budget_w)
+        if self.started:
             cfg = self.li.cfg
-            assert cfg.min_budget <= self.lim.out.budget <= cfg.max_budget, f"cycle {self.cycle}: budget out of range"
-            self.budgets.append(self.lim.out.budget)
-            self.reasons.append(self.lim.out.reason)
+            assert cfg.min_budget <= got["request"] <= cfg.max_budget, f"cycle {self.cycle}: budget out of range"
+            self.budgets.append(got["request"])
+            self.reasons.append(got["reason"])
 
     def check_averages(self, power_w: float) -> None:
         """Published averages against float64 ones, which they may trail by one LSB."""
         self.averages_w += self.alphas * (power_w - self.averages_w)
-        published = np.array([self.lim.out.pl1_average, self.lim.out.pl2_average]) * BUDGET_LSB_W
+        got = self.read()
+        published = np.array([got["pl1"], got["pl2"]]) * BUDGET_LSB_W
         lag = self.averages_w - published
         assert np.all(lag > -1e-6) and np.all(lag < BUDGET_LSB_W + 1e-6), \
             f"cycle {self.cycle}: averages {published}, float {self.averages_w}"
@@ -193,20 +176,24 @@ def save(name: str, record: dict) -> None:
 
 
 async def held_limit(dut, percent: float) -> scenario.Result:
+    """Enable at full activity with interval noise, settle, then idle, burst and activity steps."""
     limit_w = scenario.limit_code(percent) * BUDGET_LSB_W
     run = LoopRun(SEED * 1000 + int(percent))
     bench = LoopBench(dut, run)
     await bench.start(register_config(limit_w, limit_w))
-    for _ in range(scenario.SETTLE + scenario.MEASURE):
+    phases = scenario.schedule()
+    for index in range(scenario.HELD_RUN):
+        if index in phases:
+            run.set_level(phases[index][1])
         await bench.interval()
-    result = scenario.measure(percent, run.trace)
-    dut._log.info("%s (engaged at interval %d, startup peak %+.1f %%, mean error %+.2f %%, "
-                  "hottest %.1f C)", result.line(), result.engaged, result.startup_peak,
-                  result.settled_mean, max(run.trace.hottest_c))
+    result = scenario.measure(percent, run.trace, phases=phases)
+    settled = slice(scenario.SETTLE, scenario.SETTLE + scenario.MEASURE)
+    dut._log.info("%s (mean error %+.2f %%, hottest %.1f C)", result.line(), result.settled_mean,
+                  max(run.trace.hottest_c))
     save(f"held_{percent:g}", dict(result.__dict__, line=result.line(), met=result.met))
 
     # the loops must be the reason the power is held, not the plant
-    assert any(r != REASON_NONE for r in bench.reasons[-scenario.MEASURE:])
+    assert any(r != REASON_NONE for r in bench.reasons[settled])
     return result
 
 
@@ -254,9 +241,9 @@ async def tenfold_steps(dut):
             await bench.interval()
 
         result = scenario.measure(percent, run.trace, start=step)
-        line = (f"target3: tenfold step {old_w:g} W to {limit_w:g} W, first request {first_request_w:.2f} W, "
-                f"PL1 settled error {result.settled_error:+.2f} %, PL2 settled overshoot "
-                f"{result.settled_overshoot:.2f} %, transient {result.overshoot:.2f} % (make target3)")
+        line = (f"target3 (unit level): tenfold step {old_w:g} W to {limit_w:g} W, first request "
+                f"{first_request_w:.2f} W, PL1 settled error {result.settled_error:+.2f} %, PL2 settled "
+                f"overshoot {result.settled_overshoot:.2f} %, transient {result.overshoot:.2f} %")
         dut._log.info(line)
         lines.append(line)
         save(f"step_{old_w:g}_{limit_w:g}", dict(result.__dict__, line=line, met=result.settled,

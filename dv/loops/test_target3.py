@@ -1,5 +1,5 @@
 # =============================================================================
-# test_target3.py : pytest entry for the loop behaviour target
+# test_target3.py : pytest entry for the unit-level loop behaviour target
 # =============================================================================
 
 from __future__ import annotations
@@ -8,6 +8,8 @@ import json
 import os
 import sys
 from pathlib import Path
+
+import numpy as np
 
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
@@ -40,9 +42,53 @@ def run(testcase: str, points: str | None = None) -> dict:
     return json.loads(results.read_text())
 
 
-def test_target3_held_limits() -> None:
+def selected_points() -> str:
     """Every point under make target3, the two end points under make test."""
-    points = os.environ.get("TARGET3_POINTS", "5,10,25,50,75,100" if os.environ.get("TARGET3_FULL") else "5,100")
+    return os.environ.get("TARGET3_POINTS", "5,10,25,50,75,100" if os.environ.get("TARGET3_FULL") else "5,100")
+
+
+def test_target3_float_loops() -> None:
+    """The same runs with the float64 limiter in place of the RTL."""
+    import scenario
+
+    lines = []
+    for point in selected_points().split(","):
+        percent = float(point)
+        phases = scenario.schedule()
+        trace = scenario.run_float(percent, seed=1000 + int(percent), levels=phases).trace
+        result = scenario.measure(percent, trace, phases=phases)
+        lines.append(result.line().replace("(unit level)", "(unit level, float)"))
+        print(lines[-1])
+        assert result.met, lines[-1]
+
+
+def test_target3_float_no_ratchet() -> None:
+    """Interval power alternating 1.2 and 0.8 times its mean with PL1 = PL2 = 100 W.
+
+    A PL2 term on one interval's power alone pulls the budget down on every
+    peak through the min-select. The forecast weighs the latest power by
+    D x alpha only, so the long window must settle within 1 %.
+    """
+    import scenario
+
+    limits = [100.0, 100.0]
+    tick = scenario.float_limiter(limits)
+    budgets = [scenario.MAX_BUDGET_W] * (scenario.PIPELINE + 1)
+    power = []
+    for k in range(scenario.SETTLE + scenario.MEASURE):
+        power.append(budgets[-scenario.PIPELINE - 1] * (1.2 if k % 2 else 0.8))
+        estimate = scenario.Estimate(power[-1], np.zeros(scenario.DOMAINS), np.zeros(scenario.DOMAINS), 50.0)
+        budgets.append(tick(estimate))
+    long_window = scenario.plant.ewma(np.array(power), scenario.code_value(scenario.PL1_ALPHA))
+    settled = long_window[scenario.SETTLE:]
+    error = 100.0 * (settled.mean() - limits[0]) / limits[0]
+    print(f"target3 (unit level, float): alternating 1.2 and 0.8 at PL1 = PL2 = 100 W, long window "
+          f"{settled.mean():.2f} W ({error:+.2f} %)")
+    assert abs(error) <= scenario.TARGET_PL1_PERCENT
+
+
+def test_target3_held_limits() -> None:
+    points = selected_points()
     records = run("held_limits", points)
     assert len(records) == len(points.split(","))
     assert all(record["met"] for record in records.values())

@@ -16,8 +16,9 @@ module pmc_lim
     input estimate_t   estimate_i,
     input thermal_t    thermal_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        alert_i,
-    input budget_sum_t floor_sum_i,
+    input logic                  alert_i,
+    input budget_sum_t           floor_sum_i,
+    input logic [NumDomains-1:0] vid_falling_i,
 
     output budget_req_t budget_o,
     output lim_status_t status_o
@@ -33,6 +34,10 @@ module pmc_lim
 
   function automatic error_t to_error(input logic [BudgetW-1:0] value);
     return $signed(ErrorW'(value));
+  endfunction
+
+  function automatic error_t to_power_error(input budget_t limit, input loop_avg_t measured);
+    return $signed(ErrorW'({limit, PowerErrShift'(0)})) - $signed(ErrorW'(measured));
   endfunction
 
   function automatic fine_t to_fine(input budget_t value);
@@ -70,23 +75,36 @@ module pmc_lim
   cfg_lim_t               cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   temp_t                  hottest_q;
+  loop_avg_t              power_fine_q;
+  logic                   hold_q;
+  reason_e                reason_q;
+
+  localparam loop_avg_t PowerFineMax = '1;
+
+  loop_avg_t power_fine;
 
   assign sample = estimate_i.valid & enable_i;
+  assign power_fine = (|estimate_i.package_power[PackagePowerW-1:LoopPowerShift+LoopAvgW]) ?
+      PowerFineMax : estimate_i.package_power[LoopPowerShift+:LoopAvgW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q     <= '0;
-      tick_q    <= 1'b0;
-      cfg_q     <= '0;
-      hottest_q <= '0;
+      run_q        <= '0;
+      tick_q       <= 1'b0;
+      cfg_q        <= '0;
+      hottest_q    <= '0;
+      power_fine_q <= '0;
+      hold_q       <= 1'b0;
     end else if (!enable_i) begin
       run_q <= '0;
     end else begin
       run_q <= {run_q[RunStages-1:1], sample};
       if (sample) begin
-        tick_q    <= estimate_i.tick;
-        cfg_q     <= cfg_i;
-        hottest_q <= thermal_i.hottest;
+        tick_q       <= estimate_i.tick;
+        cfg_q        <= cfg_i;
+        hottest_q    <= thermal_i.hottest;
+        power_fine_q <= power_fine;
+        hold_q       <= |vid_falling_i && reason_q == ReasonCurrent;
       end
     end
   end
@@ -95,9 +113,12 @@ module pmc_lim
   // Averages and current
   // ===========================================================================
 
-  budget_t  pl1_average;
-  budget_t  pl2_average;
-  current_t current;
+  budget_t   pl1_average;
+  budget_t   pl2_average;
+  loop_avg_t pl1_fine;
+  loop_avg_t pl2_fine;
+  loop_avg_t forecast;
+  current_t  current;
 
   pmc_lim_ewma u_pl1_average (
       .clk_i   (clk_i),
@@ -105,8 +126,9 @@ module pmc_lim
       .clear_i (~enable_i),
       .sample_i(sample),
       .power_i (estimate_i.package_power),
-      .alpha_i (cfg_i.pl1_alpha),
-      .avg_o   (pl1_average)
+      .alpha_i   (cfg_i.pl1_alpha),
+      .avg_o     (pl1_average),
+      .avg_fine_o(pl1_fine)
   );
 
   pmc_lim_ewma u_pl2_average (
@@ -115,9 +137,82 @@ module pmc_lim
       .clear_i (~enable_i),
       .sample_i(sample),
       .power_i (estimate_i.package_power),
-      .alpha_i (cfg_i.pl2_alpha),
-      .avg_o   (pl2_average)
+      .alpha_i   (cfg_i.pl2_alpha),
+      .avg_o     (pl2_average),
+      .avg_fine_o(pl2_fine)
   );
+
+  // ===========================================================================
+  // PL2 forecast, weight D x alpha capped at one
+  // ===========================================================================
+
+  localparam int unsigned WeightShiftW = 6;
+  localparam int unsigned HighPartW = LeadDiffW - LeadSplit;
+
+  loop_avg_t                                 lead_average_q;
+  loop_avg_t                                 lead_power_q;
+  lead_diff_t                                lead_diff_q;
+  logic        [             LeadFracW-1:0] lead_weight_q;
+  logic        [          WeightShiftW-1:0] lead_shift_q;
+  logic                                      lead_saturate_q;
+  logic        [   LeadSplit+LeadFracW-1:0] lead_low_q;
+  logic signed [     HighPartW+LeadFracW:0] lead_high_q;
+  lead_prod_t                                lead_prod_q;
+  loop_avg_t                                 forecast_q;
+
+  logic        [             LeadFracW-1:0] lead_weight;
+  logic        [          WeightShiftW-1:0] lead_shift;
+  lead_prod_t                                lead_step;
+  loop_avg_t                                 forecast_sum;
+
+  assign lead_weight  = LeadFracW'(cfg_q.pl2_lead) * LeadFracW'(cfg_q.pl2_alpha.frac);
+  assign lead_shift   = WeightShiftW'(FracW) + WeightShiftW'(cfg_q.pl2_alpha.shift);
+  assign lead_step    = lead_prod_q >>> lead_shift_q;
+  // The sum lies between the average and the power, so its low bits are exact
+  assign forecast_sum = loop_avg_t'(LeadProdW'(lead_average_q) + lead_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_average_q  <= '0;
+      lead_power_q    <= '0;
+      lead_diff_q     <= '0;
+      lead_weight_q   <= '0;
+      lead_shift_q    <= '0;
+      lead_saturate_q <= 1'b0;
+      lead_low_q      <= '0;
+      lead_high_q     <= '0;
+      lead_prod_q     <= '0;
+      forecast_q      <= '0;
+    end else begin
+      // difference and weight
+      if (run_q[StageForecast]) begin
+        lead_average_q  <= pl2_fine;
+        lead_power_q    <= power_fine_q;
+        lead_diff_q     <= $signed({1'b0, power_fine_q}) - $signed({1'b0, pl2_fine});
+        lead_weight_q   <= lead_weight;
+        lead_shift_q    <= lead_shift;
+        lead_saturate_q <= (LeadProdW'(lead_weight) >> lead_shift) != '0;
+      end
+
+      // partial products
+      if (run_q[StageForecast+1]) begin
+        lead_low_q  <= lead_diff_q[LeadSplit-1:0] * lead_weight_q;
+        lead_high_q <= $signed(lead_diff_q[LeadDiffW-1:LeadSplit]) * $signed({1'b0, lead_weight_q});
+      end
+
+      // product
+      if (run_q[StageForecast+2]) begin
+        lead_prod_q <= (LeadProdW'(lead_high_q) <<< LeadSplit) + LeadProdW'(lead_low_q);
+      end
+
+      // forecast
+      if (run_q[StageForecast+3]) begin
+        forecast_q <= lead_saturate_q ? lead_power_q : forecast_sum;
+      end
+    end
+  end
+
+  assign forecast = forecast_q;
 
   pmc_lim_current u_current (
       .clk_i    (clk_i),
@@ -153,8 +248,8 @@ module pmc_lim
       {hottest_q[TempW-1], hottest_q}
   );
 
-  assign error[LoopPl1] = to_error(cfg_q.pl1) - to_error(pl1_average);
-  assign error[LoopPl2] = to_error(cfg_q.pl2) - to_error(pl2_average);
+  assign error[LoopPl1] = to_power_error(cfg_q.pl1, pl1_fine);
+  assign error[LoopPl2] = to_power_error(cfg_q.pl2, forecast);
   assign error[LoopCurrent] = (to_error(cfg_q.current) - to_error(current)) <<< CurrentErrShift;
   assign error[LoopThermal] = error_t'(temp_error) <<< ThermalErrShift;
 
@@ -178,10 +273,27 @@ module pmc_lim
   // ===========================================================================
 
   fine_t [NumLoops-1:0] proposal;
+  logic  [NumLoops-1:0] bind_rule;
+  fine_t [NumLoops-1:0] limit;
+  logic  [NumLoops-1:0] hold;
   logic                 track;
   fine_t                issued_q;
 
   assign track = run_q[StageTrack] & tick_q;
+
+  // power loops start from their limit, the current loop holds during VID decreases
+  assign bind_rule[LoopPl1] = 1'b1;
+  assign bind_rule[LoopPl2] = 1'b1;
+  assign bind_rule[LoopCurrent] = 1'b0;
+  assign bind_rule[LoopThermal] = 1'b0;
+  assign limit[LoopPl1] = to_fine(cfg_q.pl1);
+  assign limit[LoopPl2] = to_fine(cfg_q.pl2);
+  assign limit[LoopCurrent] = '0;
+  assign limit[LoopThermal] = '0;
+  assign hold[LoopPl1] = 1'b0;
+  assign hold[LoopPl2] = 1'b0;
+  assign hold[LoopCurrent] = hold_q;
+  assign hold[LoopThermal] = 1'b0;
 
   for (genvar i = 0; i < NumLoops; i++) begin : g_loop
     pmc_lim_pi u_pi (
@@ -194,6 +306,9 @@ module pmc_lim
         .gain_i       (gain[i]),
         .low_i        (low_q),
         .high_i       (high_q),
+        .bind_rule_i  (bind_rule[i]),
+        .limit_i      (limit[i]),
+        .hold_i       (hold[i]),
         .track_i      (track),
         .budget_i     (issued_q),
         .proposal_o   (proposal[i])
@@ -251,6 +366,9 @@ module pmc_lim
   logic    issue_alert;
   budget_t emin_now_q;
   budget_t alert_eff_q;
+  budget_t max_now_q;
+  budget_t last_budget;
+  logic    passed_q;
   fine_t   tick_clamped;
   fine_t   tick_fine;
   logic    tick_alert;
@@ -263,7 +381,6 @@ module pmc_lim
   logic    start_q;
   logic    pass_alert_q;
   budget_t budget_q;
-  reason_e reason_q;
   logic    floor_bind_q;
   logic    floor_event_q;
   logic    alert_event_q;
@@ -277,9 +394,11 @@ module pmc_lim
     if (!rst_ni) begin
       emin_now_q     <= '0;
       alert_eff_q    <= '0;
+      max_now_q      <= '0;
       floors_above_q <= 1'b0;
     end else begin
       emin_now_q     <= max_budget(cfg_i.min_budget, floor_sum_sat);
+      max_now_q      <= cfg_i.max_budget;
       alert_eff_q    <= max_budget(cfg_i.alert_level, max_budget(cfg_i.min_budget, floor_sum_sat));
       floors_above_q <= floor_sum_sat > cfg_i.min_budget;
     end
@@ -290,8 +409,9 @@ module pmc_lim
   assign tick_clamped = tick_alert ? to_fine(alert_eff_q) : smallest_q;
   assign tick_fine    = (tick_clamped < to_fine(emin_now_q)) ? to_fine(emin_now_q) : tick_clamped;
 
-  // alert result
-  assign alert_budget = max_budget((alert_eff_q < budget_q) ? alert_eff_q : budget_q, emin_now_q);
+  // An alert before the first pass starts from the maximum, not from the reset budget
+  assign last_budget  = passed_q ? budget_q : max_now_q;
+  assign alert_budget = max_budget((alert_eff_q < last_budget) ? alert_eff_q : last_budget, emin_now_q);
 
   always_comb begin
     if (issue_tick) begin
@@ -305,7 +425,7 @@ module pmc_lim
       issue_budget     = alert_budget;
       issue_floor_bind = alert_budget == emin_now_q && floors_above_q;
       if (issue_floor_bind) issue_reason = ReasonFloor;
-      else if (alert_eff_q <= budget_q) issue_reason = ReasonAlert;
+      else if (alert_eff_q <= last_budget) issue_reason = ReasonAlert;
       else issue_reason = reason_q;
     end
   end
@@ -321,6 +441,7 @@ module pmc_lim
       floor_event_q <= 1'b0;
       alert_event_q <= 1'b0;
       issued_q      <= '0;
+      passed_q      <= 1'b0;
     end else begin
       alert_prev_q  <= alert_sync;
       alert_event_q <= alert_edge;
@@ -334,6 +455,8 @@ module pmc_lim
         floor_event_q <= issue_floor_bind & ~floor_bind_q;
       end
       if (issue_tick) issued_q <= tick_fine;
+      if (!enable_i) passed_q <= 1'b0;
+      else if (issue_tick || issue_alert) passed_q <= 1'b1;
     end
   end
 
@@ -369,6 +492,12 @@ module pmc_lim
     end
   end
 
+  logic forecast_between;
+
+  assign forecast_between = (forecast_q >= lead_average_q && forecast_q <= lead_power_q) ||
+                            (forecast_q <= lead_average_q && forecast_q >= lead_power_q);
+
+  `PMC_ASSERT(ForecastBetween, !(run_q[StageError] && tick_q) || forecast_between)
   `PMC_ASSERT(IssueCoversMinimum, !(issue_tick || issue_alert) || issue_budget >= emin_now_q)
   `PMC_ASSERT(ProposalsInBounds, !(run_q[StageSelect] && tick_q) || proposals_in_bounds)
   `PMC_ASSERT(EstimateNotInFlight, !(sample && |run_q))

@@ -14,12 +14,14 @@ module pmc_lim_ewma
     input package_power_t power_i,
     input frac_shift_t    alpha_i,
 
-    output budget_t avg_o
+    output budget_t   avg_o,
+    output loop_avg_t avg_fine_o
 );
 
   `include "pmc_assert.svh"
 
   localparam budget_t AvgMax = '1;
+  localparam loop_avg_t FineMax = '1;
 
   logic        [           4:0]                   stage_q;
   acc_t                                           acc_q;
@@ -32,6 +34,7 @@ module pmc_lim_ewma
   acc_t                                           quot_q;
   logic                                           sticky_q;
   budget_t                                        avg_q;
+  loop_avg_t                                      avg_fine_q;
 
   // ===========================================================================
   // Difference and its magnitude
@@ -70,21 +73,23 @@ module pmc_lim_ewma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q  <= '0;
-      acc_q    <= '0;
-      input_q  <= '0;
-      alpha_q  <= '0;
-      rise_q   <= 1'b0;
-      diff_q   <= '0;
-      part_q   <= '0;
-      prod_q   <= '0;
-      quot_q   <= '0;
-      sticky_q <= 1'b0;
-      avg_q    <= '0;
+      stage_q    <= '0;
+      acc_q      <= '0;
+      input_q    <= '0;
+      alpha_q    <= '0;
+      rise_q     <= 1'b0;
+      diff_q     <= '0;
+      part_q     <= '0;
+      prod_q     <= '0;
+      quot_q     <= '0;
+      sticky_q   <= 1'b0;
+      avg_q      <= '0;
+      avg_fine_q <= '0;
     end else if (clear_i) begin
-      stage_q <= '0;
-      acc_q   <= '0;
-      avg_q   <= '0;
+      stage_q    <= '0;
+      acc_q      <= '0;
+      avg_q      <= '0;
+      avg_fine_q <= '0;
     end else begin
       stage_q <= {stage_q[3:0], sample_i};
 
@@ -120,10 +125,13 @@ module pmc_lim_ewma
       if (stage_q[4]) acc_q <= acc_next;
 
       avg_q <= (|acc_q[AccW-1:AccAvgShift+BudgetW]) ? AvgMax : acc_q[AccAvgShift+:BudgetW];
+      avg_fine_q <= (|acc_q[AccW-1:LoopAvgShift+LoopAvgW]) ? FineMax :
+          acc_q[LoopAvgShift+:LoopAvgW];
     end
   end
 
-  assign avg_o = avg_q;
+  assign avg_o      = avg_q;
+  assign avg_fine_o = avg_fine_q;
 
   // ===========================================================================
   // Assertions

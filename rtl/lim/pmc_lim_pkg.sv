@@ -5,6 +5,7 @@
 package pmc_lim_pkg;
 
   import pmc_pkg::BudgetW;
+  import pmc_pkg::FracW;
 
   // ===========================================================================
   // Averages
@@ -18,7 +19,25 @@ package pmc_lim_pkg;
   localparam int unsigned AlphaParts = AccW / AlphaPartW;
   localparam int unsigned AlphaProdW = AccW + AlphaPartW;
 
+  // loop copies of the averages and of the latest power, U9.17 W
+  localparam int unsigned LoopAvgW = 26;
+  localparam int unsigned LoopAvgShift = 31;
+  localparam int unsigned LoopPowerShift = 23;
+
   typedef logic [AccW-1:0] acc_t;
+  typedef logic [LoopAvgW-1:0] loop_avg_t;
+
+  // ===========================================================================
+  // PL2 forecast
+  // ===========================================================================
+
+  localparam int unsigned LeadFracW = 20;
+  localparam int unsigned LeadDiffW = LoopAvgW + 1;
+  localparam int unsigned LeadSplit = 14;
+  localparam int unsigned LeadProdW = LeadFracW + LeadDiffW;
+
+  typedef logic signed [LeadDiffW-1:0] lead_diff_t;
+  typedef logic signed [LeadProdW-1:0] lead_prod_t;
 
   // ===========================================================================
   // Current
@@ -41,18 +60,22 @@ package pmc_lim_pkg;
   localparam int unsigned LoopCurrent = 2;
   localparam int unsigned LoopThermal = 3;
 
-  // errors in limit LSBs, current and thermal scaled up to 8 W per unit
-  localparam int unsigned ErrorW = 21;
+  // power errors in 2^-17 W, current and thermal scaled up to 8 W per unit
+  localparam int unsigned ErrorW = 28;
+  localparam int unsigned PowerErrShift = 10;
   localparam int unsigned CurrentErrShift = 4;
   localparam int unsigned ThermalErrShift = 7;
 
   // budgets inside the loops carry 16 more fraction bits
   localparam int unsigned FineExtraW = 16;
   localparam int unsigned FineW = BudgetW + FineExtraW;
-  localparam int unsigned GainProdW = ErrorW + 17;
-  localparam int unsigned LoopSumW = FineW + 8;
+  localparam int unsigned GainSplit = 14;
+  localparam int unsigned GainPartW = FracW + GainSplit + 1;
+  localparam int unsigned GainProdW = ErrorW + FracW + 1;
+  localparam int unsigned LoopSumW = GainProdW + 2;
 
   typedef logic signed [ErrorW-1:0] error_t;
+  typedef logic signed [GainPartW-1:0] gain_part_t;
   typedef logic [FineW-1:0] fine_t;
   typedef logic signed [GainProdW-1:0] gain_prod_t;
   typedef logic signed [LoopSumW-1:0] loop_sum_t;
@@ -62,10 +85,11 @@ package pmc_lim_pkg;
   // ===========================================================================
 
   localparam int unsigned StageCurrentDone = 12;
+  localparam int unsigned StageForecast = 7;
   localparam int unsigned StageError = 12;
-  localparam int unsigned StageSelect = 17;
-  localparam int unsigned StageIssue = 18;
-  localparam int unsigned StageTrack = 19;
-  localparam int unsigned RunStages = 19;
+  localparam int unsigned StageSelect = 18;
+  localparam int unsigned StageIssue = 19;
+  localparam int unsigned StageTrack = 20;
+  localparam int unsigned RunStages = 20;
 
 endpackage

@@ -58,6 +58,7 @@ class Chain:
         hot_bits = sum(int(h) << d for d, h in enumerate(bi.hot))
         dut.thermal_i.value = pack_thermal(li) | (hot_bits << (12 + 2 * 12 * DOMAINS))
         dut.alert_i.value = int(li.alert)
+        dut.vid_falling_i.value = li.vid_falling
         dut.timebase_i.value = (int(bi.boundary) << 10) | (int(bi.tick) << 9)
         dut.demand_i.value = sum(v << (16 * d) for d, v in enumerate(bi.demand))
         dut.table_i.value = pack_table(bi.table)

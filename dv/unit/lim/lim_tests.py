@@ -41,7 +41,8 @@ def pack_gain(gain: Gain) -> tuple[int, int]:
 
 def pack_cfg(cfg: Config) -> int:
     fields = [(cfg.pl1, 16), (cfg.pl2, 16), (cfg.current, 16), (cfg.temp, 12), (cfg.alert_level, 16),
-              (cfg.min_budget, 16), (cfg.max_budget, 16), pack_gain(cfg.pl1_alpha), pack_gain(cfg.pl2_alpha)]
+              (cfg.min_budget, 16), (cfg.max_budget, 16), pack_gain(cfg.pl1_alpha), pack_gain(cfg.pl2_alpha),
+              (cfg.pl2_lead, 4)]
     for k in range(4):
         fields += [pack_gain(cfg.kp[k]), pack_gain(cfg.ki[k])]
     return pack(fields)
@@ -88,6 +89,7 @@ class Bench:
         dut.thermal_i.value = pack_thermal(i)
         dut.alert_i.value = int(i.alert)
         dut.floor_sum_i.value = i.floor_sum
+        dut.vid_falling_i.value = i.vid_falling
 
     def read(self) -> dict:
         req = int(self.dut.budget_o.value)
@@ -126,7 +128,7 @@ class Bench:
     def make(self, **changes) -> Inputs:
         values = dict(enable=self.inputs.enable, cfg=self.inputs.cfg, package_power=self.inputs.package_power,
                       power=self.inputs.power, vinv=self.inputs.vinv, hottest=self.inputs.hottest,
-                      alert=self.inputs.alert, floor_sum=self.inputs.floor_sum)
+                      alert=self.inputs.alert, floor_sum=self.inputs.floor_sum, vid_falling=self.inputs.vid_falling)
         values.update(changes)
         return Inputs(**values)
 
@@ -296,7 +298,9 @@ async def tie_priority(dut):
     bench.inputs.power = [0] * DOMAINS
     await bench.estimate(tick=True)
     assert bench.passes[-1][1].reason == REASON_PL2
+    # the bound power integrators sit at the minimum, so PL2 must be clearly below its limit to let go
     cfg.pl2 = 0xFFFF
+    bench.inputs.package_power = 0x8000 << 33
     await bench.estimate(tick=True)
     assert bench.passes[-1][1].reason == REASON_PL1
     cfg.pl1 = 0xFFFF
@@ -315,8 +319,8 @@ async def slow_loop_recovers(dut):
     cfg.pl1 = 300 << 7
     cfg.current = 100 << 6
     cfg.pl1_alpha = Gain(1, 20)
-    cfg.kp[0] = Gain(0xFFFF, 0)
-    cfg.ki[0] = Gain(0x0100, 8)
+    cfg.kp[0] = Gain(0xFFFF, 10)
+    cfg.ki[0] = Gain(0x0100, 18)
     cfg.kp[2] = Gain(0xFFFF, 0)
     cfg.ki[2] = Gain(0xFFFF, 0)
     bench.inputs.cfg = cfg
@@ -350,8 +354,8 @@ async def tenfold_steps(dut):
     cfg.pl1 = 40 << 7
     cfg.pl1_alpha = Gain(0x2000, 0)
     cfg.pl2_alpha = Gain(0x8000, 0)
-    cfg.kp[0] = Gain(0x4000, 0)
-    cfg.ki[0] = Gain(0x8000, 1)
+    cfg.kp[0] = Gain(0x4000, 10)
+    cfg.ki[0] = Gain(0x8000, 11)
     bench.inputs.cfg = cfg
     activity = 1.3
     settled = {}
@@ -440,6 +444,97 @@ async def enable_and_reset(dut):
 
 
 @cocotb.test()
+async def alert_before_first_pass(dut):
+    """An alert before any pass clamps from the maximum budget, also after enable was low."""
+    bench = Bench(dut)
+    await bench.start()
+    cfg = Config()
+    cfg.alert_level = 0x3000
+    cfg.max_budget = 0xC000
+    bench.inputs.cfg = cfg
+    for round_index in range(2):
+        bench.inputs.enable = True
+        await bench.idle(4)
+        bench.inputs.alert = True
+        await bench.idle(4)
+        alert_pass = bench.passes[-1][1]
+        assert alert_pass.alert and alert_pass.budget == cfg.alert_level, alert_pass
+        assert alert_pass.reason == REASON_ALERT
+        bench.inputs.alert = False
+        await bench.idle(4)
+        if round_index == 0:
+            # a pass from an estimate, then enable low clears the history again
+            bench.inputs.package_power = 100 << 40
+            await bench.estimate(tick=True)
+            bench.inputs.enable = False
+            await bench.idle(3)
+
+
+@cocotb.test()
+async def forecast_and_bind(dut):
+    """An open PL2 loop binds at its limit once the forecast crosses, before its average does."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    cfg = Config()
+    cfg.min_budget = 0x0280
+    cfg.pl1 = 0xFA00
+    cfg.pl2 = 100 << 7
+    cfg.pl2_alpha = Gain(0x8000, 5)
+    cfg.pl2_lead = 6
+    cfg.kp[1] = Gain(0x0100, 0)
+    cfg.ki[1] = Gain(0x0100, 4)
+    bench.inputs.cfg = cfg
+    bench.inputs.package_power = 400 << 40
+    bound = None
+    for index in range(40):
+        await bench.estimate(tick=True)
+        last = bench.passes[-1][1]
+        if last.reason == REASON_PL2 and bound is None:
+            bound = index
+            assert last.pl2_average < cfg.pl2, "the forecast did not lead the average"
+            assert last.budget <= cfg.pl2, f"bound budget {last.budget:#x} above the limit"
+    assert bound is not None, "PL2 never bound"
+    # the D = 0 forecast is the average itself, and the loop is now regulating, so no second bind
+    cfg.pl2_lead = 0
+    for _ in range(10):
+        await bench.estimate(tick=True)
+    dut._log.info("PL2 bound on tick %d", bound)
+
+
+@cocotb.test()
+async def current_hold(dut):
+    """The current loop stops integrating down while its own VID decrease is in flight."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    cfg = Config()
+    cfg.min_budget = 0x0280
+    cfg.current = 100 << 6
+    cfg.kp[2] = Gain(0x1000, 0)
+    cfg.ki[2] = Gain(0x4000, 0)
+    bench.inputs.cfg = cfg
+    bench.inputs.package_power = 200 << 40
+    bench.inputs.vinv = [0x4000] * DOMAINS
+    bench.inputs.power = [(15 << 40)] * DOMAINS
+    for _ in range(3):
+        await bench.estimate(tick=True)
+    assert bench.passes[-1][1].reason == REASON_CURRENT
+    falling = []
+    for vid_falling in (0x001, 0x100, 0x000):
+        bench.inputs.vid_falling = vid_falling
+        budgets = []
+        for _ in range(3):
+            await bench.estimate(tick=True)
+            budgets.append(bench.passes[-1][1].budget)
+        falling.append(budgets)
+    dut._log.info("budgets with a decrease in flight %s, after %s", falling[:2], falling[2])
+    # held integrator with a constant error: the budget stays put, then falls again
+    assert falling[0][1] == falling[0][2] and falling[1][0] == falling[1][2], falling
+    assert falling[2][2] < falling[2][0], falling
+
+
+@cocotb.test()
 async def float_model_agreement(dut):
     """Closed loop on the activity and thermal plants, the RTL against the float64 loops."""
     bench = Bench(dut)
@@ -450,8 +545,9 @@ async def float_model_agreement(dut):
     cfg.pl1, cfg.pl2, cfg.temp = 150 << 7, 190 << 7, 62 << 3
     cfg.current = 0xFFFF
     cfg.pl1_alpha, cfg.pl2_alpha = Gain(0x8000, 5), Gain(0x8000, 2)
-    cfg.kp[0], cfg.ki[0] = Gain(0x4000, 0), Gain(0x8000, 4)
-    cfg.kp[1], cfg.ki[1] = Gain(0x4000, 0), Gain(0x8000, 3)
+    # power gains of 1024 W per W per unit, shifted by ten to 0.25 W per W and below
+    cfg.kp[0], cfg.ki[0] = Gain(0x4000, 10), Gain(0x8000, 14)
+    cfg.kp[1], cfg.ki[1] = Gain(0x4000, 10), Gain(0x8000, 13)
     cfg.kp[3], cfg.ki[3] = Gain(0x2000, 0), Gain(0x8000, 5)
     bench.inputs.cfg = cfg
     gains = [LoopGains(0.25, 2.0 ** -5), LoopGains(0.25, 2.0 ** -4), LoopGains(0.0, 0.0),
@@ -472,7 +568,7 @@ async def float_model_agreement(dut):
         averages = floating.average_power(power_w)
         errors = [cfg.pl1 / 128.0 - averages[0], cfg.pl2 / 128.0 - averages[1], 0.0,
                   THERMAL_W_PER_C * (cfg.temp / 8.0 - (bench.inputs.hottest / 8.0))]
-        expected_w = floating.tick(np.array(errors))
+        expected_w = floating.tick(np.array(errors), limits_w=(cfg.pl1 / 128.0, cfg.pl2 / 128.0))
         await bench.estimate(tick=True)
         temperature = thermal.step(power_w)
         got_w = bench.model.out.budget / 128.0

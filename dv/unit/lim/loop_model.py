@@ -19,26 +19,51 @@ class LoopGains:
 
 
 class FloatLimiter:
-    """Averages, PI loops with clamps and tracking, min-select, in float64."""
+    """Averages, PL2 forecast, PI loops with clamps, bind, hold and tracking, min-select, in float64.
+
+    Loop order is PL1, PL2, current, thermal. The power loops bind at their
+    limit when an open loop first sees its measurement above the limit, and
+    the current loop stops integrating downward while hold is set.
+    """
+
+    POWER_LOOPS = (0, 1)
+    CURRENT_LOOP = 2
 
     def __init__(self, alphas: tuple[float, float], gains: list[LoopGains], min_w: float,
-                 max_w: float = MAX_BUDGET_W) -> None:
+                 max_w: float = MAX_BUDGET_W, lead: int = 0) -> None:
         self.alphas = alphas
         self.gains = gains
         self.min_w, self.max_w = min_w, max_w
+        self.weight = min(lead * alphas[1], 1.0)
         self.average = np.zeros(2)
+        self.latest_w = 0.0
         self.integ = np.full(len(gains), max_w)
 
     def average_power(self, power_w: float) -> np.ndarray:
         self.average += np.array(self.alphas) * (power_w - self.average)
+        self.latest_w = power_w
         return self.average
 
-    def tick(self, errors_w: np.ndarray) -> float:
+    def forecast(self) -> float:
+        """PL2 average after the dead time, if the latest power holds."""
+        return self.average[1] + self.weight * (self.latest_w - self.average[1])
+
+    def power_errors(self, pl1_w: float, pl2_w: float) -> tuple[float, float]:
+        return pl1_w - self.average[0], pl2_w - self.forecast()
+
+    def tick(self, errors_w: np.ndarray, limits_w: tuple[float, float] | None = None,
+             hold: bool = False) -> float:
         """One tick on errors already scaled to watts of budget per unit of gain."""
         errors = np.asarray(errors_w, dtype=np.float64)
         clamp = lambda v: np.clip(v, self.min_w, self.max_w)  # noqa: E731
         props = np.array([g.kp * e for g, e in zip(self.gains, errors)])
         integ1 = clamp(self.integ + np.array([g.ki * e for g, e in zip(self.gains, errors)]))
+        if limits_w is not None:
+            for k in self.POWER_LOOPS:
+                if errors[k] < 0 and self.integ[k] >= self.max_w:
+                    integ1[k] = clamp(limits_w[k])
+        if hold and errors[self.CURRENT_LOOP] < 0:
+            integ1[self.CURRENT_LOOP] = clamp(self.integ[self.CURRENT_LOOP])
         budget = float(np.min(clamp(props + integ1)))
         self.integ = np.where(errors < 0, np.minimum(integ1, budget - props), integ1)
         return budget
@@ -78,5 +103,6 @@ class ThermalPlant:
         return self.ambient + self.rise
 
 
-# One gain of one in the thermal loop means 8 W per degree Celsius
+# A gain of one means 8 W per degree Celsius in the thermal loop and 1024 W per W in the power loops
 THERMAL_W_PER_C = 8.0
+POWER_W_PER_W = 1024.0

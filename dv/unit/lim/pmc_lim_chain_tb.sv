@@ -13,6 +13,7 @@ module pmc_lim_chain_tb
     input estimate_t                      estimate_i,
     input thermal_t                       thermal_i,
     input logic                           alert_i,
+    input logic          [NumDomains-1:0] vid_falling_i,
     input timebase_t                      timebase_i,
     input budget_t       [NumDomains-1:0] demand_i,
     input budget_entry_t [NumDomains-1:0] table_i,
@@ -32,16 +33,17 @@ module pmc_lim_chain_tb
   budget_sum_t floor_sum;
 
   pmc_lim u_lim (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_i),
-      .cfg_i      (cfg_i),
-      .estimate_i (estimate_i),
-      .thermal_i  (thermal_i),
-      .alert_i    (alert_i),
-      .floor_sum_i(floor_sum),
-      .budget_o   (budget_req_o),
-      .status_o   (status_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_i),
+      .cfg_i        (cfg_i),
+      .estimate_i   (estimate_i),
+      .thermal_i    (thermal_i),
+      .alert_i      (alert_i),
+      .floor_sum_i  (floor_sum),
+      .vid_falling_i(vid_falling_i),
+      .budget_o     (budget_req_o),
+      .status_o     (status_o)
   );
 
   pmc_bud #(

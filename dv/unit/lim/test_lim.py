@@ -13,6 +13,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from common.runner import run_cocotb  # noqa: E402
 
+# Two groups share one build, because the limiter's build dominates its run time
 TESTS = [
     "averages_and_current",
     "longest_window_moves",
@@ -21,24 +22,36 @@ TESTS = [
     "tie_priority",
     "slow_loop_recovers",
     "tenfold_steps",
+]
+EVENT_TESTS = [
     "alert_timing_and_clamp",
     "alert_pin_latency",
     "enable_and_reset",
+    "alert_before_first_pass",
+    "forecast_and_bind",
+    "current_hold",
     "float_model_agreement",
 ]
 
 
-def test_lim() -> None:
-    # One build for every test, because the limiter's build dominates its run time
+def run_group(tests: list[str]) -> None:
     ran = run_cocotb(
         toplevel="pmc_lim",
         filelist="rtl/lim/pmc_lim.f",
         test_module=HERE / "lim_tests.py",
-        testcase=TESTS,
+        testcase=tests,
         build_name="unit_lim",
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE)] + sys.path)},
     )
-    assert ran == len(TESTS)
+    assert ran == len(tests)
+
+
+def test_lim() -> None:
+    run_group(TESTS)
+
+
+def test_lim_events() -> None:
+    run_group(EVENT_TESTS)
 
 
 def test_lim_chain() -> None:
