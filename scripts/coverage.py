@@ -58,7 +58,7 @@ def line_coverage(excluded):
     subprocess.run(["verilator_coverage", "--annotate", DATA / "annotated", "--annotate-min", "1", merged],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # per file: line -> hit, (line, branch) -> hit
+    # lines from the lcov records, hit when any record of the line is hit
     files, source = {}, None
     for text in info.read_text().splitlines():
         kind, _, value = text.partition(":")
@@ -68,12 +68,23 @@ def line_coverage(excluded):
         elif kind == "DA":
             line, count = map(int, value.split(",")[:2])
             files[source][0][line] = files[source][0].get(line, False) or count > 0
-        elif kind == "BRDA":
-            line, block, branch, count = value.split(",")
-            key = (int(line), f"{block}.{branch}")
-            files[source][1][key] = files[source][1].get(key, False) or count not in ("-", "0")
-        elif kind not in ("TN", "BRF", "BRH", "LF", "LH", "FNF", "FNH") and text != "end_of_record":
+        elif kind not in ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "FNF", "FNH") and text != "end_of_record":
             fail(f"unparsed line in {info.name}: {text!r}")
+
+    # branch arms are the points of type branch, one per file, line, column
+    # and arm whatever the hierarchy of the simulator that counted them
+    for text in merged.read_text().splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            if not text.startswith("#"):
+                fail(f"unparsed line in {merged.name}: {text!r}")
+            continue
+        point = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:])
+        if point["t"] == "branch":
+            source = Path(point["f"]).resolve().relative_to(ROOT).as_posix()
+            key = (int(point["l"]), f"{point['n']}.{point['o']}")
+            arms = files.setdefault(source, ({}, {}))[1]
+            arms[key] = arms.get(key, False) or int(match.group(2)) > 0
 
     totals = {"lines": [0, 0], "branches": [0, 0]}
     holes = []
