@@ -461,6 +461,9 @@ async def limits_current_event_ramps(dut):
         reasons.append(await bench.read(regmap.PMC_LIM_STATUS) & 7)
         trace.append((await bench.read(regmap.PMC_LIM_BUDGET), await bench.read(regmap.PMC_LIM_CURRENT_NOW)))
     bench.expect(REASON_CURRENT in reasons, f"the current loop never bound: reasons {reasons}")
+    currents = [current for _, current in trace[-10:]]
+    bench.expect(min(currents) <= CURRENT_LIMIT, f"LIM_CURRENT_NOW above the limit 0x{CURRENT_LIMIT:X} in each of the "
+                                                 f"last ten ticks: {[hex(c) for c in currents]}")
 
     dividers = {d: {row.divider: e for e, row in enumerate(rows)} for d, rows in tables.items()}
     for domain in tables:
@@ -474,9 +477,16 @@ async def limits_current_event_ramps(dut):
                  domain, steady[domain], budget_star, lowest, last, undershoot)
         bench.expect(undershoot <= 1, f"domain {domain}: undershoot {undershoot} entries below steady entry "
                                       f"{steady[domain]} (lowest entry {lowest})")
+        bench.expect(abs(last - steady[domain]) <= 1, f"domain {domain}: ends at entry {last}, steady entry "
+                                                     f"{steady[domain]}")
     LOG.info("budget and current per tick: %s", [(hex(b), round(c / 64, 2)) for b, c in trace])
     for domain in tables:
         LOG.info("domain %d dividers: %s", domain, [(c - event, dividers[domain].get(v)) for c, v in bench.divider_log[domain] if c > event])
+    for domain in tables:
+        state = await bench.read(regmap.PMC_SEQ_STATE(domain))
+        LOG.info("domain %d: SEQ_STATE 0x%08X, rail %s", domain, state, bench.env.regulator.rails[domain])
+    LOG.info("SEQ_ERROR 0x%X, regulator requests %s", await bench.read(regmap.PMC_SEQ_ERROR),
+             {d: bench.env.regulator.rails[d].requests[-6:] for d in tables})
     LOG.info("limit 0x%X, model steady current 0x%X, reasons %s", CURRENT_LIMIT,
              steady_current(tables, steady), reasons)
     bench.finish()
