@@ -21,6 +21,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from pmc_model.allocator import BudgetEntry, PassStart, Publication, pair_at, publications, water_fill  # noqa: E402
+from pmc_model.accounting import uncore_power  # noqa: E402
 from pmc_model.limiter import LimiterModel  # noqa: E402
 from pmc_model.sequencer import Row, below_both, make_table, move_requests, select  # noqa: E402
 
@@ -32,13 +33,14 @@ WATTS = 0x80                      # one watt in U9.7
 INTERVAL = 256
 REQUEST = 31
 HOTTEST = 0x800                   # no sensor record is sent
+VSQ_UNKNOWN = 47_186
 VINV_UNKNOWN = 36_409
 FULL_GAIN = 0xFFFF
 
 # cycle offsets from a boundary cycle
 ESTIMATE_DELAY = 39
-TICK_ISSUE_DELAY = ESTIMATE_DELAY + 18
-TICK_START_DELAY = ESTIMATE_DELAY + 19
+TICK_ISSUE_DELAY = ESTIMATE_DELAY + 19
+TICK_START_DELAY = ESTIMATE_DELAY + 20
 PASS_LENGTH = 100
 GOAL_DELAY = 3                    # grant pulse in t, goal entry in SEQ_STATE from t + 3
 
@@ -347,6 +349,7 @@ def compare_samples(bench: Bench, samples: list[Sample], timeline: list[Publicat
 
 UNCORE_DYN = 95_443               # about 50 W at 1.2 V
 HELD_PL1 = 30 * WATTS
+HELD_PL1_KI = 0x0009_8000         # 1 W per W and tick
 HELD_ALERT_LEVEL = 0x4000
 HELD_TICKS = int(os.environ.get("PMC_HELD_TICKS", "210"))
 CHECK_FROM_TICK = 10
@@ -373,7 +376,7 @@ def held_tables() -> dict[int, list[Row]]:
 
 
 def episodes(selection_list: list[Selection]) -> list[tuple[int, int]]:
-    """Selection index ranges from an alert drop to two ordinary selections after its pass."""
+    """Selection index ranges from an alert drop to the third ordinary selection after it."""
     result = []
     index = 0
     while index < len(selection_list):
@@ -480,7 +483,7 @@ async def allocation_held_pl1(dut):
     await bench.program_budget(entries)
     floor_sum = sum(e.floor for e in entries)
     await bench.write(regmap.PMC_PWE_UNCORE_DYN, UNCORE_DYN)
-    await bench.set_limiter(limiter, pl1=HELD_PL1, pl1_alpha=0x8000, pl1_ki=FULL_GAIN, max_budget=0xC000,
+    await bench.set_limiter(limiter, pl1=HELD_PL1, pl1_alpha=0x8000, pl1_ki=HELD_PL1_KI, max_budget=0xC000,
                             alert_level=HELD_ALERT_LEVEL)
     await bench.calibrate()
     boundary = await bench.settle_interval()
@@ -529,6 +532,11 @@ async def allocation_held_pl1(dut):
 
     bench.expect(known_word is not None and all(w & STATE_KNOWN for w in known_word),
                  f"operating points not known after {CHECK_FROM_TICK} ticks")
+
+    # only the uncore draws, at the V squared of one of its rows
+    powers = {uncore_power(UNCORE_DYN, INTERVAL, v) for v in {r.vsq for r in tables[DOMAINS - 1]} | {VSQ_UNKNOWN}}
+    odd = [(b, hex(power)) for b, power in ticks if power not in powers]
+    bench.expect(not odd, f"{len(odd)} package powers match no uncore row, first {odd[:3]}")
     compare_samples(bench, bench.samples, timeline, "held PL1")
     for sample in bench.samples:
         if sample.name == "lim_budget":
@@ -616,6 +624,8 @@ PHASE_HOLD = 40
 PHASE_DOMAINS = (0, 1, 2, 3)
 PHASE_FIRST = -2
 PHASE_LAST = PASS_LENGTH + 1
+# alert passes that a tick pass starts into
+PHASE_BEFORE = (-99, -75, -55, -40, -20, -5)
 
 
 def phase_table(domain: int) -> list[Row]:
@@ -633,7 +643,10 @@ def phase_schedule(offset_to_alert: int) -> list[tuple[int, str]]:
     """
     rotation = ("grant0", "budget", "grant0", "grant1", "grant0", "grant2", "grant0", "grant3")
     schedule = []
-    for step, offset in enumerate(range(-24, offset_to_alert + PASS_LENGTH + 24, 2)):
+    first = min(-24, offset_to_alert - 10)
+    first -= first % 2
+    last = max(offset_to_alert, 0) + PASS_LENGTH + 24
+    for step, offset in enumerate(range(first, last, 2)):
         name = "grant0" if offset == PASS_LENGTH else rotation[step % len(rotation)]
         schedule.append((offset, name))
     return schedule
@@ -660,7 +673,8 @@ async def allocation_alert_every_phase(dut):
     demand = [tables[d][REQUEST].nominal if d in tables else 0 for d in range(DOMAINS)]
 
     step = int(os.environ.get("PMC_ALLOCATION_PHASE_STEP", "1"))
-    cases = [(k, direction) for k in range(PHASE_FIRST, PHASE_LAST + 1, step) for direction in ("raise", "lower")]
+    phases = list(PHASE_BEFORE) + list(range(PHASE_FIRST, PHASE_LAST + 1, step))
+    cases = [(k, direction) for k in phases for direction in ("raise", "lower")]
     alerts: list[Alert] = []
     case_log = []
     current = PHASE_LOW
@@ -700,7 +714,7 @@ async def allocation_alert_every_phase(dut):
 
     for k, direction, s, before, new in case_log:
         alert_start = s + k
-        window = [x for x in bench.samples if s - 30 <= x.setup <= alert_start + PASS_LENGTH + 30]
+        window = [x for x in bench.samples if min(s, alert_start) - 30 <= x.setup <= max(s, alert_start) + PASS_LENGTH + 30]
         label = f"phase {k} {direction} (tick 0x{new:X} over 0x{before:X})"
         compare_samples(bench, window, timeline, label)
 
@@ -729,5 +743,5 @@ async def allocation_alert_every_phase(dut):
                      pair_at(timeline, alert_start).budget)
     drops = sum(1 for p in timeline if p.drop)
     LOG.info("%d cases, %d alert drops, %d samples", len(case_log), drops, len(bench.samples))
-    bench.expect(drops >= len(case_log) - 2 * len(range(PHASE_FIRST, 1, step)), f"only {drops} alert drops")
+    bench.expect(drops == len(case_log) - 2 * (0 in phases), f"{drops} alert drops in {len(case_log)} cases")
     bench.finish()
