@@ -138,7 +138,8 @@ The pass budget is formed from ``budget_i.budget``, ``budget_o`` and
 
 An alert pass thus starts from the lower of the budget in force and the alert
 budget of the limiter, and a request computed against an older floor sum
-still covers the active floors.
+still covers the active floors. Until the first publication after reset the
+budget in force is 0, so an alert pass in that time has Bp = ``floor_sum_o``.
 
 A tick pass leaves ``budget_o`` and ``grant_o`` unchanged until it publishes.
 An alert pass drops at once: in cycle s+1 ``grant_drop_o`` is high,
