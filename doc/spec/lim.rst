@@ -454,9 +454,8 @@ Loop settings
 
 The settings below meet target 3 at N = 256 and T = 1 against the testbench's
 activity and thermal plants, with a PL2 window of 1,024 intervals and a PL1
-window of 4,096. The gains scale with the window, so for a window w times
-shorter the alphas and the integral gains are multiplied by w and the
-proportional gains by w as well, while D stays the dead time in intervals.
+window of 4,096. A shorter PL2 window leaves less room for the power that is
+already in flight when a burst starts, so other windows need their own gains.
 
 .. list-table::
    :header-rows: 1
