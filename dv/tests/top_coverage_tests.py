@@ -1,0 +1,147 @@
+# =============================================================================
+# top_coverage_tests.py : cocotb tests for coverage holes of pmc_top
+# =============================================================================
+
+from __future__ import annotations
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model", DV / "tests"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import pmc_model as model  # noqa: E402
+import regmap  # noqa: E402
+from env import TopEnv  # noqa: E402
+
+MASK32 = 0xFFFF_FFFF
+
+
+class Bench:
+    """Environment plus the register model, with every mismatch collected."""
+
+    def __init__(self, dut) -> None:
+        self.env = TopEnv(dut)
+        self.registers = model.RegisterModel()
+        self.failures: list[str] = []
+
+    def fail(self, text: str) -> None:
+        self.failures.append(f"cycle {self.env.cycle}: {text}")
+
+    async def write(self, address: int, data: int) -> None:
+        expected = self.registers.write(address, data)
+        seen = await self.env.apb.write(address, data)
+        if seen.error != expected.error:
+            self.fail(f"write 0x{address:04X} = 0x{data:08X}: PSLVERR {int(seen.error)}, expected {int(expected.error)}")
+
+    async def read(self, address: int, expected: int | None = None) -> int:
+        predicted = self.registers.read(address)
+        seen = await self.env.apb.read(address)
+        value = predicted.data if expected is None else expected
+        if seen.error or value is None or seen.rdata != value:
+            self.fail(f"read 0x{address:04X}: 0x{seen.rdata & MASK32:08X} error {int(seen.error)}, "
+                      f"expected 0x{(value or 0) & MASK32:08X}")
+        return seen.rdata
+
+    def finish(self) -> None:
+        self.env.finish()
+        assert not self.failures, f"{len(self.failures)} mismatches:\n" + "\n".join(self.failures[:40])
+
+
+# =============================================================================
+# Clamped period registers
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_periods_written_zero(dut):
+    """Zero and oversized writes to the clamped estimator registers read back clamped."""
+    bench = Bench(dut)
+    await bench.env.start()
+
+    for data in (0, 0x0000_0102, 0xFFFF_FFFF, 3, 0):
+        for address in (regmap.PMC_PWE_TICK, regmap.PMC_PWE_THERMAL, regmap.PMC_PWE_INTERVAL):
+            await bench.write(address, data)
+            await bench.read(address)
+
+    # the block keeps running its intervals at the clamped lengths
+    await bench.env.cycles(3 * regmap.PMC_PWE_INTERVAL_RESET)
+    bench.finish()
+
+
+# =============================================================================
+# Monitor calibration below zero
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_monitor_offset_below_zero(dut):
+    """A negative offset larger than the code saturates the calibrated code at 0."""
+    bench = Bench(dut)
+    await bench.env.start()
+    monitors = model.MonitorModel()
+    codes = [bench.env.config.monitor_code] * regmap.NUM_MONITORS
+
+    # monitor 2 (core 1, cluster 0) reads code 5 with an offset of -128
+    monitor, code, offset = 2, 5, 0x80
+    await bench.write(regmap.PMC_MON_OFFSET(monitor), offset)
+    monitors.write_offset(monitor, offset)
+    codes[monitor] = code
+    bench.env.monitors.set(monitor, code)
+
+    for _ in range(8):
+        monitors.step(codes, min_clear=False)
+    await bench.env.cycles(8)
+    core, cluster = monitor // 2, monitor // 16
+    await bench.read(regmap.PMC_CPM_CORE_MIN(core), monitors.core_minimum(core))
+    await bench.read(regmap.PMC_CPM_CLUSTER_MIN(cluster), monitors.cluster_minimum(cluster))
+
+    # the minimum restarts from the live value after a clear
+    await bench.write(regmap.PMC_CPM_MIN_CLEAR, 1)
+    monitors.step(codes, min_clear=True)
+    for _ in range(4):
+        monitors.step(codes, min_clear=False)
+    await bench.env.cycles(4)
+    await bench.read(regmap.PMC_CPM_CORE_MIN(core), monitors.core_minimum(core))
+
+    # an untouched core of the same cluster keeps the reset code
+    await bench.read(regmap.PMC_CPM_CORE_MIN(core + 1), monitors.core_minimum(core + 1))
+    if monitors.core_minimum(core) != 0:
+        bench.fail(f"model gives core minimum 0x{monitors.core_minimum(core):04X}, not a saturated code")
+    bench.finish()
+
+
+# =============================================================================
+# P-state table reads while a commit copies the same domain
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_pstate_read_during_copy(dut):
+    """Shadow reads of a domain whose commit is copying return the written words."""
+    bench = Bench(dut)
+    await bench.env.start()
+    domain = 0
+
+    for entry in range(regmap.NUM_PSTATES):
+        vid, divider, power = min(30 + 2 * entry, 150), 8 + 4 * entry, 0x0200 + 0x40 * entry
+        await bench.write(regmap.PMC_PSTATE_W0(domain, entry), (power << 16) | (divider << 8) | vid)
+        await bench.write(regmap.PMC_PSTATE_W1(domain, entry), (0x4000 << 16) | 0x4000)
+
+    await bench.write(regmap.PMC_GLB_PST_COMMIT, 1 << domain)
+    for entry in range(0, regmap.NUM_PSTATES, 3):
+        await bench.read(regmap.PMC_PSTATE_W0(domain, entry))
+        await bench.read(regmap.PMC_PSTATE_W1(domain, entry))
+
+    for _ in range(200):
+        seen = await bench.env.apb.read(regmap.PMC_GLB_PST_COMMIT)
+        if not seen.rdata & (1 << domain):
+            break
+        await bench.env.cycles(20)
+    else:
+        bench.fail("the P-state commit of domain 0 never completed")
+    bench.finish()
