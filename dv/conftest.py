@@ -18,6 +18,20 @@ if str(DV) not in sys.path:
 # top-level test file shares the one build of pmc_top.
 ORDER = ["dv/tests/test_top", "dv/loops", "dv/tests/test_target", "dv/unit"]
 
+# The longest tests, slowest first, start ahead of everything so that none of
+# them is left running alone at the end. A test not listed keeps its place.
+SLOWEST = [
+    "dv/unit/pwe/test_pwe.py::test_pwe[accuracy]",
+    "dv/tests/test_target2.py::test_target2[target2_unknown_point]",
+    "dv/tests/test_top_capping.py::test_top_capping[capping_alert_every_phase]",
+    "dv/loops/test_target3.py::test_target3_held_limits",
+    "dv/tests/test_target2.py::test_target2[target2_voltage_sweep]",
+    "dv/loops/test_target3.py::test_target3_tenfold_steps",
+    "dv/unit/pwe/test_pwe.py::test_pwe[random_traffic]",
+    "dv/unit/lim/test_lim.py::test_lim",
+    "dv/unit/seq/test_seq.py::test_seq[late_ack_after_timeout]",
+]
+
 
 def _rank(item) -> int:
     path = item.path.relative_to(DV.parent).as_posix()
@@ -35,9 +49,12 @@ def pytest_collection_modifyitems(config, items):
         if _build_group(item) not in seen and _rank(item) < len(ORDER):
             seen.add(_build_group(item))
             leaders.append(item)
-    leader_ids = {id(item) for item in leaders}
-    rest = [item for item in items if id(item) not in leader_ids]
-    items[:] = sorted(leaders, key=_rank) + sorted(rest, key=_rank)
+    slowest = sorted((item for item in items if item.nodeid in SLOWEST), key=lambda item: SLOWEST.index(item.nodeid))
+    first = {id(item) for item in slowest}
+    leaders = [item for item in sorted(leaders, key=_rank) if id(item) not in first]
+    first |= {id(item) for item in leaders}
+    rest = sorted((item for item in items if id(item) not in first), key=_rank)
+    items[:] = slowest + leaders + rest
 
 
 def pytest_sessionstart(session):
