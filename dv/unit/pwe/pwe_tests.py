@@ -130,6 +130,7 @@ class Bench:
         self.flipped_at: dict[int, int] = {}
         self.copy_deadline: dict[int, int] = {}
         self.copy_answers: list[tuple[int, int]] = []
+        self.table_waits = {"read": 0, "write": 0}
         self.table_ops: list[tuple[str, int, int]] = []
         self.table_active: tuple[str, int, int] | None = None
         self.table_start = 0
@@ -427,6 +428,8 @@ class Bench:
             bound = TABLE_WRITE_BOUND if kind == "write" else TABLE_READ_BOUND
             self.check(self.cycle - self.table_start <= bound, f"table {kind} waits over {bound} cycles")
             if field(table_rsp, 32, 1):
+                wait = self.cycle - self.table_start
+                self.table_waits[kind] = max(self.table_waits[kind], wait)
                 if kind == "write":
                     self.model.table_write(address, data)
                 else:
@@ -548,6 +551,10 @@ async def copy_under_table_traffic(dut):
     await bench.commit(list(range(4)))
     await bench.run(600)
     assert len(bench.copy_answers) >= 28, f"only {len(bench.copy_answers)} copies timed"
+    dut._log.info(f"longest table waits {bench.table_waits}, "
+                  f"least copy slack {min(slack for _, slack in bench.copy_answers)} cycles")
+    # records alone delay a write to a+8 at most, so a longer wait was behind the copy
+    assert bench.table_waits["write"] > 8, "no table write waited behind a copy access"
 
 
 @cocotb.test()
