@@ -145,3 +145,35 @@ async def coverage_pstate_read_during_copy(dut):
     else:
         bench.fail("the P-state commit of domain 0 never completed")
     bench.finish()
+
+
+# =============================================================================
+# Thermal prediction below the range
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_prediction_below_range(dut):
+    """A fall that extrapolates below -256 degC saturates the prediction, checked cycle by cycle."""
+    from top_thermal_tests import bring_up, drain, read_all, send, short_interval, wait_boundaries, write
+
+    env, bench, _ = await bring_up(dut)
+    await short_interval(env)
+    await write(env, "TSN_SLOPE", 0xFFFF)
+    sensors = range(32, 36)
+
+    # gain 0 makes every sample the offset: 0, then -128 degC, then -256 degC
+    for offset in (0, -1024, -2048):
+        for sensor in sensors:
+            await write(env, regmap.PMC_SENSOR_CAL(sensor), (offset & 0xFFF) << 16)
+        for _ in range(8):
+            for sensor in sensors:
+                send(env, sensor, 0x400)
+        await drain(env)
+        await wait_boundaries(env, 2)
+        await env.cycles(8)
+        await read_all(env)
+
+    await bench.settle()
+    env.finish()
+    bench.finish()
