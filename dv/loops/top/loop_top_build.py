@@ -74,7 +74,7 @@ def run(build_dir: Path, run_name: str, seed: int | None = None) -> dict:
     try:
         runner.test(test_module=TEST_MODULE, hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog", seed=seed,
                     build_dir=build_dir,
-                    test_dir=test_dir, results_xml=str(results_xml),
+                    test_dir=test_dir, results_xml=str(results_xml), log_file=test_dir / "sim.log",
                     extra_env={"LOOP_TOP_RUN": run_name, "LOOP_TOP_RESULTS": str(results),
                                "PMC_SEED": str(seed)})
     except (RuntimeError, SystemExit):
@@ -85,7 +85,7 @@ def run(build_dir: Path, run_name: str, seed: int | None = None) -> dict:
     try:
         check_results(results_xml)
     except AssertionError as error:
-        failure = str(error)
+        failure = f"{error}, log in {test_dir / 'sim.log'}"
     return {"name": run_name, "figures": record, "failure": failure}
 
 

@@ -34,35 +34,37 @@ COEF_LSB_J = 2.0 ** -40
 # ---- Time base and windows ------------------------------------------------------
 # The shortest interval and a tick every interval put the estimate's dead time
 # (two intervals to the published estimate, one more to the new operating
-# point) at about 1 % of the short window, as on the chip.
+# point) at a fraction of a percent of the short window, as on the chip. The
+# windows are the ones the limiter's recommended settings are given for.
 
 INTERVAL = 256
 TICK = 1
 THERMAL_PERIOD = 1
-PL1_ALPHA = (0x8000, 9)        # 2^-10, window of 1024 intervals
-PL2_ALPHA = (0x8000, 7)        # 2^-8, window of 256 intervals
+PL1_ALPHA = (0x8000, 11)       # 2^-12, window of 4096 intervals
+PL2_ALPHA = (0x8000, 9)        # 2^-10, window of 1024 intervals
+PL2_LEAD = 3                   # forecast dead time in intervals
 
 
 def code_value(code: tuple[int, int]) -> float:
     return code[0] / 65536.0 / 2.0 ** code[1]
 
 
-def code_register(code: tuple[int, int]) -> int:
-    return code[0] | code[1] << 16
+def code_register(code: tuple[int, int], lead: int = 0) -> int:
+    return code[0] | code[1] << 16 | lead << 21
 
 
 WINDOW_PL1 = round(1.0 / code_value(PL1_ALPHA))
 WINDOW_PL2 = round(1.0 / code_value(PL2_ALPHA))
 
 # ---- Loop settings -----------------------------------------------------------------
-# The unit-level loop settings with each integral gain scaled to its window.
+# The limiter's recommended settings, unchanged
 
-PL1_KP = (0x8000, 0)           # 0.5 W per W
-PL1_KI = (0x8000, 4)           # 2^-5 W per W and tick
-PL2_KP = (0xFFFF, 0)           # 1 W per W
-PL2_KI = (0xC000, 8)           # 3 x 2^-9 W per W and tick
-THERMAL_KP = (0x8000, 2)
-THERMAL_KI = (0x8000, 6)
+PL1_KP = (0x4000, 0)           # 256 W per W
+PL1_KI = (0x8000, 9)           # 1 W per W and tick
+PL2_KP = (0x4000, 0)           # 256 W per W
+PL2_KI = (0x8000, 5)           # 16 W per W and tick
+THERMAL_KP = (0x8000, 2)       # 1 W per degC
+THERMAL_KI = (0x8000, 6)       # 0.0625 W per degC and tick
 TEMP_LIMIT_C = 95.0
 MIN_BUDGET_W = 5.0
 
@@ -143,7 +145,7 @@ def leakage_w(table: list[int], celsius: float, vid: float) -> float:
 
 AMBIENT_C = plant.AMBIENT_C
 RESISTANCE_C_PER_W = tuple(float(r) for r in plant.THERMAL_RESISTANCE_C_PER_W)
-THERMAL_TAU = 512
+THERMAL_TAU = 2048
 THERMAL_GAIN = round((1.0 - math.exp(-1.0 / THERMAL_TAU)) * 2 ** 32)
 STEP_CYCLES = 4
 SETTLE_CYCLES = 16
@@ -183,7 +185,12 @@ REQUEST = ENTRIES - 1
 # ---- Runs, in intervals from enable ------------------------------------------------------------------
 
 SETTLE = 5 * WINDOW_PL1
-MEASURE = 2 * WINDOW_PL1
+MEASURE = WINDOW_PL1
+SHORT_MEASURE = WINDOW_PL1 // 4
+IDLE_SPAN = WINDOW_PL2
+BURST_SPAN = 2 * WINDOW_PL2
+STEP_SPAN = 2 * WINDOW_PL2
+LEAD = 2 * WINDOW_PL1
 TARGET_PL1_PERCENT = 1.0
 TARGET_PL2_PERCENT = 2.0
 POINTS_PERCENT = (5, 10, 25, 50, 75, 100)

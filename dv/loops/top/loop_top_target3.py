@@ -15,7 +15,8 @@ import loop_top_build  # noqa: E402
 import loop_top_plant  # noqa: E402
 
 BUILD = "loop_top"
-RUNS = [f"held_{p}" for p in loop_top_plant.POINTS_PERCENT] + ["tenfold"]
+# the longest run first, so it overlaps the others
+RUNS = ["tenfold"] + [f"held_{p}" for p in loop_top_plant.POINTS_PERCENT]
 
 
 @pytest.fixture(scope="module")

@@ -193,7 +193,8 @@ class Bench:
         await self.write(regmap.PMC_LIM_MIN_BUDGET, lp.limit_code(lp.MIN_BUDGET_W))
         await self.write(regmap.PMC_LIM_ALERT_LEVEL, lp.limit_code(lp.MIN_BUDGET_W))
         await self.write(regmap.PMC_LIM_MAX_BUDGET, lp.limit_code(lp.MAX_BUDGET_W))
-        for address, code in ((regmap.PMC_LIM_PL1_ALPHA, lp.PL1_ALPHA), (regmap.PMC_LIM_PL2_ALPHA, lp.PL2_ALPHA),
+        await self.write(regmap.PMC_LIM_PL2_ALPHA, lp.code_register(lp.PL2_ALPHA, lp.PL2_LEAD))
+        for address, code in ((regmap.PMC_LIM_PL1_ALPHA, lp.PL1_ALPHA),
                               (regmap.PMC_LIM_PL1_KP, lp.PL1_KP), (regmap.PMC_LIM_PL1_KI, lp.PL1_KI),
                               (regmap.PMC_LIM_PL2_KP, lp.PL2_KP), (regmap.PMC_LIM_PL2_KI, lp.PL2_KI),
                               (regmap.PMC_LIM_THERMAL_KP, lp.THERMAL_KP),
@@ -241,7 +242,7 @@ class Bench:
             estimate_w=package * PACKAGE_LSB_W, number=number, pl1_average=got[0], pl2_average=got[1],
             budget=words[5] & 0xFFFF, reason=words[6] & 0x7,
             true_w=self.true_by_number.get(number, math.nan), hottest_c=max(temps) / 65536.0))
-        if len(self.log.records) % lp.WINDOW_PL2 == 0:
+        if len(self.log.records) % 512 == 0:
             last = self.log.records[-1]
             dut._log.info("interval %d: estimate %.2f W, true %.2f W, PL1 %.2f W, PL2 %.2f W, budget %.2f W, "
                           "reason %d, hottest %.1f C", len(self.log.records), last.estimate_w, last.true_w,
@@ -295,7 +296,7 @@ def figures_line(name: str, log: Log, spans: list[Span]) -> dict:
     agreement = 100.0 * float(np.mean((estimate[settled] - true[settled]) / true[settled]))
     line = (f"loop_top {name}: PL1 settled error {pl1['estimate']:+.2f} % (true {pl1['true']:+.2f} %), "
             f"PL2 overshoot {pl2['estimate']:.2f} % (true {pl2['true']:.2f} %); PL1 window {lp.WINDOW_PL1}, "
-            f"PL2 window {lp.WINDOW_PL2} intervals of N = {lp.INTERVAL}, T = {lp.TICK}; "
+            f"PL2 window {lp.WINDOW_PL2} intervals of N = {lp.INTERVAL}, T = {lp.TICK}, D = {lp.PL2_LEAD}; "
             f"PL2 by span [{spans_text}], PL1 by span [{pl1_text}], estimate - true {agreement:+.3f} %, "
             f"hottest {max(r.hottest_c for r in log.records):.1f} C (make target3)")
     met = (all(abs(v) <= lp.TARGET_PL1_PERCENT for v in pl1.values())
@@ -331,23 +332,24 @@ async def held_point(dut, percent: float, full: bool) -> None:
     await bench.start(limit_w, limit_w)
     await bench.enable()
 
-    await bench.intervals(lp.SETTLE + lp.MEASURE)
-    spans = [Span("rise", 0, lp.SETTLE + lp.MEASURE, limit_w, settled_from=lp.SETTLE)]
+    length = lp.SETTLE + (lp.MEASURE if full else lp.SHORT_MEASURE)
+    await bench.intervals(length)
+    spans = [Span("rise", 0, length, limit_w, settled_from=lp.SETTLE)]
     if full:
         bench.set_level(lp.IDLE)
-        await bench.intervals(lp.WINDOW_PL1)
+        await bench.intervals(lp.IDLE_SPAN)
         burst = bench.mark("burst")
         bench.set_level(lp.FULL)
-        await bench.intervals(lp.WINDOW_PL1)
+        await bench.intervals(lp.BURST_SPAN)
         half = bench.mark("half")
         bench.set_level(lp.HALF)
-        await bench.intervals(lp.WINDOW_PL1)
+        await bench.intervals(lp.STEP_SPAN)
         step_up = bench.mark("step_up")
         bench.set_level(lp.FULL)
-        await bench.intervals(lp.WINDOW_PL1)
+        await bench.intervals(lp.STEP_SPAN)
         step_down = bench.mark("step_down")
         bench.set_level(lp.HALF)
-        await bench.intervals(2 * lp.WINDOW_PL2)
+        await bench.intervals(lp.STEP_SPAN // 2)
         spans += [Span("burst", burst, half, limit_w), Span("half", half, step_up, limit_w),
                   Span("step_up", step_up, step_down, limit_w),
                   Span("step_down", step_down, len(bench.log.records), limit_w)]
@@ -356,12 +358,13 @@ async def held_point(dut, percent: float, full: bool) -> None:
 
 
 async def tenfold(dut) -> None:
+    """Both limits cut tenfold and raised back, written between two estimates."""
     high_w, low_w = lp.STEP_WATTS
     bench = Bench(dut)
     await bench.start(high_w, high_w)
     await bench.enable()
-    await bench.intervals(lp.SETTLE)
-    spans = [Span("lead", 0, lp.SETTLE, high_w, settled_from=lp.SETTLE - lp.MEASURE)]
+    await bench.intervals(lp.LEAD)
+    spans = [Span("lead", 0, lp.LEAD, high_w)]
     for name, limit_w, from_below in (("down", low_w, True), ("up", high_w, False)):
         start = bench.mark(name)
         await bench.set_limits(limit_w, limit_w)
