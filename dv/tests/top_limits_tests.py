@@ -360,8 +360,10 @@ UNCORE = 8
 EVENT_COEFFICIENT = 4000
 EVENT_DELTA = 955                 # cluster 0 draws about 40 W at 1.2 V
 UNCORE_DYN = 95_443               # the uncore draws about 50 W at 1.2 V
-RAMP_CYCLES_PER_VID = 20
-CURRENT_LIMIT = 55 * 64           # U10.6, between two adjacent steady currents
+SLOW_RAMP = 20                    # regulator cycles per VID step
+FAST_RAMP = 1
+DEEP_CUT = 55 * 64                # U10.6, between two adjacent steady currents, 15 entries down
+SHALLOW_CUT = 70 * 64             # 3 entries down
 EVENT_INTERVALS = 48
 
 
@@ -401,10 +403,9 @@ def steady_entries(tables: dict[int, list[Row]], entries_table: list[BudgetEntry
     return best
 
 
-@cocotb.test()
-async def limits_current_event_ramps(dut):
-    """A current limit cut under load: undershoot in P-state entries during the regulator ramps."""
-    bench = Bench(dut, regulator=RegulatorConfig(cycles_per_step=RAMP_CYCLES_PER_VID))
+async def current_event(dut, cycles_per_vid: int, limit: int) -> None:
+    """Cut the current limit under load and follow every domain's entries through the ramps."""
+    bench = Bench(dut, regulator=RegulatorConfig(cycles_per_step=cycles_per_vid))
     await bench.reset()
     tables = event_tables()
     requests = {d: 31 for d in tables}
@@ -450,9 +451,8 @@ async def limits_current_event_ramps(dut):
                                             f"model 0x{expected_before:X}")
 
     # cut the limit in one write and follow every domain's entries
-    budget_star, steady = steady_entries(tables, bench.allocator.table, demand, requests, CURRENT_LIMIT,
-                                         max_budget)
-    event = await bench.write(regmap.PMC_LIM_CURRENT, CURRENT_LIMIT)
+    budget_star, steady = steady_entries(tables, bench.allocator.table, demand, requests, limit, max_budget)
+    event = await bench.write(regmap.PMC_LIM_CURRENT, limit)
     reasons = []
     trace = []
     for _ in range(EVENT_INTERVALS):
@@ -462,8 +462,8 @@ async def limits_current_event_ramps(dut):
         trace.append((await bench.read(regmap.PMC_LIM_BUDGET), await bench.read(regmap.PMC_LIM_CURRENT_NOW)))
     bench.expect(REASON_CURRENT in reasons, f"the current loop never bound: reasons {reasons}")
     currents = [current for _, current in trace[-10:]]
-    bench.expect(min(currents) <= CURRENT_LIMIT, f"LIM_CURRENT_NOW above the limit 0x{CURRENT_LIMIT:X} in each of the "
-                                                 f"last ten ticks: {[hex(c) for c in currents]}")
+    bench.expect(min(currents) <= limit, f"LIM_CURRENT_NOW above the limit 0x{limit:X} in each of the "
+                                         f"last ten ticks: {[hex(c) for c in currents]}")
 
     dividers = {d: {row.divider: e for e, row in enumerate(rows)} for d, rows in tables.items()}
     for domain in tables:
@@ -487,6 +487,24 @@ async def limits_current_event_ramps(dut):
         LOG.info("domain %d: SEQ_STATE 0x%08X, rail %s", domain, state, bench.env.regulator.rails[domain])
     LOG.info("SEQ_ERROR 0x%X, regulator requests %s", await bench.read(regmap.PMC_SEQ_ERROR),
              {d: bench.env.regulator.rails[d].requests[-6:] for d in tables})
-    LOG.info("limit 0x%X, model steady current 0x%X, reasons %s", CURRENT_LIMIT,
+    LOG.info("limit 0x%X, model steady current 0x%X, reasons %s", limit,
              steady_current(tables, steady), reasons)
     bench.finish()
+
+
+@cocotb.test()
+async def limits_current_event_ramps(dut):
+    """A deep current limit cut with slow ramps: undershoot in P-state entries during the ramps."""
+    await current_event(dut, SLOW_RAMP, DEEP_CUT)
+
+
+@cocotb.test()
+async def limits_current_event_fast_ramps(dut):
+    """The same cut with ramps that end inside an interval."""
+    await current_event(dut, FAST_RAMP, DEEP_CUT)
+
+
+@cocotb.test()
+async def limits_current_event_shallow(dut):
+    """A shallow current limit cut with slow ramps."""
+    await current_event(dut, SLOW_RAMP, SHALLOW_CUT)
