@@ -81,6 +81,10 @@ show them taken, and a test checks the result of the arm where one is named.
      - 339
      - a droop register write is decoded only for DRP_LEVEL to
        DRP_FALLBACK, and any other word of the group ends in PSLVERR
+   * - ``rtl/seq/pmc_seq_store.sv``
+     - 335-336
+     - P-state addresses of domains 9 and above end in PSLVERR at the
+       register block and never reach the table bus
    * - ``rtl/tsn/pmc_tsn_filter.sv``
      - 145
      - the scaled code is never negative and the offset is at least -2048,
