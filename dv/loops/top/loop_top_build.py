@@ -18,8 +18,8 @@ for folder in (HERE, DV, DV / "common", DV / "model", DV / "loops"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from common.runner import (BUILD_ARGS, BUILD_ERROR_MARKER, BUILD_ROOT, TIMESCALE, BuildError,  # noqa: E402
-                           check_results, read_filelist)
+from common.runner import (BUILD_ARGS, BUILD_ERROR_MARKER, BUILD_ROOT, COVERAGE, COVERAGE_ARGS,  # noqa: E402
+                           COVERAGE_ROOT, TIMESCALE, BuildError, check_results, read_filelist)
 
 FILELIST = "dv/loops/top/loop_top.f"
 TOPLEVEL = "pmc_loop_top_tb"
@@ -46,9 +46,10 @@ def build(build_name: str) -> Path:
     sources, includes, defines = read_filelist(FILELIST)
     build_dir = BUILD_ROOT / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
+    build_args = BUILD_ARGS + ["--timing"] + (COVERAGE_ARGS if COVERAGE else [])
     runner = LoopVerilator()
     try:
-        runner.build(sources=sources, includes=includes, defines=defines, build_args=BUILD_ARGS + ["--timing"],
+        runner.build(sources=sources, includes=includes, defines=defines, build_args=build_args,
                      hdl_toplevel=TOPLEVEL, build_dir=build_dir, timescale=TIMESCALE,
                      log_file=build_dir / "build.log")
     except (RuntimeError, SystemExit) as error:
@@ -67,14 +68,18 @@ def run(build_dir: Path, run_name: str, seed: int | None = None) -> dict:
     results = test_dir / "figures.json"
     results.unlink(missing_ok=True)
     results_xml = test_dir / "results.xml"
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        (COVERAGE_ROOT / "lines").mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / 'lines' / build_dir.name}_{run_name}.dat")
     runner = LoopVerilator()
     runner.build_dir = build_dir
     runner.hdl_toplevel = TOPLEVEL
     runner.sim_hdl_toplevel = TOPLEVEL
     try:
         runner.test(test_module=TEST_MODULE, hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog", seed=seed,
-                    build_dir=build_dir,
-                    test_dir=test_dir, results_xml=str(results_xml), log_file=test_dir / "sim.log",
+                    plusargs=plusargs, build_dir=build_dir, test_dir=test_dir, results_xml=str(results_xml),
+                    log_file=test_dir / "sim.log",
                     extra_env={"LOOP_TOP_RUN": run_name, "LOOP_TOP_RESULTS": str(results),
                                "PMC_SEED": str(seed)})
     except (RuntimeError, SystemExit):
