@@ -19,7 +19,6 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
-from pmc_model.accounting import uncore_power  # noqa: E402
 from pmc_model.allocator import AllocatorModel, BudgetEntry, water_fill  # noqa: E402
 from pmc_model.limiter import REASON_CURRENT, LimiterModel  # noqa: E402
 from pmc_model.sequencer import Row, make_table, select  # noqa: E402

@@ -11,7 +11,7 @@ from dataclasses import astuple
 
 import cocotb
 
-from lim_model import (DOMAINS, FINE, FINE_POWER, REASON_CURRENT, REASON_NONE, REASON_PL1, REASON_PL2,
+from lim_model import (DOMAINS, FINE_POWER, REASON_CURRENT, REASON_NONE, REASON_PL1, REASON_PL2,
                        Config, Gain, Inputs)
 from lim_tests import Bench, pack_cfg, pack_estimate, pack_thermal, random_config, randomize_plant
 
