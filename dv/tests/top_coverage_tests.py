@@ -177,3 +177,63 @@ async def coverage_prediction_below_range(dut):
     await bench.settle()
     env.finish()
     bench.finish()
+
+
+# =============================================================================
+# PL2 and thermal loops naming the reason
+# =============================================================================
+
+
+async def limiter_ticks(dut, ticks: int, hottest: int, sensor_code: int | None = None, **limiter) -> list[int]:
+    """Uncore power only, the limiter model run at every tick; returns the modelled reasons."""
+    from top_capping_tests import Bench as CappingBench, budget_entries, check_limiter, domain_table, uncore_inputs
+    from top_capping_tests import INTERVAL, UNCORE_DYN
+
+    bench = CappingBench(dut)
+    await bench.start()
+    if sensor_code is not None:
+        for _ in range(8):
+            bench.env.thermal.send_nowait(0, sensor_code)
+    tables = {d: domain_table(d) for d in (0, 1)}
+    for domain, rows in tables.items():
+        await bench.program_pstate(domain, rows)
+        await bench.write(regmap.PMC_SEQ_REQUEST(domain), 20)
+    await bench.commit_pstate(0x3, tables)
+    entries = budget_entries(cap=0x4000)
+    await bench.program_budget(entries)
+    await bench.commit_budget(entries)
+    await bench.write(regmap.PMC_PWE_UNCORE_DYN, UNCORE_DYN)
+    await bench.set_limiter(max_budget=0xC000, **limiter)
+    bench.limiter.disabled()
+    boundary = await bench.next_boundary(bench.cycle + 1)
+    await bench.to_cycle(boundary + 100)
+    bench.enable_cycle = await bench.enable()
+    boundary += INTERVAL
+
+    await bench.next_boundary(boundary)
+    power, powers, reciprocals = uncore_inputs()
+    reasons = []
+    for index in range(ticks):
+        bench.limiter.estimate(power, powers, reciprocals, True, hottest, bench.allocator.floor_sum)
+        await bench.to_cycle(boundary + 200)
+        await check_limiter(bench, f"tick {index}")
+        reasons.append(bench.limiter.reason)
+        boundary += INTERVAL
+    bench.finish()
+    return reasons
+
+
+@cocotb.test()
+async def coverage_pl2_binds(dut):
+    """A PL2 limit of 1 W under about 50 W of uncore power makes PL2 the reason."""
+    from pmc_model.limiter import REASON_PL2
+    reasons = await limiter_ticks(dut, 10, 0x800, pl2=0x0080, pl2_ki=0x1000)
+    assert REASON_PL2 in reasons, f"the PL2 loop never bound: reasons {reasons}"
+
+
+@cocotb.test()
+async def coverage_thermal_binds(dut):
+    """A temperature limit of 0 degC with one sensor at 50 degC makes thermal the reason."""
+    from pmc_model.limiter import REASON_THERMAL
+    reasons = await limiter_ticks(dut, 10, 400, sensor_code=400, temp=0, thermal_ki=0x1000)
+    assert REASON_THERMAL in reasons, f"the thermal loop never bound: reasons {reasons}"
