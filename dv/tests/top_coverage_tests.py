@@ -237,3 +237,47 @@ async def coverage_thermal_binds(dut):
     from pmc_model.limiter import REASON_THERMAL
     reasons = await limiter_ticks(dut, 10, 400, sensor_code=400, temp=0, thermal_ki=0x1000)
     assert REASON_THERMAL in reasons, f"the thermal loop never bound: reasons {reasons}"
+
+
+# =============================================================================
+# Selection held by a pending commit
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_selection_held_by_commit(dut):
+    """A higher selection during a failing commit is held and taken after the answer."""
+    from top_capping_tests import Bench as CappingBench, bring_up, check_selection, model_ticks, settle, shifted_table
+
+    bench = CappingBench(dut)
+    domain = 0
+    requests = {domain: 5}
+    await bring_up(bench, [domain], requests, max_budget=0xC000)
+    budget = model_ticks(bench)
+    await settle(bench, [domain])
+    await check_selection(bench, requests, budget)
+
+    # the new rows raise every VID, so the commit waits on an acknowledge that never comes
+    await bench.set_timeouts(ack=3000)
+    bench.env.regulator.withhold_ack.add(domain)
+    rows = shifted_table(bench.active[domain], 2, 0)
+    await bench.program_pstate(domain, rows)
+    bench.pending[domain] = rows
+    await bench.write(regmap.PMC_GLB_PST_COMMIT, 1 << domain)
+    requests = {domain: regmap.NUM_PSTATES - 1}
+    await bench.write(regmap.PMC_SEQ_REQUEST(domain), requests[domain])
+    start = bench.cycle
+    while await bench.read(regmap.PMC_GLB_PST_COMMIT) & (1 << domain):
+        if bench.cycle - start > 20_000:
+            bench.fail("the P-state commit is still pending after 20,000 cycles")
+            break
+        await bench.cycles(8)
+    outcome = (await bench.pstate_outcomes(1 << domain, {domain: rows}))[domain]
+    bench.expect(outcome == "failed", f"the commit answered {outcome}, expected failed")
+
+    # once the error is cleared the held selection moves the domain up to its entry
+    bench.env.regulator.withhold_ack.discard(domain)
+    await bench.write(regmap.PMC_SEQ_ERROR, MASK32)
+    await settle(bench, [domain])
+    await check_selection(bench, requests, budget)
+    bench.finish()
