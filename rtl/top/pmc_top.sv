@@ -137,6 +137,7 @@ module pmc_top
   logic [NumDomains-1:0]               div_failed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumClusters-1:0]              droop_busy;
+  logic [NumDomains-1:0]               vid_falling;
 
   logic [NumMonitors-1:0]              mon_emergency;
   logic [NumMonitors-1:0]              mon_warning;
@@ -297,6 +298,7 @@ module pmc_top
     .estimate_i          (estimate),
     .thermal_i           (thermal),
     .alert_i             (vr_alert_i),
+    .vid_falling_i       (vid_falling),
     .floor_sum_i         (floor_sum),
     .budget_o            (budget_req),
     .status_o            (lim_status)
@@ -390,6 +392,7 @@ module pmc_top
     .vr_ack_tag_i        (vr_ack_tag_i),
     .oppoint_o           (oppoint),
     .demand_o            (demand),
+    .vid_falling_o       (vid_falling),
     .div_failed_o        (div_failed),
     .domain_status_o     (seq_domain_status),
     .ack_timeout_o       (seq_ack_timeout),
