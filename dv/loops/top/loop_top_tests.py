@@ -313,6 +313,10 @@ def save(name: str, record: dict) -> None:
 
 
 def conclude(dut, bench: Bench, name: str, spans: list[Span]) -> None:
+    records = bench.log.records
+    np.savez(RESULTS.with_name("trace.npz"), estimate_w=[r.estimate_w for r in records],
+             true_w=[r.true_w for r in records], budget=[r.budget for r in records],
+             reason=[r.reason for r in records], hottest_c=[r.hottest_c for r in records])
     record = figures_line(name, bench.log, spans)
     record["checks"] = bench.failures[:20]
     record["reasons"] = sorted({r.reason for r in bench.log.records})
