@@ -50,13 +50,15 @@ def water_fill(budget: int, table: list[BudgetEntry], demand: list[int], hot: li
     return grants_at(level)
 
 
-def pass_budget(request: int, alert: bool, in_force: int, floor_sum: int) -> int:
+def pass_budget(request: int, alert: bool, in_force: int | None, floor_sum: int) -> int:
     """Budget Bp latched at a start, from the request and the pair in force.
 
     An alert pass starts from the lower of the limiter's alert budget and the
-    budget in force, and every pass covers the active floors.
+    budget in force, or from its own budget while none is in force (None,
+    after reset until the first publication). Every pass covers the active
+    floors.
     """
-    if alert:
+    if alert and in_force is not None:
         return max(min(request, in_force), floor_sum)
     return max(request, floor_sum)
 
@@ -89,16 +91,17 @@ class Publication:
     start: int | None = None
 
 
-def publications(starts: list[PassStart], initial: Publication) -> list[Publication]:
+def publications(starts: list[PassStart], initial: Publication, in_force: bool = False) -> list[Publication]:
     """Every change of budget_o and grant_o after the given starts.
 
     A start in cycles s+1 to s+99 of a running pass aborts it. A start in
     cycle s+100 or later sees that pass published. An alert pass drops every
     grant to its floor in cycle s+1, a tick pass leaves the pair in force
-    until it publishes in cycle s+100.
+    until it publishes in cycle s+100. The initial pair is the reset pair
+    unless in_force says it was published.
     """
     timeline = [initial]
-    in_force = initial.budget
+    budget_in_force = initial.budget if in_force else None
     running: tuple[int, int, list[int]] | None = None
 
     for start in sorted(starts, key=lambda s: s.cycle):
@@ -106,14 +109,14 @@ def publications(starts: list[PassStart], initial: Publication) -> list[Publicat
             begin, budget, grants = running
             if begin + PASS_CYCLES <= start.cycle:
                 timeline.append(Publication(begin + PASS_CYCLES, budget, grants, False, begin))
-                in_force = budget
+                budget_in_force = budget
             running = None
 
         floors = [entry.floor for entry in start.table]
-        budget = pass_budget(start.budget, start.alert, in_force, sum(floors))
+        budget = pass_budget(start.budget, start.alert, budget_in_force, sum(floors))
         if start.alert:
             timeline.append(Publication(start.cycle + 1, budget, floors, True, start.cycle))
-            in_force = budget
+            budget_in_force = budget
         hot = start.hot or [False] * len(start.table)
         running = (start.cycle, budget, water_fill(budget, start.table, start.demand, hot))
 
@@ -144,11 +147,13 @@ class AllocatorModel:
     table: list[BudgetEntry] = field(default_factory=lambda: [BudgetEntry() for _ in range(NUM_DOMAINS)])
     budget: int = 0
     grants: list[int] = field(default_factory=lambda: [0] * NUM_DOMAINS)
+    in_force: bool = False
 
     def reset(self) -> None:
         self.table = [BudgetEntry() for _ in range(NUM_DOMAINS)]
         self.budget = 0
         self.grants = [0] * NUM_DOMAINS
+        self.in_force = False
 
     @property
     def floor_sum(self) -> int:
@@ -162,7 +167,8 @@ class AllocatorModel:
 
     def publish(self, request: int, alert: bool, demand: list[int], hot: list[bool] | None = None) -> Publication:
         """A pass that runs to completion from the pair in force, without a crossing start."""
-        budget = pass_budget(request, alert, self.budget, self.floor_sum)
+        budget = pass_budget(request, alert, self.budget if self.in_force else None, self.floor_sum)
         self.budget = budget
+        self.in_force = True
         self.grants = water_fill(budget, self.table, demand, hot or [False] * len(self.table))
         return Publication(0, self.budget, list(self.grants))

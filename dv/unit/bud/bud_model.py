@@ -77,6 +77,7 @@ class BudModel:
         self.pass_grants: list[int] = []
         self.pass_floors = [0] * self.domains
         self.publish_in = 0  # cycles until publication, 0 when idle
+        self.in_force = False
 
     def floor_sum(self) -> int:
         return sum(e.floor for e in self.active)
@@ -89,7 +90,7 @@ class BudModel:
         # pass, an alert drops at once from the lower of its budget and the one in force
         if i.start and i.enable:
             if i.alert:
-                bp = max(min(i.budget, o.budget), o.floor_sum)
+                bp = max(min(i.budget, o.budget) if self.in_force else i.budget, o.floor_sum)
                 nxt.drop = True
                 nxt.budget = bp
                 nxt.grants = [e.floor for e in self.active]
@@ -118,5 +119,6 @@ class BudModel:
                 self.active = [Entry(e.weight, e.cap, e.floor) for e in i.table]
                 nxt.floor_sum = total
 
+        self.in_force = self.in_force or nxt.valid or nxt.drop
         self.out = nxt
         return nxt
