@@ -691,8 +691,8 @@ async def allocation_alert_every_phase(dut):
         pin = s + k - ALERT_START_DELAY
         task = cocotb.start_soon(bench.alert_pulse(pin, PHASE_HOLD))
         for offset, name in phase_schedule(k):
-            offset_reg = regmap.PMC_BUD_BUDGET if name == "budget" else regmap.PMC_BUD_GRANT(int(name[5:]))
-            await bench.sample(name, offset_reg, s + offset)
+            register = regmap.PMC_BUD_BUDGET if name == "budget" else regmap.PMC_BUD_GRANT(int(name[5:]))
+            await bench.sample(name, register, s + offset)
         set_cycle, release = await task
         bench.expect(set_cycle == pin, f"phase {k}: alert pin set in cycle {set_cycle}, planned {pin}")
         alerts.append(Alert(set_cycle, release))
@@ -714,7 +714,8 @@ async def allocation_alert_every_phase(dut):
 
     for k, direction, s, before, new in case_log:
         alert_start = s + k
-        window = [x for x in bench.samples if min(s, alert_start) - 30 <= x.setup <= max(s, alert_start) + PASS_LENGTH + 30]
+        low, high = min(s, alert_start) - 30, max(s, alert_start) + PASS_LENGTH + 30
+        window = [x for x in bench.samples if low <= x.setup <= high]
         label = f"phase {k} {direction} (tick 0x{new:X} over 0x{before:X})"
         compare_samples(bench, window, timeline, label)
 
