@@ -234,6 +234,7 @@ async def tenfold_steps(dut):
     lines, failures = [], []
     for percent, limit_w, old_w in ((low, low_w, high_w), (high, high_w, low_w)):
         step = len(run.trace.power_w)
+        first = len(bench.budgets)
         bench.set_limits(limit_w, limit_w)
         await bench.interval()
         first_request_w = bench.budgets[-1] * BUDGET_LSB_W
@@ -262,8 +263,11 @@ async def tenfold_steps(dut):
             floor_w = float(power[step:].min())
             bound = fastest_fall(short_window[step - 1], floor_w, target)
             dut._log.info("short-window power below 1.02 x PL2 after %d intervals, %d at the "
-                          "plant's lowest power", below[0], bound)
-            assert below[0] <= bound + scenario.PIPELINE + 2, "short-window average held up after the cut"
+                          "plant's lowest single-interval power", below[0], bound)
+            # the budget must sit at the minimum until the short window is down to 1.02 x PL2
+            held = bench.budgets[first:first + int(below[0])]
+            assert all(b == bench.li.cfg.min_budget for b in held), "budget raised before the short window fell"
+            assert below[0] <= 2 * bound, "short-window average held up after the cut"
         else:
             assert first_request_w >= 2.0 * old_w, line
     assert not failures, "tenfold step missed: " + "; ".join(failures)

@@ -25,7 +25,8 @@ for directory in (HERE, DV / "unit" / "lim", DV / "unit" / "bud"):
 
 
 def run(testcase: str, points: str | None = None) -> dict:
-    results = BUILD_ROOT / BUILD / f"{testcase}.json"
+    # one file per process, so two runs of the same case never mix their records
+    results = BUILD_ROOT / BUILD / f"{testcase}_{os.getpid()}.json"
     results.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
     env = {"TARGET3_RESULTS": str(results)}
