@@ -24,7 +24,7 @@ UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(uni
 # the cover points; CI runs the tests once that way and reports from their data
 COVERAGE ?= 0
 
-.PHONY: all ci venv lint test elab formal mutants coverage coverage-report synth target3 clean
+.PHONY: all ci venv lint test elab formal mutants coverage coverage-report synth pnr gatesim target3 clean
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ mutants: | $(PY)
 
 synth:
 	scripts/synth.sh
+
+# unit layouts; PNR_UNITS picks units
+pnr:
+	scripts/pnr.sh
 
 # all six limit points; make test runs a reduced set
 target3: | $(PY)

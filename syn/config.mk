@@ -45,3 +45,7 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.55
 export MACRO_PLACE_HALO    = 2 2
+
+# timing repair
+export PRE_CTS_TCL         = $(PMC_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PMC_ROOT)/syn/pnr_repair.tcl

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : layout of each unit and its figures
+# =============================================================================
+
+set -euo pipefail
+
+root=$(pwd)
+
+# Size parameters per unit. A unit above about 40,000 cells is laid out at the
+# reduced size given here, and the README says which.
+declare -A params=(
+  [cpm]="NumClusters 2"
+  [seq]="NumDomains 2"
+)
+# The register block has over 7,000 pins, so its die is sized by the pin
+# ring, not by its cells.
+declare -A core_utilization=([reg]=7)
+
+units=${PNR_UNITS:-"acc drp bud lim evt cpm reg pwe tsn seq"}
+
+status=0
+for unit in $units; do
+  work=$root/build/pnr/$unit
+  mkdir -p "$work"
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+    WORK_HOME="$work" PMC_ROOT="$root" PMC_UNIT="$unit" PMC_PARAMS="${params[$unit]:-}"
+    CORE_UTILIZATION="${core_utilization[$unit]:-40}"
+    NUM_CORES="${PNR_CORES:-$(nproc)}")
+
+  if ! TMPDIR=/tmp "${flow[@]}" > "$work/flow.log" 2>&1; then
+    tail -20 "$work/flow.log"
+    echo "pnr: FAIL $unit flow, see $work/flow.log"
+    status=1
+    continue
+  fi
+
+  results=$work/results/asap7/pmc_$unit/base
+  drc_report=$work/reports/asap7/pmc_$unit/base/5_route_drc.rpt
+  if [[ ! -f $results/6_final.odb || ! -f $results/6_final.spef ]]; then
+    echo "pnr: FAIL $unit has no final database or parasitics"
+    status=1
+    continue
+  fi
+  # The router writes its report only when violations remain
+  drc=0
+  [[ ! -f $drc_report ]] || drc=$(grep -c '^violation type' "$drc_report" || true)
+
+  line="$unit cells"
+  for corner in WC BC; do
+    log=$work/report_$corner.log
+    libs=$("${flow[@]}" --no-print-directory print-${corner}_LIB_FILES | sed 's/^[^:]*: *//')
+    if ! env TIMING_CORNER="$corner" RESULTS_DIR="$results" "${corner}_LIB_FILES=$libs" \
+      openroad -no_init -exit "$root/syn/pnr_report.tcl" > "$log" 2>&1; then
+      echo "pnr: FAIL $unit report at $corner, see $log"
+      status=1
+      continue 2
+    fi
+    setup=$(awk '/^worst slack max/ {print $4}' "$log")
+    hold=$(awk '/^worst slack min/ {print $4}' "$log")
+    if [[ $corner == WC ]]; then
+      read -r cells area utilization unrouted < <(awk '
+        /^pnr: cells/       {c = $3}
+        /^pnr: area/        {a = $3}
+        /^pnr: utilization/ {u = $3}
+        /^pnr: unrouted/    {r = $3}
+        END {print c, a, u, r}' "$log")
+      line="$unit cells $cells area $area um2 utilization $utilization % drc $drc unrouted $unrouted"
+    fi
+    for figure in cells area utilization unrouted setup hold; do
+      if [[ -z ${!figure:-} ]]; then
+        echo "pnr: FAIL $unit report at $corner has no $figure"
+        status=1
+        continue 3
+      fi
+    done
+    line+=" $corner setup $setup ps hold $hold ps"
+    if awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}'; then
+      status=1
+    fi
+  done
+  echo "pnr: $line"
+  if [[ $drc -ne 0 || $unrouted -ne 0 ]]; then
+    status=1
+  fi
+done
+
+[[ $status -eq 0 ]] || echo "pnr: FAIL"
+exit $status
