@@ -77,6 +77,10 @@ synth:
 pnr:
 	scripts/pnr.sh
 
+# netlist tests in Icarus, on the netlist that make synth wrote
+gatesim: | $(PY)
+	$(PY) dv/gate/run_gate.py
+
 # all six limit points; make test runs a reduced set
 target3: | $(PY)
 	status=0; \
