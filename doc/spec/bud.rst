@@ -128,18 +128,25 @@ pass otherwise. In cycle s the unit latches, for the pass:
 * the weight w, cap, floor of every domain from the active table;
 * ``demand_i`` and ``hot_i``.
 
-The pass budget is formed from ``budget_i.budget``, ``budget_o`` and
-``floor_sum_o``, all of cycle s:
+A budget is in force in cycle s when ``grant_valid_o`` or ``grant_drop_o``
+has been high in at least one cycle from the end of reset up to and
+including cycle s. The budget in force is then ``budget_o``. The pass budget
+is formed from ``budget_i.budget``, ``budget_o`` and ``floor_sum_o``, all of
+cycle s:
 
 .. code-block:: text
 
-   tick pass   Bp = max(budget_i.budget, floor_sum_o)
-   alert pass  Bp = max(min(budget_i.budget, budget_o), floor_sum_o)
+   tick pass                      Bp = max(budget_i.budget, floor_sum_o)
+   alert pass, no budget in force Bp = max(budget_i.budget, floor_sum_o)
+   alert pass, budget in force    Bp = max(min(budget_i.budget, budget_o), floor_sum_o)
 
 An alert pass thus starts from the lower of the budget in force and the alert
 budget of the limiter, and a request computed against an older floor sum
-still covers the active floors. Until the first publication after reset the
-budget in force is 0, so an alert pass in that time has Bp = ``floor_sum_o``.
+still covers the active floors. An alert pass that starts before the first
+publication after reset starts from the alert budget alone, as the limiter
+forms it (limiter section, Regulator alert). The drop of such a pass is
+itself a publication, so every later alert pass compares with its budget. A
+low ``enable_i`` leaves the pair in force and does not change the rule.
 
 A tick pass leaves ``budget_o`` and ``grant_o`` unchanged until it publishes.
 An alert pass drops at once: in cycle s+1 ``grant_drop_o`` is high,
@@ -166,7 +173,8 @@ that cross are the following.
    * - alert pass started during a tick pass
      - The tick pass publishes nothing. The alert pass drops in cycle s'+1
        from the lower of the alert budget and the budget that was in force
-       before the tick pass, and publishes in cycle s'+100.
+       before the tick pass, or from the alert budget alone if none was,
+       and publishes in cycle s'+100.
    * - alert pass started during an alert pass
      - The second pass drops again in cycle s'+1, from the lower of its
        alert budget and the first pass's budget, and publishes in cycle
@@ -221,8 +229,10 @@ Enable and reset
 ----------------
 
 Reset clears the active table, ``floor_sum_o``, the published budget and
-grants, and every pass state. While ``enable_i`` is low a start is ignored, a
-running pass completes and commits are applied as usual.
+grants, and every pass state, so no budget is in force after reset. While
+``enable_i`` is low a start is ignored, a running pass completes and commits
+are applied as usual. The published pair stays in force across a low
+``enable_i``.
 
 Checks
 ------
@@ -236,15 +246,18 @@ The following properties are concurrent assertions in every simulation:
 * ``grant_drop_o`` is high only in the cycle after the start of an alert
   pass;
 * ``floor_sum_o`` equals the sum of the active floors and is at most
-  ``16'hFFFF``.
+  ``16'hFFFF``;
+* while no budget is in force, ``budget_o`` and every ``grant_o[d]`` are 0.
 
 The grant sum, the drop rule and every other property above that needs no
 temporal operator are also proved by the job ``dv/formal/bud_grants``, which
 ``make formal`` runs, together with the invariants of the pass that they rest
-on. The grant sum is bounded by the published budget ``budget_o``, not by the
-budget of a running pass. The unit is built with ``NumDomains`` = 2, starts
-in reset and then takes every input freely, reset included. The results are
-listed below.
+on. The harness also checks at the ports that the drop of every alert pass
+publishes the pass budget Bp of section `Pass`_, with and without a budget
+in force. The grant sum is bounded by the published budget ``budget_o``, not
+by the budget of a running pass. The unit is built with ``NumDomains`` = 2,
+starts in reset and then takes every input freely, reset included. The
+results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +271,9 @@ listed below.
      - pass, unbounded, every immediate assertion of the unit
    * - cover
      - cover, smtbmc with Yices, depth 110
-     - a published pass with two different grants above zero, and an alert
-       drop followed by a publication
+     - a published pass with two different grants above zero, an alert
+       drop followed by a publication, and an alert drop with no budget in
+       force above the floor sum
 
 The limiter keeps every requested budget at or above its effective minimum,
 which covers ``floor_sum_o``, and asserts it. The allocator does not rely on

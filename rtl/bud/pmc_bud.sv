@@ -122,17 +122,19 @@ module pmc_bud
   phase_e                         phase_q;
   logic          [   BitIdxW-1:0] bit_q;
   logic                           accept;
+  logic                           published_q;
 
   budget_t                        pass_budget_q;
   budget_entry_t [NumDomains-1:0] pass_entry_q;
   budget_t       [NumDomains-1:0] pass_demand_q;
   logic          [NumDomains-1:0] pass_hot_q;
 
-  // An alert never raises the budget in force. A request computed against an
-  // older floor sum is raised to the active one.
+  // An alert never raises the budget in force. Until the first publication
+  // after reset no budget is in force, and the alert request is taken alone.
+  // A request computed against an older floor sum is raised to the active one.
   assign start = budget_i.start & enable_i;
-  assign request_budget = (budget_i.alert && budget_o < budget_i.budget) ? budget_o
-                                                                         : budget_i.budget;
+  assign request_budget = (budget_i.alert && published_q && budget_o < budget_i.budget) ?
+                          budget_o : budget_i.budget;
   assign start_budget = (floor_sum_q > budget_sum_t'(request_budget)) ?
                         budget_t'(floor_sum_q) : request_budget;
   assign start_drop = budget_i.alert;
@@ -257,6 +259,7 @@ module pmc_bud
     if (!rst_ni) begin
       grant_valid_q <= 1'b0;
       grant_drop_q  <= 1'b0;
+      published_q   <= 1'b0;
       budget_q      <= '0;
       grant_out_q   <= '0;
     end else begin
@@ -265,11 +268,13 @@ module pmc_bud
       if (start) begin
         if (start_drop) begin
           grant_drop_q <= 1'b1;
+          published_q  <= 1'b1;
           budget_q     <= start_budget;
           for (int d = 0; d < NumDomains; d++) grant_out_q[d] <= active_q[d].floor;
         end
       end else if (running_q && phase_q == PhasePublish) begin
         grant_valid_q <= 1'b1;
+        published_q   <= 1'b1;
         budget_q      <= pass_budget_q;
         grant_out_q   <= grant_q;
       end
@@ -308,6 +313,8 @@ module pmc_bud
   `PMC_ASSERT(KeptSumWithinBudget, budget_total(grant_q) <= budget_sum_t'(pass_budget_q))
   `PMC_ASSERT(KeptAtFloor, kept_at_floor)
   `PMC_ASSERT(TriedAtFloor, !(running_q && phase_q == PhaseSum) || tried_at_floor)
+  `PMC_ASSERT(NothingPublished, published_q || (budget_q == '0 && grant_out_q == '0 &&
+                                                 !grant_valid_q && !grant_drop_q))
   `PMC_ASSERT(PulsesExclusive, !(grant_valid_q && grant_drop_q))
   `PMC_ASSERT(CommitAnswerOne, !(commit_q.done && commit_q.refused))
   `PMC_ASSERT_SEQ(DropOnlyOnAlert, grant_drop_q |-> $past(start && budget_i.alert))

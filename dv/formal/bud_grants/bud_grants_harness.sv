@@ -57,13 +57,28 @@ module bud_grants_harness
   // alert starts and drops
   logic alert_start_q = 1'b0;
   logic dropped_q = 1'b0;
+  logic seen_q = 1'b0;
+  logic in_force;
+  budget_t alert_lowest;
+  budget_t alert_budget;
+  budget_t alert_budget_q = '0;
+
+  // A budget is in force from the first published pair after reset. Before
+  // that an alert starts from its own request.
+  assign in_force = seen_q || grant_valid || grant_drop;
+  assign alert_lowest = (in_force && budget < budget_i.budget) ? budget : budget_i.budget;
+  assign alert_budget = (floor_sum > budget_sum_t'(alert_lowest)) ? budget_t'(floor_sum)
+                                                                  : alert_lowest;
 
   always @(posedge clk_i) begin
-    alert_start_q <= rst_ni && enable_i && budget_i.start && budget_i.alert;
+    alert_start_q  <= rst_ni && enable_i && budget_i.start && budget_i.alert;
+    alert_budget_q <= alert_budget;
     if (!rst_ni) begin
       dropped_q <= 1'b0;
-    end else if (grant_drop) begin
-      dropped_q <= 1'b1;
+      seen_q    <= 1'b0;
+    end else begin
+      if (grant_drop) dropped_q <= 1'b1;
+      if (grant_valid || grant_drop) seen_q <= 1'b1;
     end
   end
 
@@ -72,8 +87,11 @@ module bud_grants_harness
     if (initialized_q && rst_ni) begin
       grant_sum : assert (17'(grant[0]) + 17'(grant[1]) <= 17'(budget));
       drop_on_alert : assert (grant_drop == alert_start_q);
+      alert_start_budget : assert (!alert_start_q || budget == alert_budget_q);
+      in_force_flag : assert (in_force == u_bud.published_q);
       pass_published : cover (grant_valid && grant[0] > grant[1] && grant[1] != '0);
       alert_published : cover (grant_valid && dropped_q && grant[0] > grant[1]);
+      alert_first : cover (grant_drop && !seen_q && budget_sum_t'(budget) > floor_sum);
     end
   end
 

@@ -389,3 +389,79 @@ async def random_traffic_with_resets(dut):
             start=start, alert=rng.random() < 0.4, budget=rng.randrange(0, 0x10000),
             boundary=boundary, tick=boundary and rng.random() < 0.7))
     assert len(bench.published) > 10
+
+
+async def drive(bench: Bench, cycles: int = 1, **changes) -> None:
+    """Drive the inputs for the given cycles without the cycle model."""
+    for _ in range(cycles):
+        bench.apply(bench.make(**changes))
+        await FallingEdge(bench.dut.clk_i)
+        bench.cycle += 1
+
+
+async def expect_alert_pass(bench: Bench, budget: int, floors: list[int]) -> None:
+    """Drop in cycle s+1 and publication in cycle s+100 at the given pass budget."""
+    valid, drop, got_budget, got = observe(bench)
+    assert drop and not valid, f"cycle {bench.cycle}: no drop after the alert start"
+    assert got_budget == budget, f"cycle {bench.cycle}: drop budget {got_budget:#x}, expected {budget:#x}"
+    assert got == floors
+    for _ in range(PASS_CYCLES - 1):
+        await drive(bench)
+        valid, drop, got_budget, got = observe(bench)
+        assert not drop
+        if valid:
+            break
+    assert valid, f"cycle {bench.cycle}: alert pass did not publish"
+    assert got_budget == budget and sum(got) <= budget
+    assert all(g >= f for g, f in zip(got, floors))
+
+
+@cocotb.test()
+async def alert_before_first_publication(dut):
+    """Until a pair is published after reset, an alert pass starts from its own budget."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    floors = [0x0100] * bench.domains
+    floor_sum = sum(floors)
+    table = [Entry(0x2000, 0x4000, 0x0100) for _ in range(bench.domains)]
+    await bench.commit(table)
+    assert int(dut.budget_o.value) == 0 and int(dut.floor_sum_o.value) == floor_sum
+
+    # first alert, above the floor sum, takes its own budget
+    await drive(bench, start=True, alert=True, budget=0x6000)
+    await expect_alert_pass(bench, 0x6000, floors)
+    await drive(bench, 3)
+
+    # the published budget is now in force, so a higher alert keeps it
+    await drive(bench, start=True, alert=True, budget=0x8000)
+    await expect_alert_pass(bench, 0x6000, floors)
+
+    # a low enable does not withdraw the pair in force
+    await drive(bench, 5, enable=False)
+    await drive(bench, start=True, alert=True, budget=0xA000)
+    await expect_alert_pass(bench, 0x6000, floors)
+
+    # first alert below the floor sum is raised to it
+    await bench.reset()
+    await bench.commit(table)
+    await drive(bench, start=True, alert=True, budget=0x0080)
+    await expect_alert_pass(bench, floor_sum, floors)
+
+    # an alert that aborts the first tick pass in cycle s+99 has no budget in force
+    await bench.reset()
+    await bench.commit(table)
+    await drive(bench, start=True, budget=0x3000)
+    await drive(bench, PASS_CYCLES - 2)
+    assert not dut.grant_valid_o.value and int(dut.budget_o.value) == 0
+    await drive(bench, start=True, alert=True, budget=0x7000)
+    await expect_alert_pass(bench, 0x7000, floors)
+
+    # an alert in cycle s+100 of the first tick pass sees the pair it publishes
+    await bench.reset()
+    await bench.commit(table)
+    await drive(bench, start=True, budget=0x3000)
+    await drive(bench, PASS_CYCLES - 1)
+    assert dut.grant_valid_o.value and int(dut.budget_o.value) == 0x3000
+    await drive(bench, start=True, alert=True, budget=0x7000)
+    await expect_alert_pass(bench, 0x3000, floors)

@@ -23,6 +23,7 @@ TESTS = [
     "abort_and_commit_in_flight",
     "tick_and_alert_crossing",
     "random_traffic_with_resets",
+    "alert_before_first_publication",
 ]
 
 
