@@ -388,13 +388,17 @@ or 1/V values.
 Step rules
 ----------
 
-The divider is settled when no divider request is waiting and ``div_high``
-equals ``div_value_o``. The rail is settled at v when no rail request is
-queued or waiting and ``vid_low`` = ``vid_high`` = v. Each cycle every domain
-may raise at most one divider request and at most one rail request, by the
-rules below. No request is raised while ``enable_i`` is low, the domain's
-table is not valid or its goal row has not been fetched. Handshakes already
-started always complete.
+A divider request waits for its acknowledge from the cycle in which
+``div_req_o[d]`` is high until its matching acknowledge arrives or its timer
+fires. The divider is settled when the newest divider request of the domain,
+if any, has been acknowledged and ``div_high`` equals ``div_value_o``. A
+request whose timer has fired thus no longer waits, but the divider is not
+settled until its acknowledge arrives. The rail is settled at v when no rail
+request is queued or waiting and ``vid_low`` = ``vid_high`` = v. Each cycle
+every domain may raise at most one divider request and at most one rail
+request, by the rules below. No request is raised while ``enable_i`` is low,
+the domain's table is not valid or its goal row has not been fetched.
+Handshakes already started always complete.
 
 .. list-table::
    :header-rows: 1
@@ -516,11 +520,22 @@ following:
   stops divider raises and retries until the bit is clear. Divider decreases
   still run. ``div_failed_o[d]`` is the bit, so pmc_drp holds the cluster at
   its fallback skip ratio.
+* A divider request whose timer has fired no longer waits, as for the rail,
+  and its acknowledge is still taken while no newer divider request has been
+  made. Unless that acknowledge has arrived, the divider is not settled, so
+  once the bit is clear the rules request the wanted divider again, for a
+  raise and a decrease alike. For a SEQ_ERROR clear in cycle A, with the
+  wanted divider unchanged and no newer request made, ``div_req_o[d]`` is
+  high in cycle A+2 with the value that timed out.
 
 ``bad_ack_o`` counts dropped regulator and divider acknowledges, up to
-2^32-1, and is updated one cycle after they arrive. Several drops in one
-cycle count as several. ``clear_i`` sets the count to the drops of that
-same cycle. ``bad_ack_event_o`` pulses in the cycle the count is updated.
+2^32-1. An acknowledge dropped at the ports in cycle a is included in
+``bad_ack_o`` from cycle a+1, and ``bad_ack_event_o`` is high in cycle a+1.
+Several drops in one cycle count as several. A ``clear_i`` pulse in cycle c
+sets the count of cycle c+1 to the drops of cycle c. At the top level a read
+of SEQ_BAD_ACK whose setup cycle is a+1 or later returns the new count,
+INT_STATUS.VR_BAD_ACK is set in cycle a+2, and if that bit is enabled and
+``irq_o`` is low, ``irq_o`` rises in cycle a+3.
 
 Commits
 -------
@@ -553,7 +568,12 @@ soon as no divider or rail request of the domain is waiting or queued, and
 the first transition restarts from the new entry 0.
 
 If any timeout bit of the domain is set while a checked commit waits for its
-flip, the commit ends with ``commit_o[d].failed``. The old bank stays active,
+flip, the commit ends with ``commit_o[d].failed``. This holds whether or not
+the point is known, and it takes precedence over the flip, so a domain
+whose point is not known flips only while all three of its timeout bits are
+clear. A bit that is already set when the check passes fails the commit as
+well. ``commit_o[d].failed`` is high in the cycle after the first cycle in
+which the commit is checked and a bit is set. The old bank stays active,
 the staged values are dropped and the shadow can be written again. A timeout
 after the flip leaves the commit done and only sets the error. A commit's
 first done sets the domain's table-valid flag, which only reset clears.

@@ -194,7 +194,7 @@ module pmc_seq_domain
   logic rail_settled;
   logic rail_issue;
 
-  assign div_settled = !div_wait_q && (div_high_q == div_value_q);
+  assign div_settled = !div_open_q && (div_high_q == div_value_q);
   assign div_at_want = div_settled && (div_value_q == want_div);
   assign div_raise = want_div > div_high_q;
   assign div_down = can_issue && (want_div < div_value_q);

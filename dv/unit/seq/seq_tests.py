@@ -617,11 +617,22 @@ async def divider_timeout(dut):
         await FallingEdge(dut.clk_i)
     assert (int(dut.div_timeout_o.value) >> 3) & 1
     assert (int(dut.div_failed_o.value) >> 3) & 1
+    raised = bench.tables[3][31].divider
+    assert bench.clk.requests[3][-1][1] == raised
+    assert bench.status(3)["busy"], "domain idle on a raise that was never acknowledged"
+    count = len(bench.clk.requests[3])
     bench.clk.withhold.clear()
+
+    # the unacknowledged raise is requested again two cycles after the clear
     dut.error_clear_i.value = 1 << (2 * N + 3)
     await FallingEdge(dut.clk_i)
     dut.error_clear_i.value = 0
+    assert not (int(dut.div_req_o.value) >> 3) & 1
+    await FallingEdge(dut.clk_i)
+    assert (int(dut.div_req_o.value) >> 3) & 1, "no divider retry two cycles after the clear"
+    assert field(int(dut.div_value_o.value), 3, 8) == raised
     await bench.settle([3])
+    assert [value for _, value in bench.clk.requests[3][count:]] == [raised]
     bench.check_point(3, 31)
 
 
