@@ -24,7 +24,8 @@ INT_ENABLE. The unit sections give the exact cycle of each action.
      - dropped, counted, resynchronized on TLAST
      - TLM_ERROR
    * - No record from a core for an interval
-     - stale flag set, last energy held
+     - stale flag set, last energy held, interrupt raised only when a
+       core's stale flag goes from clear to set
      - TLM_STALE
    * - Sensor index out of range
      - dropped, counted
@@ -41,7 +42,8 @@ INT_ENABLE. The unit sections give the exact cycle of each action.
      - VR_BAD_ACK, SEQ_BAD_ACK
    * - Divider acknowledge missing past the timeout
      - transition aborted, cluster held at the fallback skip ratio until
-       software clears the error
+       software clears the error, then the request is made again unless its
+       acknowledge has arrived
      - DIV_TIMEOUT, SEQ_ERROR
    * - Budget commit with a floor above its cap
      - refused, old table kept
@@ -80,8 +82,9 @@ that unit's section.
      - the datapath goes first, the table access waits within its bound
    * - snapshot and a counter update
      - the snapshot holds the value before the update
-   * - alert pass and a tick pass
-     - the tick pass aborts the alert pass and uses the clamped budget
+   * - regulator alert edge and a tick pass request
+     - the limiter starts the tick pass only, with its budget clamped to the
+       alert level, and no grant drops to its floor
 
 Reset
 -----
@@ -101,6 +104,9 @@ what it keeps is listed below.
      - clear
    * - RAM contents (coefficients, P-state tables, sensor history)
      - kept but unused, because every table valid flag is clear
+   * - allocator budget
+     - none in force, so an alert pass starts from the limiter's alert
+       budget until the first grant publication
    * - operating point of each domain
      - unknown, the first transition starts from the lowest table
        frequency
