@@ -306,6 +306,10 @@ async def limits_alert_before_first_pass(dut):
         await bench.check_limiter_status(f"{label}, alert pass", expected.budget, expected.reason,
                                          expected.floor_bind, True)
         publication = bench.allocator.publish(expected.budget, True, demand)
+        minimum = max(case.min_budget, floor_sum)
+        from_maximum = max(min(case.max_budget, max(case.alert_level, minimum)), minimum)
+        bench.expect(publication.budget == from_maximum, f"{label}: models publish 0x{publication.budget:X}, "
+                                                         f"not 0x{from_maximum:X} from the maximum budget")
         await bench.check_published(f"{label}, alert drop", publication.budget, floors)
         await bench.to_cycle(pin + ALERT_START_DELAY + PASS_LENGTH + 10)
         await bench.check_published(f"{label}, alert pass published", publication.budget, publication.grants)
