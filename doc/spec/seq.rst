@@ -641,10 +641,10 @@ property, not assumptions. The results are listed below. Each task runs in under
      - k-induction, smtbmc with Yices, depth 8
      - pass, unbounded, every assertion
    * - reach
-     - cover, smtbmc with Yices, depth 30
+     - cover, smtbmc with Yices, depth 31
      - table access answered at the bound at step 20, known point at step
-       21, timeout while known at step 22, rail decrease in flight while
-       known at step 24, commit while known at step 29
+       22, timeout while known at step 23, rail decrease in flight while
+       known at step 25, commit while known at step 30
 
 Reset
 -----
