@@ -4,6 +4,8 @@ Design review
 
 The architecture was reviewed before design work by readers who had only the
 requirements and the plan. A second review of the plan added cases R1 to R6.
+A later change to the allocator's drop rule and to the limit loops' approach
+to a limit was reviewed in the same way and added cases R7 to R12.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -36,8 +38,9 @@ known-issues list of the README says otherwise.
      - A budget cut leaves the old grants in force for a whole pass, and
        inputs change during a pass.
      - high
-     - Inputs latched at pass start, grants dropped to the floors in the
-       cycle the budget falls.
+     - Inputs latched at pass start, and a pass publishes its budget and
+       grants in one cycle. An alert pass drops every grant to its floor
+       in the cycle after it starts (R7 narrowed the drop to alert passes).
      - Grant-sum proof and assertions, capping top test ``capping_alert_every_phase``.
    * - 4
      - Floors above a lowered minimum budget cannot be granted, and a hot
@@ -147,3 +150,32 @@ known-issues list of the README says otherwise.
      - medium
      - A loop below its own limit is not pulled down by tracking.
      - Capping top test ``capping_current_event_recovery``.
+   * - R7
+     - Any budget decrease, however small, dropped every grant to its floor,
+       and the sequencer selected on the drop. Under a held PL1 limit every
+       domain kept visiting its floor entry (4.96 regulator requests per
+       tick, at most 17, and 563 floor visits over 191 ticks).
+     - high
+     - A tick pass publishes its budget and grants together when it ends,
+       and only an alert pass drops to the floors. The sequencer selects
+       on each published pair and on an alert drop and moves straight from
+       the old entry to the new one.
+     - Allocation top test ``allocation_held_pl1`` (1.7 requests per tick,
+       no floor visit), capping top test ``capping_pstate_selection``,
+       allocator and sequencer unit tests, grant-sum proof.
+   * - R8
+     - A tick pass latched at cycle 88 publishes its pre-alert pair at
+       cycle 188 after an alert at cycle 150, undoing the alert.
+     - high
+     - A start of either kind aborts a running pass, and an alert pass
+       starts from the lower of the budget in force and the alert budget.
+     - Allocation top test ``allocation_alert_every_phase`` (every offset of
+       a running tick pass), allocator unit test ``tick_and_alert_crossing``.
+   * - R9
+     - Floors raised from 18 W to 27 W after the limiter clamped to 25 W
+       give 27 W of grants against 25 W.
+     - high
+     - Each pass budget is raised to the active floor sum, and budget
+       commits apply at a tick boundary before the limiter reads the sum.
+     - Capping top test ``capping_floor_commit_before_tick``, grant-sum
+       proof.

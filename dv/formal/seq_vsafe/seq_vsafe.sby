@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 8
 reach: mode cover
-reach: depth 30
+reach: depth 31
 
 [engines]
 smtbmc yices
