@@ -179,3 +179,50 @@ known-issues list of the README says otherwise.
        commits apply at a tick boundary before the limiter reads the sum.
      - Capping top test ``capping_floor_commit_before_tick``, grant-sum
        proof.
+   * - R10
+     - With PL1 = PL2 = 100 W and interval power alternating 1.2 and 0.8
+       times its mean, a short-window term on one interval's power wins the
+       min-select on each peak and PL1 settles at 96.2 W (3.8 % low).
+     - high
+     - The PL2 loop acts on a forecast of its own average over the
+       estimate's dead time, in which the latest interval enters only with
+       weight D x alpha.
+     - Limiter rule test ``no_ratchet_alternating_power``, float loop check
+       ``test_target3_float_no_ratchet``, limiter unit test
+       ``forecast_and_bind``, held-limit runs with interval noise in
+       ``make target3``.
+   * - R11
+     - A start value at the limit is lost on the first tick to the
+       proportional term on an average that starts at zero, and after idle
+       every integrator sits at the maximum budget, so the first engagement
+       overshoots PL2 by up to 688 % and a burst reaches 3.5 times the
+       short-window limit.
+     - high
+     - An open power loop binds at its limit in the first tick its
+       measurement (the forecast for PL2) crosses it. No integrator is held
+       near its own average, so a chip far below its limits can still burst
+       up to them.
+     - Limiter rule tests ``forecast_binds_at_enable``,
+       ``forecast_binds_after_idle``, ``forecast_binds_on_burst`` and
+       ``far_below_reaches_maximum``, the runs from enable and the bursts
+       of ``make target3``.
+   * - R12
+     - After a one-entry cut the current estimate shows only part of the
+       cut until the regulator acknowledges, so a fast current loop cuts
+       about 31 % before the ramps end.
+     - medium
+     - The current loop's downward integration is held while a VID decrease
+       is in flight and the last pass reason was the current loop.
+     - Limiter top tests ``limits_current_event_ramps``,
+       ``limits_current_event_fast_ramps`` and
+       ``limits_current_event_shallow`` (undershoot 0 entries, 16 entries
+       without the hold), limiter rule test ``current_hold_while_falling``.
+   * - R13
+     - An alert before the first budget pass clamps the budget to the
+       effective minimum, because the last budget resets to zero.
+     - medium
+     - Until a pass has run after reset or enable, the limiter takes the
+       maximum budget as the last budget, and the allocator starts an
+       alert pass from the alert budget alone until a pair is in force.
+     - Limiter top test ``limits_alert_before_first_pass``, limiter unit
+       test ``alert_before_first_pass``, allocator unit tests.
