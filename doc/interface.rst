@@ -525,3 +525,5 @@ The exact latency of each step is given in the unit's section.
 .. include:: spec/drp.rst
 
 .. include:: spec/errors.rst
+
+.. include:: spec/testplan.rst

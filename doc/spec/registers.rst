@@ -1120,7 +1120,7 @@ one-cycle event pulses from the units.
      - an interval gap
    * - 8
      - TLM_STALE
-     - a boundary after which at least one core is stale
+     - a boundary after which at least one core is newly stale
    * - 9
      - SENSOR_ERROR
      - a sensor record with an index out of range
