@@ -120,7 +120,7 @@ def _build_map() -> list[Register]:
         ("MIN_BUDGET",   0x280,  _bits(15)),
         ("MAX_BUDGET",   0xFA00, _bits(15)),
         ("PL1_ALPHA",    0x8000, _bits(20)),
-        ("PL2_ALPHA",    0x8000, _bits(20)),
+        ("PL2_ALPHA",    0x608000, _bits(24)),
         ("PL1_KP",       0,                       _bits(20)),
         ("PL1_KI",       0,                       _bits(20)),
         ("PL2_KP",       0,                       _bits(20)),
