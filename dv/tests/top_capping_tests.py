@@ -4,6 +4,7 @@
 
 from __future__ import annotations
 
+import copy
 import logging
 import os
 import sys
@@ -22,7 +23,9 @@ import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from pmc_model import INT  # noqa: E402
 from pmc_model.accounting import AccountingModel, uncore_energy, uncore_power  # noqa: E402
-from pmc_model.allocator import AllocatorModel, BudgetEntry, water_fill  # noqa: E402
+from pmc_model.allocator import (  # noqa: E402
+    AllocatorModel, BudgetEntry, PassStart, Publication, pair_at, pass_budget, publications, water_fill,
+)
 from pmc_model.limiter import LimiterModel  # noqa: E402
 from pmc_model.sequencer import Row, check_table, make_table, minimum_vid, safe, select  # noqa: E402
 
@@ -39,9 +42,10 @@ VSQ_UNKNOWN = 47_186
 VINV_UNKNOWN = 36_409
 
 # cycle offsets from a boundary cycle
-# Spec question: interval_strobe_o is taken to be high in the boundary cycle itself
 ESTIMATE_DELAY = 39
-TICK_START_DELAY = ESTIMATE_DELAY + 19
+LOOP_FLOOR_DELAY = 12             # floor sum of the loop clamp, from the estimate
+ISSUE_FLOOR_DELAY = 18            # floor sum of the issue step, from the estimate
+TICK_START_DELAY = ESTIMATE_DELAY + 20
 PASS_LENGTH = 100
 ALERT_START_DELAY = 3             # pin set inside cycle c, pass starts in c + 3
 ALERT_DROP_DELAY = ALERT_START_DELAY + 1
@@ -377,7 +381,7 @@ class Bench:
     async def check_grants(self, budget_request: int, demand: list[int], hot: list[bool] | None = None) -> list[int]:
         """BUD_BUDGET and BUD_GRANT against the water-fill of the model."""
         hot = hot or [False] * DOMAINS
-        expected_budget = max(budget_request, self.allocator.floor_sum)
+        expected_budget = pass_budget(budget_request, False, None, self.allocator.floor_sum)
         expected = water_fill(expected_budget, self.allocator.table, demand, hot)
         budget, grants = await self.published()
         self.expect(budget == expected_budget, f"BUD_BUDGET 0x{budget:X}, expected 0x{expected_budget:X}")
@@ -901,55 +905,18 @@ async def capping_commit_timeout_fails(dut):
 # =============================================================================
 
 
-@dataclass
-class PassStart:
-    cycle: int
-    budget: int
-    alert: bool
-    table: list[BudgetEntry]
+def tick_request(bench: Bench, loop_floor_sum: int, issue_floor_sum: int, clamped: bool) -> int:
+    """Budget of a zero-power tick from a copy of the limiter model, alert clamp as given."""
+    model = copy.deepcopy(bench.limiter)
+    model.alert_level = clamped
+    result = model.estimate(0, [0] * DOMAINS, [VINV_UNKNOWN] * DOMAINS, True, 0x800, loop_floor_sum,
+                            issue_floor_sum)
+    return result.budget
 
 
-@dataclass
-class Publication:
-    cycle: int
-    budget: int
-    grants: list[int]
-
-
-def publications(starts: list[PassStart], demand: list[int], initial: Publication,
-                 abort_at_publish: bool = False) -> list[Publication]:
-    """What BUD_BUDGET and BUD_GRANT hold from each cycle on.
-
-    A start aborts a pass that has not published.
-    """
-    # Spec question: a start in cycle s+100 of an earlier pass may or may not
-    # abort it, so abort_at_publish gives both readings and either is accepted
-    result = [initial]
-    published_budget = initial.budget
-    starts = sorted(starts, key=lambda s: s.cycle)
-    for index, start in enumerate(starts):
-        floor_sum = sum(e.floor for e in start.table)
-        budget = max(start.budget, floor_sum)
-        if start.alert or budget < published_budget:
-            result.append(Publication(start.cycle + 1, budget, [e.floor for e in start.table]))
-            published_budget = budget
-        end = start.cycle + PASS_LENGTH
-        following = starts[index + 1].cycle if index + 1 < len(starts) else None
-        aborted = following is not None and (following < end or (abort_at_publish and following == end))
-        if not aborted:
-            grants = water_fill(budget, start.table, demand, [False] * DOMAINS)
-            result.append(Publication(end, budget, grants))
-            published_budget = budget
-    result.sort(key=lambda p: p.cycle)
-    return result
-
-
-def state_at(timeline: list[Publication], cycle: int) -> Publication:
-    current = timeline[0]
-    for publication in timeline:
-        if publication.cycle <= cycle:
-            current = publication
-    return current
+def alert_request(bench: Bench, floor_sum: int) -> int:
+    """Budget of an alert pass from a copy of the limiter model."""
+    return copy.deepcopy(bench.limiter).alert_edge(floor_sum).budget
 
 
 class Poller:
@@ -975,19 +942,16 @@ class Poller:
         await self.task
 
 
-def compare(bench: Bench, samples, timelines: list[list[Publication]], label: str) -> int:
-    """Every sample must match one of the timelines (all of them agree outside races)."""
+def compare(bench: Bench, samples, timeline: list[Publication], label: str) -> int:
+    """Every sample against the pair in force in its setup cycle."""
     mismatches = 0
     for setup, name, value in samples:
-        options = []
-        for timeline in timelines:
-            state = state_at(timeline, setup)
-            options.append(state.budget if name == "budget" else state.grants[name])
-        if value not in options:
+        state = pair_at(timeline, setup)
+        expected = state.budget if name == "budget" else state.grants[name]
+        if value != expected:
             mismatches += 1
             if mismatches <= 4:
-                bench.fail(f"{label}: {name} read 0x{value:X} with setup cycle {setup}, expected "
-                           f"{[hex(o) for o in options]}")
+                bench.fail(f"{label}: {name} read 0x{value:X} with setup cycle {setup}, expected 0x{expected:X}")
     return mismatches
 
 
@@ -1045,16 +1009,19 @@ async def capping_alert_every_phase(dut):
         alert_start = pin_cycle + ALERT_START_DELAY
         synced = (pin_cycle + 2, release_cycle + 2)
         starts = []
+        floor_sum = bench.allocator.floor_sum
         for b in bench.boundaries:
             tick = b + TICK_START_DELAY
             if not alert_start - 2 * 256 <= tick <= pin_cycle + 2 * 256:
                 continue
             clamped = synced[0] <= tick - 1 < synced[1]
-            starts.append(PassStart(tick, min(top, ALERT_LEVEL) if clamped else top, False, bench.allocator.table))
+            request = tick_request(bench, floor_sum, floor_sum, clamped)
+            starts.append(PassStart(tick, request, False, bench.allocator.table, demand))
         if all(s.cycle != alert_start for s in starts):
-            starts.append(PassStart(alert_start, min(top, ALERT_LEVEL), True, bench.allocator.table))
-        timelines = [publications(starts, demand, steady, flag) for flag in (False, True)]
-        compare(bench, poller.samples, timelines, f"phase {phase}")
+            request = alert_request(bench, floor_sum)
+            starts.append(PassStart(alert_start, request, True, bench.allocator.table, demand))
+        timeline = publications(starts, steady, in_force=True)
+        compare(bench, poller.samples, timeline, f"phase {phase}")
         budgets = {value for _, name, value in poller.samples if name == "budget"}
         bench.expect({top, ALERT_LEVEL} <= budgets, f"phase {phase}: budgets read {sorted(budgets)} miss the drop")
 
@@ -1154,7 +1121,7 @@ async def capping_floor_commit_before_tick(dut):
             await bench.write(regmap.PMC_BUD_FLOOR(domain), entry.floor)
         previous = await bench.next_boundary(bench.cycle + 1)
         boundary = previous + 400
-        steady_budget = max(top, sum(e.floor for e in current))
+        steady_budget = pass_budget(top, False, None, sum(e.floor for e in current))
         steady = Publication(0, steady_budget, water_fill(steady_budget, current, demand, [False] * DOMAINS))
         poller = Poller(bench, [0, 2])
         await bench.to_cycle(boundary - offset - 2)
@@ -1177,31 +1144,30 @@ async def capping_floor_commit_before_tick(dut):
         bench.expect(done & regmap.PMC_TBL_BUDGET, f"offset {offset}: budget commit not done")
         await bench.write(regmap.PMC_GLB_TBL_DONE, regmap.PMC_TBL_BUDGET)
 
+        def floor_sum_at(cycle: int) -> int:
+            return sum(e.floor for e in table_at(cycle))
+
         def table_at(cycle: int) -> list[BudgetEntry]:
             return new if cycle >= applied + 1 else current
 
         starts = []
         for b in (previous, boundary, boundary + 400):
+            estimate = b + ESTIMATE_DELAY
             tick = b + TICK_START_DELAY
             clamped = alert is not None and pin_cycle + 2 <= tick - 1 < release_cycle + 2
-            floor_sum = sum(e.floor for e in table_at(tick - 7))
-            budget = max(top, floor_sum)
-            if clamped:
-                budget = max(min(budget, max(0x600, floor_sum)), floor_sum)
-            starts.append(PassStart(tick, budget, False, table_at(tick)))
+            request = tick_request(bench, floor_sum_at(estimate + LOOP_FLOOR_DELAY),
+                                   floor_sum_at(estimate + ISSUE_FLOOR_DELAY), clamped)
+            starts.append(PassStart(tick, request, False, table_at(tick), demand))
         if alert is not None:
             start = pin_cycle + ALERT_START_DELAY
-            floor_sum = sum(e.floor for e in table_at(pin_cycle + 1))
-            emin = max(regmap.PMC_LIM_MIN_RESET, floor_sum)
-            budget = max(min(top, max(0x600, emin)), emin)
+            request = alert_request(bench, floor_sum_at(start - 2))
             if all(s.cycle != start for s in starts):
-                starts.append(PassStart(start, budget, True, table_at(start)))
-        timelines = [publications(starts, demand, steady, flag) for flag in (False, True)]
-        for timeline in timelines:
-            for publication in timeline:
-                if sum(publication.grants) > publication.budget:
-                    bench.fail(f"model publishes grants above the budget at {publication.cycle}")
-        compare(bench, poller.samples, timelines, f"offset {offset} alert {alert}")
+                starts.append(PassStart(start, request, True, table_at(start), demand))
+        timeline = publications(starts, steady, in_force=True)
+        for publication in timeline:
+            if sum(publication.grants) > publication.budget:
+                bench.fail(f"model publishes grants above the budget at {publication.cycle}")
+        compare(bench, poller.samples, timeline, f"offset {offset} alert {alert}")
         bench.allocator.table = [BudgetEntry(e.weight, e.cap, e.floor) for e in new]
         current = new
         LOG.info("offset %d alert %s: commit at %d, boundary %d, applied %d", offset, alert, commit_cycle,
@@ -1588,8 +1554,8 @@ async def capping_accounting(dut):
     bench = Bench(dut)
     entries = budget_entries(cap=0x4000)
     zero_energy, zero_residency = [0] * DOMAINS, [0] * 8
-    boundary = await powered_bring_up(bench, entries, max_budget=0x3000, pl1=0xF00, pl1_ki=0xFFFF,
-                                      alert_level=0x1000)
+    boundary = await powered_bring_up(bench, entries, max_budget=0x3000, pl1=0xF00, pl1_ki=0xC8000,
+                                      alert_level=0xC00)
     enable_cycle = bench.enable_cycle + 1
     snapshot = await bench.write(regmap.PMC_GLB_SNAPSHOT, 1)
     energy, residency = await read_counters(bench)
@@ -1618,8 +1584,6 @@ async def capping_accounting(dut):
             snapshots.append((snapshot, await read_counters(bench)))
 
         # alert held over two ticks
-        # Spec question: the reason of an alert pass is taken to change with its
-        # start, as a tick pass's does
         if index == 2:
             await bench.to_cycle(boundary + 360)
             await bench.env.alert.drive(1)
