@@ -23,7 +23,8 @@ import regmap  # noqa: E402
 from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
 from pmc_model import estimator_float  # noqa: E402
 from pmc_model.estimator import (  # noqa: E402
-    INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel, OperatingPoint, clamp)
+    COPY_NEXT_BOUND, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel, OperatingPoint,
+    clamp, copy_done_window)
 from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
 
 MASK32                  = 0xFFFF_FFFF
@@ -32,10 +33,33 @@ SENSORS_PER_DOMAIN      = 16
 TEMP_MIN, TEMP_MAX      = -2048, 2047
 TELEMETRY_INTERRUPTS    = regmap.PMC_INT_TLM_ERROR | regmap.PMC_INT_TLM_GAP | regmap.PMC_INT_TLM_STALE
 MAX_FAILURES            = 200
-COPY_CYCLES_PER_CLUSTER = 96
 LOG = logging.getLogger("cocotb.estimator")
 
 R = regmap
+
+
+def copy_done_windows(applied: list[tuple[int, int]]) -> dict[tuple[int, int], tuple[int, int]]:
+    """Earliest and latest done cycle of each coefficient copy, per commit boundary and cluster.
+
+    Clusters of one boundary with no copy running take the stated window in
+    rising order. When a copy of an earlier boundary may still run, a lower
+    cluster can go ahead of a waiting one, so every copy that may still be
+    queued gets the end of the whole queue as its latest done.
+    """
+    windows: dict[tuple[int, int], tuple[int, int]] = {}
+    for boundary in sorted({b for b, _ in applied}):
+        clusters = sorted(c for b, c in applied if b == boundary)
+        queued = [key for key, (_, latest) in windows.items() if latest >= boundary]
+        if not queued:
+            for rank, cluster in enumerate(clusters):
+                windows[(boundary, cluster)] = copy_done_window(boundary, rank)
+            continue
+        end = max(windows[key][1] for key in queued) + COPY_NEXT_BOUND * len(clusters)
+        for key in queued:
+            windows[key] = (windows[key][0], end)
+        for cluster in clusters:
+            windows[(boundary, cluster)] = (boundary + 1, end)
+    return windows
 
 
 # =============================================================================
@@ -441,27 +465,30 @@ class Harness:
         self.env.watchdog.kick()
 
     def table_valid(self, cycle: int, seen: int) -> tuple[int, int]:
-        """Leakage bit from done + 1; a coefficient bit once its copy must be over.
+        """Leakage bit from done + 1, a coefficient bit from the done of its first copy + 1.
 
-        The copy takes two free port cycles per row and the port is free in
-        one of any three cycles, so cluster k of a boundary's rising order is
-        done within 96 k cycles of b + 2. Before that the bit is not compared.
+        A coefficient bit is clear up to its earliest done and set after its
+        latest done under traffic, and is not compared in between.
         """
         estimator = self.model.estimator
         leak = any(done + 1 <= cycle for done in estimator.leak_done_cycles)
         expected = int(leak) << (R.PMC_VALID_LEAK.bit_length() - 1)
         mask = R.PMC_VALID_LEAK
+        windows = copy_done_windows(estimator.coef_applied)
         for cluster in range(NUM_CLUSTERS):
             bit = 1 << (R.PMC_VALID_COEF_LSB + cluster)
             applied = [b for b, c in estimator.coef_applied if c == cluster and b <= cycle]
             if not applied:
                 mask |= bit
                 continue
-            first = min(applied)
-            rank = sum(1 for b, c in estimator.coef_applied if b == first and c <= cluster)
-            if cycle >= first + 2 + COPY_CYCLES_PER_CLUSTER * rank + 2:
+            earliest, latest = windows[(min(applied), cluster)]
+            if cycle <= earliest:
+                mask |= bit
+                self.stats["coefficient valid bits before a done"] += 1
+            elif cycle >= latest + 1:
                 expected |= bit
                 mask |= bit
+                self.stats["coefficient valid bits after the copy"] += 1
         return expected, seen & mask
 
     def thermal_published_at(self, cycle: int, domain: int) -> int:
