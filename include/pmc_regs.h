@@ -151,14 +151,24 @@
 #define PMC_LIM_CURRENT_RESET     0xFA00u
 #define PMC_LIM_TEMP_RESET        0x348u
 #define PMC_LIM_MIN_RESET         0x280u
-#define PMC_LIM_ALPHA_RESET       0x8000u
-#define PMC_LIM_GAIN_RESET        0x0u
+#define PMC_LIM_PL1_ALPHA_RESET   0x000B8000u
+#define PMC_LIM_PL2_ALPHA_RESET   0x00698000u
+#define PMC_LIM_PL1_KP_RESET      0x00004000u
+#define PMC_LIM_PL1_KI_RESET      0x00098000u
+#define PMC_LIM_PL2_KP_RESET      0x00004000u
+#define PMC_LIM_PL2_KI_RESET      0x00058000u
+#define PMC_LIM_CURRENT_KP_RESET  0x00058000u
+#define PMC_LIM_CURRENT_KI_RESET  0x00068000u
+#define PMC_LIM_THERMAL_KP_RESET  0x00028000u
+#define PMC_LIM_THERMAL_KI_RESET  0x00068000u
 
 #define PMC_FRAC_LSB              0
 #define PMC_SHIFT_LSB             16
 
-/* LIM_PL2_ALPHA bits 24:21 hold the PL2 forecast dead time in intervals,    */
-/* 3 after reset, so the register resets to 0x608000                         */
+/* LIM_PL2_ALPHA bits 24:21, PL2 forecast dead time D in intervals           */
+#define PMC_LIM_PL2_LEAD_LSB      21
+#define PMC_LIM_PL2_LEAD_MASK     (0xFu << 21)
+#define PMC_LIM_PL2_LEAD_RESET    3u
 
 #define PMC_REASON_NONE           0u
 #define PMC_REASON_PL1            1u

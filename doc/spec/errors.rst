@@ -83,8 +83,9 @@ that unit's section.
    * - snapshot and a counter update
      - the snapshot holds the value before the update
    * - regulator alert edge and a tick pass request
-     - the limiter starts the tick pass only, with its budget clamped to the
-       alert level, and no grant drops to its floor
+     - the limiter starts one pass with the tick result clamped to the alert
+       level, marked as an alert pass, so every grant drops to its floor in
+       the next cycle
 
 Reset
 -----

@@ -88,7 +88,7 @@ The fields of ``budget_o`` are listed below. All of them come from flops.
      - one-cycle pulse that starts a budget pass
    * - ``alert``
      - 1
-     - the pass was started by an alert edge
+     - the pass is an alert pass (section `Regulator alert`_)
    * - ``budget``
      - U9.7 W
      - requested package budget, held until the next ``start``
@@ -102,8 +102,8 @@ Processing of an estimate
 While ``enable_i`` is high, every ``estimate_i.valid`` starts one run of the
 pipeline below. The unit samples ``cfg_i``, ``estimate_i.package_power``,
 ``estimate_i.tick`` and ``thermal_i.hottest`` in cycle e, and forms the hold
-flag of the current loop (section `PI loops`_) from ``vid_falling_i`` and
-``status_o.reason`` of cycle e. Every later step
+flag of the current loop (section `PI loops`_) from ``vid_falling_i`` of
+cycle e. Every later step
 of that run uses the sampled copies, except the issue step, which uses
 ``cfg_i.alert_level``, ``cfg_i.min_budget`` and ``floor_sum_i`` of the cycle
 before it. ``estimate_i.power`` and ``estimate_i.vinv`` are read in cycles e
@@ -196,10 +196,17 @@ k = D x frac / 2^(16 + shift), the first-order value of 1 - (1 - alpha)^D:
 
 kq * d is exact (47 bits signed). The first case caps k at one, so F always
 lies between af2 and xf and fits in 26 bits unsigned. With D = 0 the loop
-acts on the average alone (F = af2). The latest power enters F only with the
-weight k, which is a few times alpha, so a single interval's power moves the
-PL2 proposal by kp x k times its own deviation and cannot ratchet the budget
-below PL1 through the min-select.
+acts on the average alone (F = af2).
+
+F drives the integrator and the bind rule of the PL2 loop, while its
+proportional term acts on af2 (section `Loop errors`_) and never raises the
+budget while F is above the limit. One interval's power
+thus moves the PL2 proposal by kp x alpha times its own deviation at once and
+by ki x k through the integrator, both small against one. A proportional term
+on F would answer it with kp x k, which is 0.75 at the recommended settings.
+With a plant dead time of an odd number of intervals, interval power that
+alternates by 20 % then drives the budget between the minimum and 1.6 times
+the limit every interval.
 
 Current
 -------
@@ -217,7 +224,8 @@ Loop errors
 -----------
 
 On a tick each loop forms a signed error in cycle e+12, positive while its
-measurement is below its limit. The averages, the forecast and the current
+measurement is below its limit, and a proportional error, which is the same
+except in the PL2 loop. The averages, the forecast and the current
 are those of the same estimate, and the temperature is ``thermal_i.hottest``
 as sampled in cycle e. Each error is scaled by a fixed power of two, so a
 gain of one means 1024 W per W in the power loops, 8 W per ampere in the
@@ -226,22 +234,27 @@ in 28 signed bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 50 34
+   :widths: 12 36 26 26
 
    * - Loop
-     - Error (signed)
+     - Error err (signed)
+     - Proportional error perr (signed)
      - Unit of one error LSB
    * - PL1
      - LIM_PL1 x 2^10 - af1
+     - err
      - 2^-17 W
    * - PL2
      - LIM_PL2 x 2^10 - F
+     - LIM_PL2 x 2^10 - af2, or 0 if that is positive and err is negative
      - 2^-17 W
    * - Current
      - (LIM_CURRENT - current) x 2^4
+     - err
      - 2^-10 A
    * - Thermal
      - (LIM_TEMP - ``thermal_i.hottest``) x 2^7, both S9.3
+     - err
      - 2^-10 degC
 
 PI loops
@@ -264,7 +277,7 @@ computes, with I as stored before the tick,
 
 .. code-block:: text
 
-   p    = gain_kp(err)
+   p    = gain_kp(perr)
    bind = err < 0 and I >= hi_f                      PL1 and PL2 only
    hold = err < 0 and the hold flag of the run       current loop only
    I1   = clamp(L x 2^16)                            if bind
@@ -287,11 +300,15 @@ loop already regulating has its integrator below hi_f and is never rebound,
 so the rule does not ratchet the budget at an activity below the one the
 nominal powers assume.
 
-The hold flag is set when any bit of ``vid_falling_i`` is high and
-``status_o.reason`` is 3 (current) in cycle e. While a VID decrease is in
-flight, the current estimate shows only part of the cut, so the current loop
-then stops integrating downward and acts through p alone. Integration upward
-and tracking are not affected.
+The hold flag is set when any bit of ``vid_falling_i`` is high in cycle e
+and the current loop gave the result of the last tick pass, that is, sel was
+the current loop and m < max_budget x 2^16 in its issue step. This holds
+whatever reason that pass published, so a cut that the current loop started
+stays held when an alert or the floors take over the reason. Alert passes
+leave the flag's source unchanged, and reset and a low ``enable_i`` clear it.
+While a VID decrease is in flight, the current estimate shows only part of
+the cut, so the current loop then stops integrating downward and acts
+through p alone. Integration upward and tracking are not affected.
 
 Min-select and reason
 ---------------------
@@ -347,9 +364,10 @@ A loop whose measurement is above its limit is pulled down to the issued
 budget, so when it becomes the binding loop the budget changes without a
 jump. A loop at or below its own limit is never pulled down by another loop's
 budget. Tracking follows the bind and hold rules, so a bound loop is tracked
-from I1 = clamp(L x 2^16). It integrates its own error up to hi, and the minimum of the four
-proposals still moves smoothly when the binding limit changes. The value
-b - p is at least b because p is not positive when err is negative.
+from I1 = clamp(L x 2^16). It integrates its own error up to hi, and the
+minimum of the four proposals still moves smoothly when the binding limit
+changes. The value b - p is at least b because p is not positive when err
+is negative.
 
 Regulator alert
 ---------------
@@ -402,9 +420,13 @@ The next tick pass in turn aborts a running alert pass, so no pass is still
 running when the next tick pass starts. A tick pass that is not replaced
 publishes within 48 + 20 + 100 = 168 cycles of its interval boundary.
 
-An alert edge and a tick issue in the same cycle start one pass only. It is
-the tick pass, with ``budget_o.alert`` low and the budget clamped because the
-synchronized alert is high. ``status_o.alert_event`` still pulses.
+An alert edge and a tick issue in the same cycle start one pass only, and
+it is an alert pass. Its budget, reason and floor bind are those of the issue
+step, with the budget clamped to aeff because the synchronized alert is high,
+and tracking uses that budget as after any tick pass. ``budget_o.alert`` is
+high, so the allocator drops every grant to its floor in the next cycle, from
+the lower of this budget and the budget in force. ``status_o.alert_event``
+pulses as for any edge.
 
 Status
 ------
@@ -452,10 +474,15 @@ estimate, and the alert level and minimum also at the next alert pass.
 Loop settings
 -------------
 
-The settings below meet target 3 at N = 256 and T = 1 against the testbench's
-activity and thermal plants, with a PL2 window of 1,024 intervals and a PL1
-window of 4,096. A shorter PL2 window leaves less room for the power that is
-already in flight when a burst starts, so other windows need their own gains.
+The recommended settings are listed below, and every alpha and gain register
+resets to them. At N = 256 and T = 1 they meet target 3 against the
+testbench's activity and thermal plants, with a PL2 window of 1,024
+intervals and a PL1 window of 4,096. At the reset interval (N = 400, T = 1)
+the same codes give windows of 1.02 ms and 4.1 ms, because alpha and the
+gains act per interval. The limits reset to 500 W and 1,000 A, so the loops
+stay open until software lowers a limit. A shorter PL2 window leaves less
+room for the power that is already in flight when a burst starts, so other
+windows need their own gains.
 
 .. list-table::
    :header-rows: 1
@@ -478,16 +505,25 @@ already in flight when a burst starts, so other windows need their own gains.
      - 1 W per W and tick
    * - LIM_PL2_KP
      - 0x00004000
-     - 256 W per W
+     - 256 W per W, on af2
    * - LIM_PL2_KI
      - 0x00058000
-     - 16 W per W and tick
+     - 16 W per W and tick, on F
+   * - LIM_CURRENT_KP
+     - 0x00058000
+     - 0.125 W per A
+   * - LIM_CURRENT_KI
+     - 0x00068000
+     - 0.0625 W per A and tick
    * - LIM_THERMAL_KP
      - 0x00028000
      - 1 W per degC
    * - LIM_THERMAL_KI
      - 0x00068000
      - 0.0625 W per degC and tick
+
+The current gains keep the loop stable for a plant dead time of up to four
+intervals at 0.45 V, where one watt draws 2.2 A.
 
 Checks
 ------

@@ -389,7 +389,8 @@ averaging weights and loop gains share one layout, [15:0] fraction U0.16 and
 [20:16] shift, with value = fraction / 2^16 / 2^shift. A gain of one means
 1024 W per W in the PL1 and PL2 loops, and 8 W per ampere and 8 W per degree
 Celsius in the current and thermal loops. LIM_PL2_ALPHA also holds the dead
-time D of the PL2 forecast in intervals.
+time D of the PL2 forecast in intervals. The alpha and gain registers reset
+to the recommended loop settings of the limiter section.
 
 .. list-table::
    :header-rows: 1
@@ -447,62 +448,62 @@ time D of the PL2 forecast in intervals.
      - LIM_PL1_ALPHA
      - RW
      - yes
-     - 0x8000
+     - 0x000B8000
      - [15:0] PL1 average weight fraction, [20:16] shift
    * - 0x420
      - LIM_PL2_ALPHA
      - RW
      - yes
-     - 0x608000
+     - 0x00698000
      - [15:0] PL2 average weight fraction, [20:16] shift, [24:21] forecast
        dead time D in intervals
    * - 0x424
      - LIM_PL1_KP
      - RW
      - yes
-     - 0
+     - 0x00004000
      - [15:0] fraction, [20:16] shift
    * - 0x428
      - LIM_PL1_KI
      - RW
      - yes
-     - 0
+     - 0x00098000
      - [15:0] fraction, [20:16] shift
    * - 0x42C
      - LIM_PL2_KP
      - RW
      - yes
-     - 0
+     - 0x00004000
      - [15:0] fraction, [20:16] shift
    * - 0x430
      - LIM_PL2_KI
      - RW
      - yes
-     - 0
+     - 0x00058000
      - [15:0] fraction, [20:16] shift
    * - 0x434
      - LIM_CURRENT_KP
      - RW
      - yes
-     - 0
+     - 0x00058000
      - [15:0] fraction, [20:16] shift
    * - 0x438
      - LIM_CURRENT_KI
      - RW
      - yes
-     - 0
+     - 0x00068000
      - [15:0] fraction, [20:16] shift
    * - 0x43C
      - LIM_THERMAL_KP
      - RW
      - yes
-     - 0
+     - 0x00028000
      - [15:0] fraction, [20:16] shift
    * - 0x440
      - LIM_THERMAL_KI
      - RW
      - yes
-     - 0
+     - 0x00068000
      - [15:0] fraction, [20:16] shift
    * - 0x444
      - LIM_STATUS

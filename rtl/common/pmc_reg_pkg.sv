@@ -158,8 +158,23 @@ package pmc_reg_pkg;
   localparam logic [31:0] LimCurrentReset  = 32'h0000_FA00;
   localparam logic [31:0] LimTempReset     = 32'h0000_0348;
   localparam logic [31:0] LimMinReset      = 32'h0000_0280;
-  localparam logic [31:0] LimAlphaReset    = 32'h0000_8000;
-  localparam logic [31:0] LimGainReset     = 32'h0000_0000;
+
+  // recommended loop settings, section Loop settings of the limiter
+  localparam logic [31:0] LimPl1AlphaReset   = 32'h000B_8000;
+  localparam logic [31:0] LimPl2AlphaReset   = 32'h0069_8000;
+  localparam logic [31:0] LimPl1KpReset      = 32'h0000_4000;
+  localparam logic [31:0] LimPl1KiReset      = 32'h0009_8000;
+  localparam logic [31:0] LimPl2KpReset      = 32'h0000_4000;
+  localparam logic [31:0] LimPl2KiReset      = 32'h0005_8000;
+  localparam logic [31:0] LimCurrentKpReset  = 32'h0005_8000;
+  localparam logic [31:0] LimCurrentKiReset  = 32'h0006_8000;
+  localparam logic [31:0] LimThermalKpReset  = 32'h0002_8000;
+  localparam logic [31:0] LimThermalKiReset  = 32'h0006_8000;
+
+  // LIM_PL2_ALPHA forecast dead time D
+  localparam int unsigned LimPl2LeadLsb      = 21;
+  localparam logic [31:0] LimPl2LeadMask     = 32'h01E0_0000;
+  localparam logic [31:0] LimPl2LeadReset    = 32'h0000_0003;
 
   // fraction and shift fields
   localparam int unsigned FracLsb  = 0;

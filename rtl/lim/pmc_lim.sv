@@ -77,6 +77,7 @@ module pmc_lim
   temp_t                  hottest_q;
   loop_avg_t              power_fine_q;
   logic                   hold_q;
+  logic                   current_bound_q;
   reason_e                reason_q;
 
   localparam loop_avg_t PowerFineMax = '1;
@@ -104,7 +105,7 @@ module pmc_lim
         cfg_q        <= cfg_i;
         hottest_q    <= thermal_i.hottest;
         power_fine_q <= power_fine;
-        hold_q       <= |vid_falling_i && reason_q == ReasonCurrent;
+        hold_q       <= |vid_falling_i && current_bound_q;
       end
     end
   end
@@ -230,6 +231,8 @@ module pmc_lim
 
   logic                       loop_start;
   error_t      [NumLoops-1:0] error;
+  error_t      [NumLoops-1:0] prop_error;
+  error_t                     pl2_average_error;
   pi_gain_t    [NumLoops-1:0] gain;
   budget_t                    floor_sum_sat;
   budget_t                    emin_tick;
@@ -252,6 +255,14 @@ module pmc_lim
   assign error[LoopPl2] = to_power_error(cfg_q.pl2, forecast);
   assign error[LoopCurrent] = (to_error(cfg_q.current) - to_error(current)) <<< CurrentErrShift;
   assign error[LoopThermal] = error_t'(temp_error) <<< ThermalErrShift;
+
+  // The PL2 proportional term acts on the average, and never raises the
+  // budget while the forecast is above the limit
+  assign pl2_average_error = to_power_error(cfg_q.pl2, pl2_fine);
+  assign prop_error[LoopPl1] = error[LoopPl1];
+  assign prop_error[LoopPl2] = (error[LoopPl2] < 0 && pl2_average_error > 0) ? '0 : pl2_average_error;
+  assign prop_error[LoopCurrent] = error[LoopCurrent];
+  assign prop_error[LoopThermal] = error[LoopThermal];
 
   assign gain[LoopPl1] = cfg_q.pl1_gain;
   assign gain[LoopPl2] = cfg_q.pl2_gain;
@@ -303,6 +314,7 @@ module pmc_lim
         .clear_value_i(to_fine(cfg_i.max_budget)),
         .start_i      (loop_start),
         .error_i      (error[i]),
+        .prop_error_i (prop_error[i]),
         .gain_i       (gain[i]),
         .low_i        (low_q),
         .high_i       (high_q),
@@ -372,6 +384,7 @@ module pmc_lim
   fine_t   tick_clamped;
   fine_t   tick_fine;
   logic    tick_alert;
+  logic    tick_current;
   budget_t alert_budget;
   logic    floors_above_q;
   logic    issue_floor_bind;
@@ -385,8 +398,10 @@ module pmc_lim
   logic    floor_event_q;
   logic    alert_event_q;
 
+  // An alert edge in the issue cycle marks the tick pass as an alert pass, so
+  // the allocator still drops the grants at once.
   assign issue_tick  = run_q[StageIssue] & tick_q & enable_i;
-  assign issue_alert = alert_edge & enable_i & ~issue_tick;
+  assign issue_alert = alert_edge & enable_i;
 
 
   // Bounds are registered from the previous cycle to keep the issue step short
@@ -405,6 +420,7 @@ module pmc_lim
   end
 
   // tick result
+  assign tick_current = selected_q == ReasonCurrent && smallest_q < to_fine(cfg_q.max_budget);
   assign tick_alert   = alert_sync && to_fine(alert_eff_q) <= smallest_q;
   assign tick_clamped = tick_alert ? to_fine(alert_eff_q) : smallest_q;
   assign tick_fine    = (tick_clamped < to_fine(emin_now_q)) ? to_fine(emin_now_q) : tick_clamped;
@@ -442,6 +458,7 @@ module pmc_lim
       alert_event_q <= 1'b0;
       issued_q      <= '0;
       passed_q      <= 1'b0;
+      current_bound_q <= 1'b0;
     end else begin
       alert_prev_q  <= alert_sync;
       alert_event_q <= alert_edge;
@@ -455,6 +472,10 @@ module pmc_lim
         floor_event_q <= issue_floor_bind & ~floor_bind_q;
       end
       if (issue_tick) issued_q <= tick_fine;
+
+      // The current loop stays the cause of a cut through alert and floor passes
+      if (!enable_i) current_bound_q <= 1'b0;
+      else if (issue_tick) current_bound_q <= tick_current;
       if (!enable_i) passed_q <= 1'b0;
       else if (issue_tick || issue_alert) passed_q <= 1'b1;
     end

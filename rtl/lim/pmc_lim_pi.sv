@@ -13,6 +13,7 @@ module pmc_lim_pi
     input fine_t    clear_value_i,
     input logic     start_i,
     input error_t   error_i,
+    input error_t   prop_error_i,
     input pi_gain_t gain_i,
     input fine_t    low_i,
     input fine_t    high_i,
@@ -54,6 +55,7 @@ module pmc_lim_pi
 
   logic        [3:0] stage_q;
   error_t            error_q;
+  error_t            prop_error_q;
   frac_shift_t       kp_q;
   frac_shift_t       ki_q;
   logic              bind_rule_q;
@@ -110,6 +112,7 @@ module pmc_lim_pi
     if (!rst_ni) begin
       stage_q      <= '0;
       error_q      <= '0;
+      prop_error_q <= '0;
       kp_q         <= '0;
       ki_q         <= '0;
       bind_rule_q       <= 1'b0;
@@ -135,7 +138,8 @@ module pmc_lim_pi
 
       // error, gains and integrator rules
       if (start_i) begin
-        error_q <= error_i;
+        error_q      <= error_i;
+        prop_error_q <= prop_error_i;
         kp_q    <= gain_i.kp;
         ki_q    <= gain_i.ki;
         bind_rule_q  <= bind_rule_i;
@@ -145,8 +149,8 @@ module pmc_lim_pi
 
       // partial products
       if (stage_q[0]) begin
-        kp_low_q  <= low_part(kp_q.frac, error_q[GainSplit-1:0]);
-        kp_high_q <= high_part(kp_q.frac, error_q[ErrorW-1:GainSplit]);
+        kp_low_q  <= low_part(kp_q.frac, prop_error_q[GainSplit-1:0]);
+        kp_high_q <= high_part(kp_q.frac, prop_error_q[ErrorW-1:GainSplit]);
         ki_low_q  <= low_part(ki_q.frac, error_q[GainSplit-1:0]);
         ki_high_q <= high_part(ki_q.frac, error_q[ErrorW-1:GainSplit]);
       end

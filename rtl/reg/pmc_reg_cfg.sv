@@ -181,16 +181,21 @@ module pmc_reg_cfg
   localparam data_t TempMask = 32'h0000_0FFF;
   localparam data_t FracMask = 32'h001F_FFFF;
 
-  // LIM_PL2_ALPHA also holds the forecast dead time, three intervals after reset
-  localparam int unsigned LeadLsb = 21;
-  localparam data_t LeadMask = FracMask | (data_t'((1 << LeadW) - 1) << LeadLsb);
-  localparam data_t Pl2AlphaReset = LimAlphaReset | (data_t'(3) << LeadLsb);
+  // LIM_PL2_ALPHA also holds the forecast dead time
+  localparam data_t LeadMask = FracMask | LimPl2LeadMask;
 
   // thermal KI down to PL1, in reverse offset order
   localparam logic [NumLimWords-1:0][DataW-1:0] LimReset = {
-    {8{LimGainReset}},
-    Pl2AlphaReset,
-    LimAlphaReset,
+    LimThermalKiReset,
+    LimThermalKpReset,
+    LimCurrentKiReset,
+    LimCurrentKpReset,
+    LimPl2KiReset,
+    LimPl2KpReset,
+    LimPl1KiReset,
+    LimPl1KpReset,
+    LimPl2AlphaReset,
+    LimPl1AlphaReset,
     LimPowerReset,
     LimMinReset,
     LimMinReset,
@@ -234,7 +239,7 @@ module pmc_reg_cfg
   assign cfg_lim_o.max_budget      = lim_words[6][BudgetW-1:0];
   assign cfg_lim_o.pl1_alpha       = to_frac_shift(lim_words[7][ShiftLsb+ShiftW-1:0]);
   assign cfg_lim_o.pl2_alpha       = to_frac_shift(lim_words[8][ShiftLsb+ShiftW-1:0]);
-  assign cfg_lim_o.pl2_lead        = lim_words[8][LeadLsb+:LeadW];
+  assign cfg_lim_o.pl2_lead        = lim_words[8][LimPl2LeadLsb+:LeadW];
   assign cfg_lim_o.pl1_gain.kp     = to_frac_shift(lim_words[9][ShiftLsb+ShiftW-1:0]);
   assign cfg_lim_o.pl1_gain.ki     = to_frac_shift(lim_words[10][ShiftLsb+ShiftW-1:0]);
   assign cfg_lim_o.pl2_gain.kp     = to_frac_shift(lim_words[11][ShiftLsb+ShiftW-1:0]);

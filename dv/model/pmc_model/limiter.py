@@ -22,6 +22,14 @@ REASON_FLOOR = 6
 # loop order in the integrator list, with its reason code
 LOOPS = (REASON_PL1, REASON_PL2, REASON_CURRENT, REASON_THERMAL)
 
+# reset values of the alpha and gain registers (the recommended loop settings)
+RESET_PL1_ALPHA = 0x000B8000
+RESET_PL2_ALPHA = 0x00698000
+RESET_GAINS = {
+    "pl1_kp": 0x00004000, "pl1_ki": 0x00098000, "pl2_kp": 0x00004000, "pl2_ki": 0x00058000,
+    "current_kp": 0x00058000, "current_ki": 0x00068000, "thermal_kp": 0x00028000, "thermal_ki": 0x00068000,
+}
+
 
 def sat16(value: int) -> int:
     return min(value, 0xFFFF)
@@ -55,12 +63,9 @@ class LimiterConfig:
     alert_level: int = 0x280
     min_budget: int = 0x280
     max_budget: int = 0xFA00
-    pl1_alpha: int = 0x8000
-    pl2_alpha: int = 0x608000
-    gains: dict[str, int] = field(default_factory=lambda: {
-        "pl1_kp": 0, "pl1_ki": 0, "pl2_kp": 0, "pl2_ki": 0,
-        "current_kp": 0, "current_ki": 0, "thermal_kp": 0, "thermal_ki": 0,
-    })
+    pl1_alpha: int = RESET_PL1_ALPHA
+    pl2_alpha: int = RESET_PL2_ALPHA
+    gains: dict[str, int] = field(default_factory=lambda: dict(RESET_GAINS))
 
 
 @dataclass
@@ -118,6 +123,7 @@ class LimiterModel:
         self.reason = REASON_NONE
         self.floor_bind = False
         self.alert_level = False
+        self.current_bound = False
 
     # ---- enable --------------------------------------------------------------
 
@@ -127,6 +133,7 @@ class LimiterModel:
         self.pl2_accumulator = 0
         self.integrators = [self.config.max_budget << FINE_SHIFT] * len(LOOPS)
         self.passed = False
+        self.current_bound = False
 
     # ---- published values -----------------------------------------------------
 
@@ -145,16 +152,18 @@ class LimiterModel:
 
     def estimate(self, package_power: int, powers: list[int], reciprocals: list[int], tick: bool,
                  hottest: int, floor_sum: int, issue_floor_sum: int | None = None,
-                 vid_falling: int = 0) -> Pass | None:
+                 vid_falling: int = 0, alert_edge: bool = False) -> Pass | None:
         """Averages, current and, on a tick, the loops and the issued pass.
 
         package_power is U16.40 W, hottest S9.3 as 12 bits. floor_sum is the
         allocator's floor sum at the loop step, issue_floor_sum at the issue
         step (the same unless a commit falls between them). vid_falling is
         the sequencer's decrease mask in the cycle of the estimate.
+        alert_edge marks a synchronized alert edge in the issue cycle, which
+        makes the tick pass an alert pass, clamped to the alert level.
         """
         config = self.config
-        hold = bool(vid_falling) and self.reason == REASON_CURRENT
+        hold = bool(vid_falling) and self.current_bound
         sample = package_power << 8
         self.pl1_accumulator = ewma_step(self.pl1_accumulator, sample, config.pl1_alpha)
         self.pl2_accumulator = ewma_step(self.pl2_accumulator, sample, config.pl2_alpha)
@@ -175,6 +184,10 @@ class LimiterModel:
             (config.current - self.current) << 4,
             (to_signed(config.temp, 12) - to_signed(hottest, 12)) << 7,
         ]
+        prop_errors = list(errors)
+        prop_errors[1] = (config.pl2 << POWER_SHIFT) - average2
+        if errors[1] < 0 and prop_errors[1] > 0:
+            prop_errors[1] = 0
         names = ("pl1", "pl2", "current", "thermal")
         limits = (config.pl1, config.pl2)
 
@@ -188,7 +201,7 @@ class LimiterModel:
 
         proportional, integrated, proposals = [], [], []
         for index, name in enumerate(names):
-            p = gain(config.gains[f"{name}_kp"], errors[index])
+            p = gain(config.gains[f"{name}_kp"], prop_errors[index])
             error = errors[index]
             if index < 2 and error < 0 and self.integrators[index] >= high_fine:
                 i1 = clamp(limits[index] << FINE_SHIFT)
@@ -209,6 +222,8 @@ class LimiterModel:
             issue_floor_sum = floor_sum
         emin_now = self.effective_minimum(issue_floor_sum)
         alert_effective = max(config.alert_level, emin_now)
+        if alert_edge:
+            self.alert_level = True
         budget_fine = smallest
         if self.alert_level:
             budget_fine = min(smallest, alert_effective << FINE_SHIFT)
@@ -232,11 +247,12 @@ class LimiterModel:
             else:
                 self.integrators[index] = integrated[index]
 
+        self.current_bound = LOOPS[selected] == REASON_CURRENT and smallest < config.max_budget << FINE_SHIFT
         self.last_budget = budget
         self.passed = True
         self.reason = reason
         self.floor_bind = floor_bind
-        return Pass(budget=budget, reason=reason, alert=False, floor_bind=floor_bind)
+        return Pass(budget=budget, reason=reason, alert=alert_edge, floor_bind=floor_bind)
 
     # ---- alert ---------------------------------------------------------------
 

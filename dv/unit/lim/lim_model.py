@@ -128,6 +128,7 @@ class LimModel:
         self.tick_state: dict | None = None
         self.issued_fine = 0
         self.hold = False
+        self.current_bound = False    # the current loop gave the result of the last tick pass
         self.passed = False           # a pass has started since reset or since enable was low
         self.bounds = (0, 0, False, 0)  # minimum, alert clamp, floors above minimum, maximum, of cycle t-1
 
@@ -146,6 +147,7 @@ class LimModel:
             self.integ = [i.cfg.max_budget << FINE] * 4
             self.run_age = None
             self.passed = False
+            self.current_bound = False
             nxt.pl1_average = nxt.pl2_average = 0
         else:
             # averages are published one cycle after the accumulator
@@ -167,7 +169,7 @@ class LimModel:
                     self.tick_state = self.tick_compute(snap, i.floor_sum)
                 if age == STAGE_ISSUE and snap.tick:
                     issuing_tick = True
-                    self.issue_tick(i, nxt)
+                    self.issue_tick(i, nxt, alert=edge)
                 if age == STAGE_TRACK and snap.tick:
                     self.track()
                 self.run_age = age + 1 if age < STAGE_TRACK else None
@@ -178,7 +180,7 @@ class LimModel:
             if i.valid:
                 self.snap = replace(i)
                 self.run_age = 1
-                self.hold = bool(i.vid_falling) and o.reason == REASON_CURRENT
+                self.hold = bool(i.vid_falling) and self.current_bound
 
         emin_now = self.emin(i.cfg.min_budget, i.floor_sum)
         self.bounds = (emin_now, max(i.cfg.alert_level, emin_now), sat16(i.floor_sum) > i.cfg.min_budget,
@@ -213,10 +215,15 @@ class LimModel:
             (cfg.current - self.out.current) << 4,
             (temp_signed(cfg.temp) - temp_signed(snap.hottest)) << 7,
         ]
+        # the PL2 proportional term acts on the average, not on the forecast
+        prop_errors = list(errors)
+        prop_errors[1] = (cfg.pl2 << FINE_POWER) - average2
+        if errors[1] < 0 and prop_errors[1] > 0:
+            prop_errors[1] = 0
         limits = (cfg.pl1, cfg.pl2)
         props, integ1, us = [], [], []
         for k in range(4):
-            p = cfg.kp[k].apply(errors[k])
+            p = cfg.kp[k].apply(prop_errors[k])
             if k < 2 and errors[k] < 0 and self.integ[k] >= high_f:
                 i1 = clamp(limits[k] << FINE)
             elif LOOP_REASONS[k] == REASON_CURRENT and errors[k] < 0 and self.hold:
@@ -233,7 +240,8 @@ class LimModel:
         return dict(errors=errors, props=props, integ1=integ1, smallest=smallest, selected=selected,
                     max_budget=cfg.max_budget, forecast=ahead)
 
-    def issue_tick(self, i: Inputs, nxt: Outputs) -> None:
+    def issue_tick(self, i: Inputs, nxt: Outputs, alert: bool = False) -> None:
+        """Tick pass; an alert edge in the same cycle makes it an alert pass."""
         t = self.tick_state
         emin_now, aeff, floors_above, _ = self.bounds
         tick_alert = self.sync and (aeff << FINE) <= t["smallest"]
@@ -249,7 +257,8 @@ class LimModel:
         else:
             reason = REASON_NONE
         self.issued_fine = b
-        self.publish(nxt, b >> FINE, reason, floor_bind, alert=False)
+        self.current_bound = t["selected"] == REASON_CURRENT and t["smallest"] < (t["max_budget"] << FINE)
+        self.publish(nxt, b >> FINE, reason, floor_bind, alert=alert)
 
     def issue_alert(self, i: Inputs, nxt: Outputs) -> None:
         emin_now, aeff, floors_above, max_budget = self.bounds

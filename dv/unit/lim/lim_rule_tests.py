@@ -294,7 +294,10 @@ RATCHET_GAP = 22
 
 @cocotb.test()
 async def no_ratchet_alternating_power(dut):
-    """PL1 = PL2 and interval power alternating 1.2 and 0.8 times its mean: the long window settles at its limit."""
+    """PL1 = PL2 and interval power alternating 1.2 and 0.8 times its mean: the long window settles at its limit.
+
+    With the plant's odd dead time, the budget stays within 10 % of the limit.
+    """
     cfg = loop_settings(RATCHET_LIMIT_W, RATCHET_LIMIT_W)
     bench = await enabled_bench(dut, cfg, check_every=False)
     plant = Plant(bench, 1000.0)
@@ -314,6 +317,8 @@ async def no_ratchet_alternating_power(dut):
              100 * (mean / RATCHET_LIMIT_W - 1), min(budgets), max(budgets))
     assert abs(mean / RATCHET_LIMIT_W - 1) <= 0.005, f"mean power {mean:.3f} W is not at the limit"
     assert abs(long_average / RATCHET_LIMIT_W - 1) <= 0.01, f"PL1 average {long_average:.3f} W is not at the limit"
+    assert min(budgets) >= 0.9 * RATCHET_LIMIT_W and max(budgets) <= 1.1 * RATCHET_LIMIT_W, \
+        f"budget swings from {min(budgets):.2f} to {max(budgets):.2f} W"
 
 
 # =============================================================================

@@ -404,6 +404,40 @@ async def alert_timing_and_clamp(dut):
 
 
 @cocotb.test()
+async def alert_with_tick_issue(dut):
+    """An alert edge in any cycle around the tick issue gives an alert pass, also in the issue cycle itself."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    cfg = Config()
+    cfg.min_budget = 0x0280
+    cfg.alert_level = 0x2000
+    bench.inputs.cfg = cfg
+    bench.inputs.package_power = 300 << 40
+    for _ in range(4):
+        await bench.estimate(tick=True)
+    coincident = 0
+    for offset in range(12, 24):
+        first = len(bench.passes)
+        await bench.cycle_with(bench.make(valid=True, tick=True))
+        await bench.idle(offset)
+        bench.inputs.alert = True
+        await bench.idle(RUN_GAP)
+        bench.inputs.alert = False
+        await bench.idle(4)
+        passes = [p for _, p in bench.passes[first:]]
+        alert_passes = [p for p in passes if p.alert]
+        assert len(alert_passes) == 1, f"offset {offset}: passes {passes}"
+        assert alert_passes[0].budget <= cfg.alert_level, f"offset {offset}: {alert_passes[0]}"
+        if len(passes) == 1:
+            # the open loops' tick result is clamped to the alert level
+            coincident += 1
+            assert passes[0].reason == REASON_ALERT and passes[0].budget == cfg.alert_level, passes[0]
+    dut._log.info("%d of 12 alert offsets landed on the tick issue", coincident)
+    assert coincident == 1
+
+
+@cocotb.test()
 async def alert_pin_latency(dut):
     """budget_o.start of the alert pass two cycles after the pin is sampled high."""
     bench = Bench(dut)

@@ -23,7 +23,9 @@ class FloatLimiter:
 
     Loop order is PL1, PL2, current, thermal. The power loops bind at their
     limit when an open loop first sees its measurement above the limit, and
-    the current loop stops integrating downward while hold is set.
+    the current loop stops integrating downward while hold is set. The PL2
+    proportional term acts on the PL2 average, its integrator and bind on
+    the forecast.
     """
 
     POWER_LOOPS = (0, 1)
@@ -51,12 +53,24 @@ class FloatLimiter:
     def power_errors(self, pl1_w: float, pl2_w: float) -> tuple[float, float]:
         return pl1_w - self.average[0], pl2_w - self.forecast()
 
+    def proportional_errors(self, pl1_w: float, pl2_w: float) -> tuple[float, float]:
+        """PL2 on its average, held at zero or below while the forecast is above the limit."""
+        pl2 = pl2_w - self.average[1]
+        if pl2_w - self.forecast() < 0:
+            pl2 = min(pl2, 0.0)
+        return pl1_w - self.average[0], pl2
+
     def tick(self, errors_w: np.ndarray, limits_w: tuple[float, float] | None = None,
-             hold: bool = False) -> float:
-        """One tick on errors already scaled to watts of budget per unit of gain."""
+             hold: bool = False, prop_errors_w: np.ndarray | None = None) -> float:
+        """One tick on errors already scaled to watts of budget per unit of gain.
+
+        prop_errors_w are the errors of the proportional terms, the same as
+        errors_w when not given.
+        """
         errors = np.asarray(errors_w, dtype=np.float64)
+        prop_errors = errors if prop_errors_w is None else np.asarray(prop_errors_w, dtype=np.float64)
         clamp = lambda v: np.clip(v, self.min_w, self.max_w)  # noqa: E731
-        props = np.array([g.kp * e for g, e in zip(self.gains, errors)])
+        props = np.array([g.kp * e for g, e in zip(self.gains, prop_errors)])
         integ1 = clamp(self.integ + np.array([g.ki * e for g, e in zip(self.gains, errors)]))
         if limits_w is not None:
             for k in self.POWER_LOOPS:

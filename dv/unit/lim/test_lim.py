@@ -26,6 +26,7 @@ TESTS = [
 EVENT_TESTS = [
     "alert_timing_and_clamp",
     "alert_pin_latency",
+    "alert_with_tick_issue",
     "enable_and_reset",
     "alert_before_first_pass",
     "forecast_and_bind",
