@@ -1016,7 +1016,8 @@ async def capping_alert_every_phase(dut):
                 continue
             clamped = synced[0] <= tick - 1 < synced[1]
             request = tick_request(bench, floor_sum, floor_sum, clamped)
-            starts.append(PassStart(tick, request, False, bench.allocator.table, demand))
+            # an alert edge in the issue cycle turns the tick pass into an alert pass
+            starts.append(PassStart(tick, request, tick == alert_start, bench.allocator.table, demand))
         if all(s.cycle != alert_start for s in starts):
             request = alert_request(bench, floor_sum)
             starts.append(PassStart(alert_start, request, True, bench.allocator.table, demand))
@@ -1157,7 +1158,8 @@ async def capping_floor_commit_before_tick(dut):
             clamped = alert is not None and pin_cycle + 2 <= tick - 1 < release_cycle + 2
             request = tick_request(bench, floor_sum_at(estimate + LOOP_FLOOR_DELAY),
                                    floor_sum_at(estimate + ISSUE_FLOOR_DELAY), clamped)
-            starts.append(PassStart(tick, request, False, table_at(tick), demand))
+            edge = alert is not None and tick == pin_cycle + ALERT_START_DELAY
+            starts.append(PassStart(tick, request, edge, table_at(tick), demand))
         if alert is not None:
             start = pin_cycle + ALERT_START_DELAY
             request = alert_request(bench, floor_sum_at(start - 2))
@@ -1554,8 +1556,8 @@ async def capping_accounting(dut):
     bench = Bench(dut)
     entries = budget_entries(cap=0x4000)
     zero_energy, zero_residency = [0] * DOMAINS, [0] * 8
-    boundary = await powered_bring_up(bench, entries, max_budget=0x3000, pl1=0xF00, pl1_ki=0xC8000,
-                                      alert_level=0xC00)
+    boundary = await powered_bring_up(bench, entries, max_budget=0x3000, pl1=0xF00, pl1_alpha=0x8000,
+                                      pl1_kp=0, pl1_ki=0xC8000, alert_level=0xC00)
     enable_cycle = bench.enable_cycle + 1
     snapshot = await bench.write(regmap.PMC_GLB_SNAPSHOT, 1)
     energy, residency = await read_counters(bench)
