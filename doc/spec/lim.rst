@@ -200,10 +200,10 @@ acts on the average alone (F = af2).
 
 F drives the integrator and the bind rule of the PL2 loop, while its
 proportional term acts on af2 (section `Loop errors`_) and never raises the
-budget while F is above the limit. One interval's power
-thus moves the PL2 proposal by kp x alpha times its own deviation at once and
-by ki x k through the integrator, both small against one. A proportional term
-on F would answer it with kp x k, which is 0.75 at the recommended settings.
+budget while F is above the limit. One interval's power thus moves the PL2
+proposal by kp x alpha times its own deviation at once and by ki x k through
+the integrator, both small against one. A proportional term on F would answer
+it with kp x k, which is 0.75 at the recommended settings.
 With a plant dead time of an odd number of intervals, interval power that
 alternates by 20 % then drives the budget between the minimum and 1.6 times
 the limit every interval.
@@ -277,8 +277,9 @@ computes, with I as stored before the tick,
 
 .. code-block:: text
 
-   p    = gain_kp(perr)
    bind = err < 0 and I >= hi_f                      PL1 and PL2 only
+   p    = gain_kp(err)                               if bind
+          gain_kp(perr)                              otherwise
    hold = err < 0 and the hold flag of the run       current loop only
    I1   = clamp(L x 2^16)                            if bind
           clamp(I)                                   if hold
@@ -294,8 +295,10 @@ range and never overflows.
 A power loop whose integrator sits at the upper bound is open, which is the
 state after enable and after any period with the measurement below the limit.
 The bind rule starts such a loop from its limit on the first tick at which its
-measurement (the forecast for PL2) is above the limit, and the negative p
-takes the budget further down while the forecast still exceeds the limit. A
+measurement (the forecast for PL2) is above the limit. On that tick p acts on
+err, so the budget is cut below the limit at once, and afterwards the
+negative p and the integrator take it further down while the forecast still
+exceeds the limit. A
 loop already regulating has its integrator below hi_f and is never rebound,
 so the rule does not ratchet the budget at an activity below the one the
 nominal powers assume.
@@ -304,8 +307,8 @@ The hold flag is set when any bit of ``vid_falling_i`` is high in cycle e
 and the current loop gave the result of the last tick pass, that is, sel was
 the current loop and m < max_budget x 2^16 in its issue step. This holds
 whatever reason that pass published, so a cut that the current loop started
-stays held when an alert or the floors take over the reason. Alert passes
-leave the flag's source unchanged, and reset and a low ``enable_i`` clear it.
+stays held when an alert or the floors take over the reason. Alert passes do
+not change this condition, and reset and a low ``enable_i`` clear it.
 While a VID decrease is in flight, the current estimate shows only part of
 the cut, so the current loop then stops integrating downward and acts
 through p alone. Integration upward and tracking are not affected.

@@ -138,6 +138,16 @@ def schedule() -> dict[int, tuple[str, float]]:
     return {start + PHASE * k: phase for k, phase in enumerate(PHASES)}
 
 
+# Short run of make test: one PL1 window at full activity, then idle and burst
+SHORT_LEAD = WINDOW_PL1
+SHORT_PHASES = PHASES[:2]
+SHORT_RUN = SHORT_LEAD + PHASE * len(SHORT_PHASES)
+
+
+def short_schedule() -> dict[int, tuple[str, float]]:
+    return {SHORT_LEAD + PHASE * k: phase for k, phase in enumerate(SHORT_PHASES)}
+
+
 # ---- Measurement ---------------------------------------------------------------------
 
 
@@ -215,9 +225,10 @@ def float_limiter(limits: list[float]):
 
     def tick(estimate: Estimate) -> float:
         limiter.average_power(estimate.package_w)
-        errors = np.array([*limiter.power_errors(limits[0], limits[1]), 0.0,
-                           THERMAL_W_PER_C * (TEMP_LIMIT_C - estimate.hottest_c)])
-        return limiter.tick(errors, limits_w=(limits[0], limits[1]))
+        thermal = THERMAL_W_PER_C * (TEMP_LIMIT_C - estimate.hottest_c)
+        errors = np.array([*limiter.power_errors(limits[0], limits[1]), 0.0, thermal])
+        props = np.array([*limiter.proportional_errors(limits[0], limits[1]), 0.0, thermal])
+        return limiter.tick(errors, limits_w=(limits[0], limits[1]), prop_errors_w=props)
 
     return tick
 

@@ -209,6 +209,32 @@ async def held_limits(dut):
     assert not failures, "target 3 missed: " + "; ".join(failures)
 
 
+@cocotb.test()
+async def held_short(dut):
+    """PL2 overshoot only, over one PL1 window from enable and an idle and burst phase."""
+    cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, unit="ps").start())
+    failures = []
+    for percent in POINTS:
+        limit_w = scenario.limit_code(percent) * BUDGET_LSB_W
+        run = LoopRun(SEED * 1000 + int(percent))
+        bench = LoopBench(dut, run)
+        await bench.start(register_config(limit_w, limit_w))
+        phases = scenario.short_schedule()
+        for index in range(scenario.SHORT_RUN):
+            if index in phases:
+                run.set_level(phases[index][1])
+            await bench.interval()
+        result = scenario.measure(percent, run.trace, settle=0, phases=phases)
+        line = (f"target3 (unit level, short): PL2 {percent:g}% overshoot {result.overshoot:.2f} % from enable, "
+                + ", ".join(f"{name} {value:.2f} %" for name, value in result.phases.items()))
+        dut._log.info(line)
+        save(f"short_{percent:g}", dict(result.__dict__, line=line, met=result.worst_overshoot <= scenario.TARGET_PL2_PERCENT))
+        assert any(r != REASON_NONE for r in bench.reasons), "the loops never bound"
+        if result.worst_overshoot > scenario.TARGET_PL2_PERCENT:
+            failures.append(line)
+    assert not failures, "PL2 overshoot missed: " + "; ".join(failures)
+
+
 # ---- Tenfold steps ------------------------------------------------------------------------
 
 

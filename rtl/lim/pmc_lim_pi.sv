@@ -78,6 +78,7 @@ module pmc_lim_pi
   // Loop arithmetic
   // ===========================================================================
 
+  error_t            kp_error;
   loop_sum_t         integ_sum;
   loop_sum_t         proposal_sum;
   loop_sum_t         track_level;
@@ -89,6 +90,9 @@ module pmc_lim_pi
   assign negative = error_q < 0;
   assign binding = bind_rule_q && negative && open_q;
   assign hold = hold_q && negative;
+
+  // The tick that binds cuts through p on its own error, not the proportional one
+  assign kp_error = (bind_rule_q && negative && integ_q >= high_i) ? error_q : prop_error_q;
 
   always_comb begin
     if (binding) integ_sum = $signed(LoopSumW'(limit_q));
@@ -149,8 +153,8 @@ module pmc_lim_pi
 
       // partial products
       if (stage_q[0]) begin
-        kp_low_q  <= low_part(kp_q.frac, prop_error_q[GainSplit-1:0]);
-        kp_high_q <= high_part(kp_q.frac, prop_error_q[ErrorW-1:GainSplit]);
+        kp_low_q  <= low_part(kp_q.frac, kp_error[GainSplit-1:0]);
+        kp_high_q <= high_part(kp_q.frac, kp_error[ErrorW-1:GainSplit]);
         ki_low_q  <= low_part(ki_q.frac, error_q[GainSplit-1:0]);
         ki_high_q <= high_part(ki_q.frac, error_q[ErrorW-1:GainSplit]);
       end

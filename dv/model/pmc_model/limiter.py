@@ -204,6 +204,7 @@ class LimiterModel:
             p = gain(config.gains[f"{name}_kp"], prop_errors[index])
             error = errors[index]
             if index < 2 and error < 0 and self.integrators[index] >= high_fine:
+                p = gain(config.gains[f"{name}_kp"], error)
                 i1 = clamp(limits[index] << FINE_SHIFT)
             elif LOOPS[index] == REASON_CURRENT and error < 0 and hold:
                 i1 = clamp(self.integrators[index])

@@ -225,6 +225,7 @@ class LimModel:
         for k in range(4):
             p = cfg.kp[k].apply(prop_errors[k])
             if k < 2 and errors[k] < 0 and self.integ[k] >= high_f:
+                p = cfg.kp[k].apply(errors[k])
                 i1 = clamp(limits[k] << FINE)
             elif LOOP_REASONS[k] == REASON_CURRENT and errors[k] < 0 and self.hold:
                 i1 = clamp(self.integ[k])

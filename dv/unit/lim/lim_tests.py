@@ -569,6 +569,52 @@ async def current_hold(dut):
 
 
 @cocotb.test()
+async def current_hold_through_alert(dut):
+    """A decrease the current loop started stays held after an alert pass has taken over the reason."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.inputs.enable = True
+    cfg = Config()
+    cfg.min_budget = 0x0280
+    cfg.alert_level = 0x0400
+    cfg.current = 100 << 6
+    cfg.kp[2] = Gain(0x1000, 0)
+    cfg.ki[2] = Gain(0x4000, 0)
+    bench.inputs.cfg = cfg
+    bench.inputs.package_power = 200 << 40
+    bench.inputs.vinv = [0x4000] * DOMAINS
+    bench.inputs.power = [(15 << 40)] * DOMAINS
+    for _ in range(3):
+        await bench.estimate(tick=True)
+    bound = bench.passes[-1][1]
+    assert bound.reason == REASON_CURRENT, bound
+
+    # alert pulse between two estimates, then a decrease in flight
+    bench.inputs.alert = True
+    await bench.idle(4)
+    bench.inputs.alert = False
+    await bench.idle(4)
+    assert bench.passes[-1][1].alert and bench.passes[-1][1].reason == REASON_ALERT, bench.passes[-1][1]
+    bench.inputs.vid_falling = 0x010
+    held = []
+    for _ in range(3):
+        await bench.estimate(tick=True)
+        held.append(bench.passes[-1][1].budget)
+    dut._log.info("budget 0x%X before the alert, 0x%X after it with a decrease in flight", bound.budget, held[-1])
+    assert held == [bound.budget] * 3, (hex(bound.budget), [hex(b) for b in held])
+
+    # enable low forgets the cause, so the first tick after it integrates, and the ones after it hold again
+    bench.inputs.enable = False
+    await bench.idle(3)
+    bench.inputs.enable = True
+    budgets = []
+    for _ in range(3):
+        await bench.estimate(tick=True)
+        budgets.append(bench.passes[-1][1].budget)
+    assert budgets[0] < cfg.max_budget - (50 << 7) and budgets[1:] == [budgets[0]] * 2, [hex(b) for b in budgets]
+
+
+@cocotb.test()
 async def float_model_agreement(dut):
     """Closed loop on the activity and thermal plants, the RTL against the float64 loops."""
     bench = Bench(dut)

@@ -76,6 +76,7 @@ class FloatLimiter:
             for k in self.POWER_LOOPS:
                 if errors[k] < 0 and self.integ[k] >= self.max_w:
                     integ1[k] = clamp(limits_w[k])
+                    props[k] = self.gains[k].kp * errors[k]
         if hold and errors[self.CURRENT_LOOP] < 0:
             integ1[self.CURRENT_LOOP] = clamp(self.integ[self.CURRENT_LOOP])
         budget = float(np.min(clamp(props + integ1)))

@@ -31,6 +31,7 @@ EVENT_TESTS = [
     "alert_before_first_pass",
     "forecast_and_bind",
     "current_hold",
+    "current_hold_through_alert",
     "float_model_agreement",
 ]
 
