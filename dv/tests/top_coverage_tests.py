@@ -225,9 +225,9 @@ async def limiter_ticks(dut, ticks: int, hottest: int, sensor_code: int | None =
 
 @cocotb.test()
 async def coverage_pl2_binds(dut):
-    """A PL2 limit of 1 W under about 50 W of uncore power makes PL2 the reason."""
+    """A PL2 limit of 40 W, above the 18 W of floors, under about 50 W of uncore power makes PL2 the reason."""
     from pmc_model.limiter import REASON_PL2
-    reasons = await limiter_ticks(dut, 10, 0x800, pl2=0x0080, pl2_ki=0x1000)
+    reasons = await limiter_ticks(dut, 12, 0x800, pl2=0x1400, pl2_ki=0x1000)
     assert REASON_PL2 in reasons, f"the PL2 loop never bound: reasons {reasons}"
 
 
