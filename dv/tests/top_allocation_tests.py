@@ -22,7 +22,7 @@ import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from pmc_model.allocator import BudgetEntry, PassStart, Publication, pair_at, publications, water_fill  # noqa: E402
 from pmc_model.accounting import uncore_power  # noqa: E402
-from pmc_model.limiter import LimiterModel  # noqa: E402
+from pmc_model.limiter import RESET_GAINS, RESET_PL2_ALPHA, LimiterConfig, LimiterModel  # noqa: E402
 from pmc_model.sequencer import Row, below_both, make_table, move_requests, select  # noqa: E402
 
 LOG = logging.getLogger("cocotb.top_allocation")
@@ -35,7 +35,6 @@ REQUEST = 31
 HOTTEST = 0x800                   # no sensor record is sent
 VSQ_UNKNOWN = 47_186
 VINV_UNKNOWN = 36_409
-FULL_GAIN = 0xFFFF
 
 # cycle offsets from a boundary cycle
 ESTIMATE_DELAY = 39
@@ -43,14 +42,31 @@ TICK_ISSUE_DELAY = ESTIMATE_DELAY + 19
 TICK_START_DELAY = ESTIMATE_DELAY + 20
 PASS_LENGTH = 100
 GOAL_DELAY = 3                    # grant pulse in t, goal entry in SEQ_STATE from t + 3
+FIRST_DIVIDER_DELAY = 6           # grant pulse in t, first divider request in t + 6
 
 # Offsets from the cycle in which the test sets vr_alert_i. The edge that ends
-# that cycle samples the pin first, so it is cycle 0 of the latency table
+# that cycle samples the pin first, so it is cycle 0 of the latency tables
 # plus one.
-ALERT_SYNC_DELAY = 2
-ALERT_START_DELAY = 3
-ALERT_GOAL_DELAY = 7
-ALERT_DIVIDER_DELAY = 10
+PIN_SAMPLE_DELAY = 1
+ALERT_SYNC_DELAY = PIN_SAMPLE_DELAY + 1
+ALERT_START_DELAY = PIN_SAMPLE_DELAY + 2
+ALERT_DROP_DELAY = ALERT_START_DELAY + 1
+ALERT_GOAL_DELAY = ALERT_DROP_DELAY + GOAL_DELAY
+ALERT_DIVIDER_DELAY = ALERT_DROP_DELAY + FIRST_DIVIDER_DELAY
+
+# limiter registers, keyed as in LimiterConfig
+LIMITER_REGISTERS = {
+    "pl1": regmap.PMC_LIM_PL1, "pl2": regmap.PMC_LIM_PL2, "current": regmap.PMC_LIM_CURRENT,
+    "temp": regmap.PMC_LIM_TEMP, "alert_level": regmap.PMC_LIM_ALERT_LEVEL,
+    "min_budget": regmap.PMC_LIM_MIN_BUDGET, "max_budget": regmap.PMC_LIM_MAX_BUDGET,
+    "pl1_alpha": regmap.PMC_LIM_PL1_ALPHA, "pl2_alpha": regmap.PMC_LIM_PL2_ALPHA,
+}
+LIMITER_GAINS = {
+    "pl1_kp": regmap.PMC_LIM_PL1_KP, "pl1_ki": regmap.PMC_LIM_PL1_KI,
+    "pl2_kp": regmap.PMC_LIM_PL2_KP, "pl2_ki": regmap.PMC_LIM_PL2_KI,
+    "current_kp": regmap.PMC_LIM_CURRENT_KP, "current_ki": regmap.PMC_LIM_CURRENT_KI,
+    "thermal_kp": regmap.PMC_LIM_THERMAL_KP, "thermal_ki": regmap.PMC_LIM_THERMAL_KI,
+}
 
 STATE_TARGET = regmap.PMC_SEQ_STATE_TARGET_LSB
 STATE_KNOWN = regmap.PMC_SEQ_STATE_KNOWN
@@ -228,22 +244,14 @@ class Bench:
         self.expect(done & regmap.PMC_TBL_BUDGET, "budget commit not done")
         await self.write(regmap.PMC_GLB_TBL_DONE, regmap.PMC_TBL_BUDGET)
 
-    async def set_limiter(self, limiter: LimiterModel, **values: int) -> None:
-        offsets = {
-            "pl1": regmap.PMC_LIM_PL1, "alert_level": regmap.PMC_LIM_ALERT_LEVEL,
-            "max_budget": regmap.PMC_LIM_MAX_BUDGET, "pl1_alpha": regmap.PMC_LIM_PL1_ALPHA,
-        }
-        gains = {
-            "pl1_ki": regmap.PMC_LIM_PL1_KI, "pl2_ki": regmap.PMC_LIM_PL2_KI,
-            "current_ki": regmap.PMC_LIM_CURRENT_KI, "thermal_ki": regmap.PMC_LIM_THERMAL_KI,
-        }
-        for name, value in values.items():
-            if name in offsets:
-                await self.write(offsets[name], value)
-                setattr(limiter.config, name, value)
-            else:
-                await self.write(gains[name], value)
-                limiter.config.gains[name] = value
+    async def program_limiter(self, limiter: LimiterModel, config: LimiterConfig) -> None:
+        """Write every limit, level, alpha and gain register and give the model the same set."""
+        for name, offset in LIMITER_REGISTERS.items():
+            await self.write(offset, getattr(config, name))
+        for name, offset in LIMITER_GAINS.items():
+            await self.write(offset, config.gains[name])
+        limiter.config = LimiterConfig(**{name: getattr(config, name) for name in LIMITER_REGISTERS},
+                                       gains=dict(config.gains))
 
     async def interval_boundary(self, after: int) -> int:
         """First boundary at or after a cycle."""
@@ -297,6 +305,7 @@ def limiter_starts(limiter: LimiterModel, ticks: list[tuple[int, int]], alerts: 
     ticks holds (boundary, package power) of every estimate the limiter takes.
     config_at(cycle) sets the limiter configuration sampled in that cycle.
     """
+    tick_starts = {b + TICK_START_DELAY for b, _ in ticks}
     events = [(b + TICK_START_DELAY, "tick", b, power) for b, power in ticks]
     events += [(a.start, "alert", a, 0) for a in alerts]
     events.sort(key=lambda e: (e[0], e[1] == "alert"))
@@ -306,14 +315,15 @@ def limiter_starts(limiter: LimiterModel, ticks: list[tuple[int, int]], alerts: 
             if config_at is not None:
                 config_at(item + ESTIMATE_DELAY)
             limiter.alert_level = any(a.high_at(item + TICK_ISSUE_DELAY) for a in alerts)
+
+            # an alert edge in the issue cycle makes the tick pass an alert pass
+            edge = any(a.start == cycle for a in alerts)
             result = limiter.estimate(power, [0] * (DOMAINS - 1) + [power], [VINV_UNKNOWN] * DOMAINS, True,
-                                      HOTTEST, floor_sum)
-            starts.append((cycle, result.budget, False))
-        else:
+                                      HOTTEST, floor_sum, alert_edge=edge)
+            starts.append((cycle, result.budget, edge))
+        elif cycle not in tick_starts:
             result = limiter.alert_edge(floor_sum)
-            # an alert edge in the cycle of a tick issue starts no pass of its own
-            if all(s[0] != cycle for s in starts):
-                starts.append((cycle, result.budget, True))
+            starts.append((cycle, result.budget, True))
     limiter.alert_level = False
     return starts
 
@@ -349,14 +359,32 @@ def compare_samples(bench: Bench, samples: list[Sample], timeline: list[Publicat
 
 UNCORE_DYN = 95_443               # about 50 W at 1.2 V
 HELD_PL1 = 30 * WATTS
+HELD_PL1_ALPHA = 0x8000           # alpha 1/2
 HELD_PL1_KI = 0x0009_8000         # 1 W per W and tick
 HELD_ALERT_LEVEL = 0x4000
+HELD_MAX_BUDGET = 0xC000
 HELD_TICKS = int(os.environ.get("PMC_HELD_TICKS", "210"))
 CHECK_FROM_TICK = 10
 ALERT_HOLD = 100
-# tick index, alert start offset from its boundary, the SEQ_STATE sample delay
-HELD_ALERTS = ((90, 205, ALERT_GOAL_DELAY - 1), (150, 100, ALERT_GOAL_DELAY))
+# tick index, alert start offset from its boundary, the SEQ_STATE sample delay;
+# the alert of tick 120 has its edge in the tick issue cycle
+HELD_ALERTS = ((90, 205, ALERT_GOAL_DELAY - 1), (120, TICK_START_DELAY, ALERT_GOAL_DELAY),
+               (150, 100, ALERT_GOAL_DELAY))
 FLOOR = 2 * WATTS
+
+
+def held_limiter() -> LimiterConfig:
+    """PL1 at 30 W through its integrator alone, every other loop open at its reset limit.
+
+    The PL1 proportional gain is zero. At the recommended 256 W per W the
+    clusters swing between entry 0 and entry 17 every few ticks, so no move
+    completes between two selections.
+    """
+    gains = dict(RESET_GAINS, pl1_kp=0, pl1_ki=HELD_PL1_KI)
+    return LimiterConfig(pl1=HELD_PL1, pl2=regmap.PMC_LIM_POWER_RESET, current=regmap.PMC_LIM_CURRENT_RESET,
+                         temp=regmap.PMC_LIM_TEMP_RESET, alert_level=HELD_ALERT_LEVEL,
+                         min_budget=regmap.PMC_LIM_MIN_RESET, max_budget=HELD_MAX_BUDGET,
+                         pl1_alpha=HELD_PL1_ALPHA, pl2_alpha=RESET_PL2_ALPHA, gains=gains)
 
 
 def held_tables() -> dict[int, list[Row]]:
@@ -483,8 +511,7 @@ async def allocation_held_pl1(dut):
     await bench.program_budget(entries)
     floor_sum = sum(e.floor for e in entries)
     await bench.write(regmap.PMC_PWE_UNCORE_DYN, UNCORE_DYN)
-    await bench.set_limiter(limiter, pl1=HELD_PL1, pl1_alpha=0x8000, pl1_ki=HELD_PL1_KI, max_budget=0xC000,
-                            alert_level=HELD_ALERT_LEVEL)
+    await bench.program_limiter(limiter, held_limiter())
     await bench.calibrate()
     boundary = await bench.settle_interval()
     await bench.to_cycle(boundary + 100)
@@ -545,8 +572,14 @@ async def allocation_held_pl1(dut):
                                                    f"model 0x{expected:X}")
 
     # alert drop latency, SEQ_STATE and the first divider requests
+    tick_starts = {b + TICK_START_DELAY for b, _ in ticks}
+    merged = [number for number, alert in enumerate(alerts) if alert.start in tick_starts]
+    bench.expect(len(merged) == 1, f"alerts {merged} start with a tick pass, planned one")
     for number, alert in enumerate(alerts):
-        drop = next(i for i, s in enumerate(chosen) if s.drop and s.pulse == alert.start + 1)
+        drop = next((i for i, s in enumerate(chosen) if s.drop and s.pulse == alert.start + 1), None)
+        if drop is None:
+            bench.fail(f"alert {number}: the model has no drop in cycle {alert.start + 1}")
+            continue
         before, after = chosen[drop - 1].entries, chosen[drop].entries
         for which, domain, setup, target in goal_reads:
             if which != number:
@@ -620,12 +653,27 @@ async def held_alert(bench: Bench, alerts: list[Alert], start: int, goal_delay: 
 PHASE_LOW = 0x3000
 PHASE_HIGH = 0x6000
 PHASE_ALERT_LEVEL = 0x4800
+PHASE_KI = 0xFFFF                 # 1024 W per W and tick
 PHASE_HOLD = 40
 PHASE_DOMAINS = (0, 1, 2, 3)
 PHASE_FIRST = -2
 PHASE_LAST = PASS_LENGTH + 1
 # alert passes that a tick pass starts into
 PHASE_BEFORE = (-99, -75, -55, -40, -20, -5)
+
+
+def phase_limiter() -> LimiterConfig:
+    """Every loop open at its reset limit, so each tick requests LIM_MAX_BUDGET.
+
+    The integrators reach a raised maximum in one tick, and the proportional
+    gains are zero so that no loop error enters the request.
+    """
+    gains = {name: 0 if name.endswith("_kp") else PHASE_KI for name in LIMITER_GAINS}
+    return LimiterConfig(pl1=regmap.PMC_LIM_POWER_RESET, pl2=regmap.PMC_LIM_POWER_RESET,
+                         current=regmap.PMC_LIM_CURRENT_RESET, temp=regmap.PMC_LIM_TEMP_RESET,
+                         alert_level=PHASE_ALERT_LEVEL, min_budget=regmap.PMC_LIM_MIN_RESET,
+                         max_budget=PHASE_LOW, pl1_alpha=regmap.PMC_LIM_PL1_ALPHA_RESET,
+                         pl2_alpha=regmap.PMC_LIM_PL2_ALPHA_RESET, gains=gains)
 
 
 def phase_table(domain: int) -> list[Row]:
@@ -663,8 +711,7 @@ async def allocation_alert_every_phase(dut):
     entries = [BudgetEntry(0x1C00, 0x4000, WATTS) for _ in range(DOMAINS)]
     await bench.program_budget(entries)
     floor_sum = sum(e.floor for e in entries)
-    gains = {name: FULL_GAIN for name in ("pl1_ki", "pl2_ki", "current_ki", "thermal_ki")}
-    await bench.set_limiter(limiter, max_budget=PHASE_LOW, alert_level=PHASE_ALERT_LEVEL, **gains)
+    await bench.program_limiter(limiter, phase_limiter())
     await bench.calibrate()
     boundary = await bench.settle_interval()
     await bench.to_cycle(boundary + 100)
@@ -738,11 +785,33 @@ async def allocation_alert_every_phase(dut):
                     bench.fail(f"{label}: the tick pass started in cycle {s} published its pre-alert pair, "
                                f"{x.name} 0x{x.value:X} in cycle {x.setup} after the alert pass started in "
                                f"cycle {alert_start}, expected 0x{expected:X}")
+        if k == 0:
+            # one alert pass: a drop from the pair in force, then the lower of the two budgets
+            held = pair_at(timeline, s)
+            tick_budget = next(budget for c, budget, alert in lim_starts if c == s)
+            tick_budget = max(tick_budget, floor_sum)
+            tick_grants = water_fill(tick_budget, entries, demand, [False] * DOMAINS)
+            for x in window:
+                if not s + 1 <= x.setup < s + PASS_LENGTH + 30:
+                    continue
+                pair = pair_at(timeline, x.setup)
+                index = None if x.name == "budget" else int(x.name[5:])
+                if x.setup < s + PASS_LENGTH:
+                    stale = held.budget if index is None else held.grants[index]
+                    text = "dropped no grant"
+                else:
+                    stale = tick_budget if index is None else tick_grants[index]
+                    text = "published the clamped tick pair"
+                expected = pair.budget if index is None else pair.grants[index]
+                if x.value == stale and x.value != expected:
+                    bench.fail(f"{label}: the pass with the alert edge in its issue cycle {text}, {x.name} "
+                               f"0x{x.value:X} in cycle {x.setup}, expected 0x{expected:X}")
         drop = next((p for p in timeline if p.drop and p.start == alert_start), None)
+        bench.expect(drop is not None, f"{label}: the model has no alert drop for the pass of cycle {alert_start}")
         if drop is not None:
             LOG.info("%s: alert pass from 0x%X with 0x%X in force", label, drop.budget,
                      pair_at(timeline, alert_start).budget)
     drops = sum(1 for p in timeline if p.drop)
     LOG.info("%d cases, %d alert drops, %d samples", len(case_log), drops, len(bench.samples))
-    bench.expect(drops == len(case_log) - 2 * (0 in phases), f"{drops} alert drops in {len(case_log)} cases")
+    bench.expect(drops == len(case_log), f"{drops} alert drops in {len(case_log)} cases")
     bench.finish()
