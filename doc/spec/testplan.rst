@@ -67,7 +67,7 @@ show them taken, and a test checks the result of the arm where one is named.
      - saturating calibration returns from a function (not counted), the
        code below zero is checked by ``coverage_monitor_offset_below_zero``
    * - ``rtl/lim/pmc_lim_pi.sv``
-     - 32-33
+     - 50-51
      - loop clamp returns from a function (not counted), taken by the
        limiter tests
    * - ``rtl/reg/pmc_reg_cfg.sv``
@@ -78,7 +78,7 @@ show them taken, and a test checks the result of the arm where one is named.
      - 24-25, 30-31
      - T, H and N arrive already clamped by the register block
    * - ``rtl/reg/pmc_reg_cfg.sv``
-     - 339
+     - 346
      - a droop register write is decoded only for DRP_LEVEL to
        DRP_FALLBACK, and any other word of the group ends in PSLVERR
    * - ``rtl/seq/pmc_seq_store.sv``
@@ -94,9 +94,17 @@ show them taken, and a test checks the result of the arm where one is named.
      - assertion counter, saturates at 127 only after TableWaitBound (96
        cycles) has fired
    * - ``rtl/pwe/pmc_pwe_coef.sv``
-     - 387
-     - assertion counter, saturates at 15 only after TableAnsweredInTime
-       (8 cycles) has fired
+     - 410
+     - assertion counter, saturates at 31 only after TableAnsweredInTime
+       (14 cycles) has fired
+   * - ``rtl/pwe/pmc_pwe_coef.sv``
+     - 415
+     - assertion counter, saturates at 31 only after CopyGrantedInTime
+       (5 cycles) has fired
+   * - ``rtl/seq/pmc_seq_store.sv``
+     - 543
+     - assertion counter, stops at the bound that TableAnswerBound forbids
+       reaching
 
 Cover points
 ------------
