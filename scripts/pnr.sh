@@ -37,14 +37,12 @@ for unit in $units; do
 
   results=$work/results/asap7/pmc_$unit/base
   drc_report=$work/reports/asap7/pmc_$unit/base/5_route_drc.rpt
-  if [[ ! -f $results/6_final.odb || ! -f $results/6_final.spef ]]; then
-    echo "pnr: FAIL $unit has no final database or parasitics"
+  if [[ ! -f $results/6_final.odb || ! -f $results/6_final.spef || ! -f $drc_report ]]; then
+    echo "pnr: FAIL $unit has no final database, parasitics or router DRC report"
     status=1
     continue
   fi
-  # The router writes its report only when violations remain
-  drc=0
-  [[ ! -f $drc_report ]] || drc=$(grep -c '^violation type' "$drc_report" || true)
+  drc=$(grep -c '^violation type' "$drc_report" || true)
 
   line="$unit cells"
   for corner in WC BC; do
