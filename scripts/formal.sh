@@ -12,16 +12,26 @@ if [[ ${#jobs[@]} -eq 0 ]]; then
   exit 1
 fi
 
-failed=0
+# The jobs run side by side, each in its own folder, and are checked after
+# every one has ended
+prefixes=()
 for job in "${jobs[@]}"; do
   directory=$(dirname "$job")
   stem=$(basename "$job" .sby)
   prefix=$PWD/build/formal/$(basename "$directory")/$stem
   mkdir -p "$(dirname "$prefix")"
   rm -rf "$prefix" "$prefix"_*
+  prefixes+=("$prefix")
 
   # sby looks for the [files] entries relative to where it runs
-  (cd "$directory" && sby -f --prefix "$prefix" "$stem.sby") > "$prefix.log" 2>&1 || true
+  (cd "$directory" && sby -f --prefix "$prefix" "$stem.sby") > "$prefix.log" 2>&1 &
+done
+wait
+
+failed=0
+for index in "${!jobs[@]}"; do
+  job=${jobs[$index]}
+  prefix=${prefixes[$index]}
 
   # A job passes only if every task directory it made reports PASS
   tasks=0
