@@ -288,10 +288,9 @@ first sampled high, and the synchronized alert reaches the limiter in cycle
 
 The first divider request thus comes 8 cycles after the synchronized alert
 reaches the limiter and 9 cycles after ``vr_alert_i`` is first sampled high.
-The figures hold whenever the limiter starts an alert pass. An alert edge in
-the cycle in which the limiter issues a tick pass starts that tick pass only
-(limiter section, Regulator alert), which publishes its clamped budget 100
-cycles later and drops no grant.
+The figures hold whenever the limiter starts an alert pass, which includes an
+alert edge in the cycle in which the limiter issues a tick pass (limiter
+section, Regulator alert).
 
 Goal rows and wanted point
 --------------------------
