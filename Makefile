@@ -24,6 +24,10 @@ UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f rtl/$(uni
 # the cover points; CI runs the tests once that way and reports from their data
 COVERAGE ?= 0
 
+# cocotb takes COVERAGE in its environment as a request for Python coverage of
+# the testbench, so a value given on the command line must not reach the tests
+unexport COVERAGE
+
 .PHONY: all ci venv lint test elab formal mutants coverage coverage-report synth pnr gatesim target3 clean
 
 all: lint test elab
