@@ -225,9 +225,15 @@ async def limiter_ticks(dut, ticks: int, hottest: int, sensor_code: int | None =
 
 @cocotb.test()
 async def coverage_pl2_binds(dut):
-    """A PL2 limit of 40 W, above the 18 W of floors, under about 50 W of uncore power makes PL2 the reason."""
+    """A PL2 limit of 40 W, above the 18 W of floors, under about 50 W of uncore power makes PL2 the reason.
+
+    The PL2 weight is raised from its reset value (2^-10) to one half with a
+    dead time of one interval, so the average crosses the limit within the
+    run, and the proportional gain is zero, so the loop that binds at its
+    limit is not driven down to the floors.
+    """
     from pmc_model.limiter import REASON_PL2
-    reasons = await limiter_ticks(dut, 12, 0x800, pl2=0x1400, pl2_ki=0x1000)
+    reasons = await limiter_ticks(dut, 12, 0x800, pl2=0x1400, pl2_kp=0, pl2_ki=0x1000, pl2_alpha=0x00208000)
     assert REASON_PL2 in reasons, f"the PL2 loop never bound: reasons {reasons}"
 
 
