@@ -13,9 +13,6 @@ from cocotb.triggers import FallingEdge, Timer
 import top_capping_tests as capping
 import top_estimator_tests as estimator
 
-# The droop check is the top-level test itself, run unchanged on the netlist
-from top_droop_tests import code_at_threshold  # noqa: F401
-
 LOG = logging.getLogger("gate")
 
 CLOCK_PERIOD_PS = 2500
@@ -122,3 +119,9 @@ async def gate_budget_and_pstate(dut):
     entries = await capping.check_selection(bench, requests, budget)
     LOG.info("entries selected %s", entries)
     bench.finish()
+
+
+# The droop check is the top-level test itself, run unchanged on the netlist.
+# Tests run in the order they appear here, so the import stays below the reset
+# test, which must be the first to run from the unknown state.
+from top_droop_tests import code_at_threshold  # noqa: E402,F401
