@@ -46,6 +46,8 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.55
 export MACRO_PLACE_HALO    = 2 2
 
-# timing repair
+# timing repair: the hold repair aims 20 ps above zero so that the fast
+# corner's hold slack after routing stays positive
+export HOLD_SLACK_MARGIN  ?= 20
 export PRE_CTS_TCL         = $(PMC_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PMC_ROOT)/syn/pnr_repair.tcl
