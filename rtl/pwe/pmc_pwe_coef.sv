@@ -84,7 +84,9 @@ module pmc_pwe_coef
   logic [CoresPerCluster-1:0][EventW-1:0] delta_high_q;
   logic [    ClusterIdxW-1:0]             record_cluster;
 
-  assign record_ready_o = rst_ni && !pop_q;
+  // Ready comes from the flop alone: pmc_evt offers no record during reset,
+  // and the reset net stays out of the path to the RAM enable.
+  assign record_ready_o = !pop_q;
   assign pop = record_valid_i && record_ready_o;
   assign record_cluster = record_i.core[CoreIdxW-1-:ClusterIdxW];
 
