@@ -8,16 +8,19 @@ set -euo pipefail
 root=$(pwd)
 
 # Size parameters per unit. A unit above about 40,000 cells is laid out at the
-# reduced size given here, and the README says which.
+# reduced size given here, or module by module, and the README says which.
+# pmc_pwe_mul is laid out at its largest instance, the reciprocal multiply.
 declare -A params=(
   [cpm]="NumClusters 2"
   [seq]="NumDomains 2"
+  [pwe_mul]="AW 56 BW 32"
 )
 # The register block has over 7,000 pins, so its die is sized by the pin
 # ring, not by its cells.
 declare -A core_utilization=([reg]=7)
 
-units=${PNR_UNITS:-"acc drp bud lim evt cpm reg pwe tsn seq"}
+units=${PNR_UNITS:-"acc drp bud evt cpm reg seq tsn lim_pi lim_ewma lim_current
+  pwe_coef pwe_energy pwe_leak pwe_mul pwe_timer"}
 
 status=0
 for unit in $units; do

@@ -2,18 +2,19 @@
 # config.mk : OpenROAD flow configuration on ASAP7
 # =============================================================================
 
-# PMC_UNIT picks the design: top for pmc_top (synthesis and timing), or one
-# unit (reg evt pwe tsn lim bud seq acc cpm drp) for a layout. PMC_PARAMS sets
-# a unit's size parameters for a layout at reduced size.
+# PMC_UNIT picks the design: top for pmc_top (synthesis and timing), one unit
+# (reg evt pwe tsn lim bud seq acc cpm drp) or one module of a unit (lim_pi,
+# pwe_leak) for a layout. PMC_PARAMS sets size or module parameters.
 export PMC_UNIT           ?= top
 export PMC_PARAMS         ?=
+export PMC_BLOCK           = $(firstword $(subst _, ,$(PMC_UNIT)))
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = pmc_$(PMC_UNIT)
 export DESIGN_NICKNAME     = pmc_$(PMC_UNIT)
 
 export PMC_ROOT           ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
-export PMC_LIST            = $(if $(filter top,$(PMC_UNIT)),rtl/pmc_top.f,rtl/$(PMC_UNIT)/pmc_$(PMC_UNIT).f)
+export PMC_LIST            = $(if $(filter top,$(PMC_UNIT)),rtl/pmc_top.f,rtl/$(PMC_BLOCK)/pmc_$(PMC_BLOCK).f)
 
 export VERILOG_FILES       = $(shell sed -n '/^[^+#]/s|^|$(PMC_ROOT)/|p' $(PMC_ROOT)/$(PMC_LIST))
 export VERILOG_INCLUDE_DIRS = $(PMC_ROOT)/rtl/common
