@@ -3,6 +3,7 @@
 # coverage.py : merge and check line, branch and cover-point coverage
 # =============================================================================
 
+import argparse
 import re
 import subprocess
 import sys
@@ -16,25 +17,77 @@ DATA = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 LIMIT = 90.0
 
+LINE_RULE = re.compile(r'line\s+(\S+)\s+((?:"[^"]+"\s+)+)(\S.*)')
+
 
 def fail(text):
     sys.exit(f"coverage: FAIL {text}")
 
 
+class LineRule:
+    """Source lines of one file, each found by its text, excluded for one reason."""
+
+    def __init__(self, source, texts, reason, where):
+        self.source = source
+        self.texts = texts
+        self.reason = reason
+        self.where = where
+        self.lines = {}
+        self.points = {}
+
+    def resolve(self):
+        """Line number of every text: the one line whose stripped text equals it, else the one that contains it."""
+        path = ROOT / self.source
+        if not path.is_file():
+            fail(f"{self.where}: {self.source} not found")
+        source_lines = path.read_text().splitlines()
+        for text in self.texts:
+            found = [n for n, line in enumerate(source_lines, start=1) if line.strip() == text]
+            found = found or [n for n, line in enumerate(source_lines, start=1) if text in line]
+            if not found:
+                fail(f'{self.where}: "{text}" is no longer in {self.source}')
+            if len(found) > 1:
+                fail(f'{self.where}: "{text}" matches lines {ranges(found)} of {self.source}, give a unique text')
+            self.lines[found[0]] = text
+            self.points[found[0]] = [0, 0]
+
+    def claims(self, source, line, seen):
+        if source != self.source or line not in self.lines:
+            return False
+        self.points[line][0] += 1
+        self.points[line][1] += bool(seen)
+        return True
+
+    def problems(self):
+        """Every text must exclude a point, and a point that was missed, or the exclusion is stale."""
+        found = []
+        for line, (count, hit) in sorted(self.points.items()):
+            label = f'{self.where}: "{self.lines[line]}" (line {line} of {self.source})'
+            if not count:
+                found.append(f"{label} matches no coverage point")
+            elif hit == count:
+                found.append(f"{label} excludes only covered points, so the exclusion is stale")
+        return found
+
+
 def read_exclusions():
-    """line FILE FIRST[-LAST] REASON, or point NAME.BIN REASON; a reason is required."""
+    """line FILE "TEXT" ["TEXT" ...] REASON, or point NAME.BIN REASON; a reason is required."""
     lines, points = [], {}
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
-        fields = text.split(None, 3)
+        fields = text.split(None, 2)
+        where = f"{EXCLUSIONS.name}:{number}"
         if not fields or fields[0].startswith("#"):
             continue
-        if fields[0] == "line" and len(fields) == 4 and re.fullmatch(r"\d+(-\d+)?", fields[2]):
-            first, _, last = fields[2].partition("-")
-            lines.append([fields[1], int(first), int(last or first), 0])
+        match = LINE_RULE.fullmatch(text.strip())
+        if fields[0] == "line" and match:
+            texts = re.findall(r'"([^"]+)"', match.group(2))
+            lines.append(LineRule(match.group(1), [t.strip() for t in texts], match.group(3), where))
         elif fields[0] == "point" and len(fields) >= 3:
-            points[fields[1]] = " ".join(fields[2:])
+            points[fields[1]] = fields[2]
         else:
-            fail(f"{EXCLUSIONS.name}:{number}: unparsed line {text!r}")
+            fail(f"{where}: unparsed line {text!r}")
+    for rule in lines:
+        rule.resolve()
     return lines, points
 
 
@@ -48,14 +101,14 @@ def ranges(numbers):
     return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in groups)
 
 
-def line_coverage(excluded):
-    data = sorted((DATA / "lines").glob("*.dat"))
+def line_coverage(data_root, excluded):
+    data = sorted((data_root / "lines").glob("*.dat"))
     if not data:
-        fail(f"no line coverage data in {DATA / 'lines'}; run make test COVERAGE=1")
-    merged, info = DATA / "merged.dat", DATA / "merged.info"
+        fail(f"no line coverage data in {data_root / 'lines'}; run make test COVERAGE=1")
+    merged, info = data_root / "merged.dat", data_root / "merged.info"
     subprocess.run(["verilator_coverage", "--write", merged, *data], check=True)
     subprocess.run(["verilator_coverage", "--write-info", info, merged], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", DATA / "annotated", "--annotate-min", "1", merged],
+    subprocess.run(["verilator_coverage", "--annotate", data_root / "annotated", "--annotate-min", "1", merged],
                    check=True, stdout=subprocess.DEVNULL)
 
     # lines from the lcov records, hit when any record of the line is hit
@@ -92,15 +145,11 @@ def line_coverage(excluded):
         if not source.startswith("rtl/"):
             continue
 
-        def kept(line):
-            for rule in excluded:
-                if rule[0] == source and rule[1] <= line <= rule[2]:
-                    rule[3] += 1
-                    return False
-            return True
+        def kept(line, seen):
+            return not any(rule.claims(source, line, seen) for rule in excluded)
 
-        lines = {line: seen for line, seen in lines.items() if kept(line)}
-        branches = {key: seen for key, seen in branches.items() if kept(key[0])}
+        lines = {line: seen for line, seen in lines.items() if kept(line, seen)}
+        branches = {key: seen for key, seen in branches.items() if kept(key[0], seen)}
         totals["lines"][0] += sum(lines.values())
         totals["lines"][1] += len(lines)
         totals["branches"][0] += sum(branches.values())
@@ -110,17 +159,14 @@ def line_coverage(excluded):
         if missed:
             holes.append(f"  {source}: {ranges(missed)}")
 
-    for rule in excluded:
-        if not rule[3]:
-            fail(f"exclusion {rule[0]} {rule[1]}-{rule[2]} matches no coverage point")
     return totals, holes
 
 
-def point_coverage(unreachable):
-    data = sorted((DATA / "points").glob("*.yml"))
+def point_coverage(data_root, unreachable):
+    data = sorted((data_root / "points").glob("*.yml"))
     if not data:
-        fail(f"no cover-point data in {DATA / 'points'}; run make test COVERAGE=1")
-    merged = DATA / "points.yml"
+        fail(f"no cover-point data in {data_root / 'points'}; run make test COVERAGE=1")
+    merged = data_root / "points.yml"
     merge_coverage(lambda text: None, str(merged), *map(str, data))
     database = yaml.safe_load(merged.read_text())
 
@@ -139,22 +185,32 @@ def point_coverage(unreachable):
 
 
 def main():
+    parser = argparse.ArgumentParser(description="line, branch and cover-point report")
+    parser.add_argument("--data", type=Path, default=DATA,
+                        help="folder holding lines/*.dat and points/*.yml (default build/coverage)")
+    data_root = parser.parse_args().data.resolve()
     excluded, unreachable = read_exclusions()
-    totals, holes = line_coverage(excluded)
+    totals, holes = line_coverage(data_root, excluded)
     failed = False
     for kind, (hit, total) in totals.items():
         percent = 100.0 * hit / total if total else 0.0
-        print(f"coverage: {kind:8} {percent:6.2f} % ({hit} of {total}, RTL only, {len(excluded)} exclusions)")
+        print(f"coverage: {kind:8} {percent:6.2f} % ({hit} of {total}, RTL only, "
+              f"{sum(len(rule.lines) for rule in excluded)} lines excluded)")
         failed |= percent < LIMIT
     if holes:
-        print("coverage: lines or branches not covered (annotated sources in build/coverage/annotated):")
+        print(f"coverage: lines or branches not covered (annotated sources in {data_root / 'annotated'}):")
         print("\n".join(holes))
 
-    bins, missed = point_coverage(unreachable)
+    bins, missed = point_coverage(data_root, unreachable)
     print(f"coverage: points   {bins - len(missed) - len(unreachable)} of {bins} bins hit, "
           f"{len(unreachable)} unreachable, {len(missed)} missed")
     for full in missed:
         print(f"coverage: cover point not hit: {full}")
+    stale = [problem for rule in excluded for problem in rule.problems()]
+    for problem in stale:
+        print(f"coverage: exclusion {problem}")
+    if stale:
+        fail(f"{len(stale)} line exclusions are stale or match nothing")
     if failed or missed:
         fail(f"a figure is under {LIMIT:.0f} % or a cover point is not hit")
     print("coverage: PASS")
