@@ -304,11 +304,15 @@ so the rule does not ratchet the budget at an activity below the one the
 nominal powers assume.
 
 The hold flag is set when any bit of ``vid_falling_i`` is high in cycle e
-and the current loop gave the result of the last tick pass, that is, sel was
-the current loop and m < max_budget x 2^16 in its issue step. This holds
-whatever reason that pass published, so a cut that the current loop started
-stays held when an alert or the floors take over the reason. Alert passes do
-not change this condition, and reset and a low ``enable_i`` clear it.
+and the current loop gave the result of the last issue step of a tick run,
+that is, sel was the current loop and m < max_budget x 2^16 in that step.
+Every issue step of a tick run sets this condition, including one whose pass
+is an alert pass because an alert edge falls in the same cycle (section
+`Regulator alert`_), since that pass publishes the run's result and the
+integrators track it. An alert pass started by an edge alone leaves the
+condition unchanged. The condition holds whatever reason the pass published,
+so a cut that the current loop started stays held when an alert or the
+floors take over the reason. Reset and a low ``enable_i`` clear it.
 While a VID decrease is in flight, the current estimate shows only part of
 the cut, so the current loop then stops integrating downward and acts
 through p alone. Integration upward and tracking are not affected.
@@ -388,8 +392,8 @@ last low. aeff and emin_now are formed as in the issue step, from ``cfg_i``
 and ``floor_sum_i`` of cycle 0 below. Its reason is floor if
 budget = emin_now and sat16(floor_sum_i) > cfg_i.min_budget, else alert if
 aeff <= last, else the previous reason. While the synchronized alert stays
-high, every tick result is clamped to aeff as shown above. Alert passes do not
-touch the integrators.
+high, every tick result is clamped to aeff as shown above. An alert pass
+started by an edge alone does not touch the integrators.
 
 If vr_alert_i is first high at rising edge 0 of ``clk_i``, the synchronized
 level is high from cycle 1, and ``budget_o.start`` with ``budget_o.alert`` is
@@ -426,7 +430,8 @@ publishes within 48 + 20 + 100 = 168 cycles of its interval boundary.
 An alert edge and a tick issue in the same cycle start one pass only, and
 it is an alert pass. Its budget, reason and floor bind are those of the issue
 step, with the budget clamped to aeff because the synchronized alert is high,
-and tracking uses that budget as after any tick pass. ``budget_o.alert`` is
+and tracking and the hold condition of the current loop (section `PI loops`_)
+follow that issue step as after any tick pass. ``budget_o.alert`` is
 high, so the allocator drops every grant to its floor in the next cycle, from
 the lower of this budget and the budget in force. ``status_o.alert_event``
 pulses as for any edge.

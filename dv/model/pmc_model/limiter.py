@@ -248,6 +248,7 @@ class LimiterModel:
             else:
                 self.integrators[index] = integrated[index]
 
+        # every tick issue sets the hold condition, also one turned into an alert pass
         self.current_bound = LOOPS[selected] == REASON_CURRENT and smallest < config.max_budget << FINE_SHIFT
         self.last_budget = budget
         self.passed = True
