@@ -39,9 +39,13 @@ TIMEOUT_MAX = 0xFF_FFFF           # SEQ_*_TIMEOUT field [23:0] at its maximum
 TIMER_LEAD = 64                   # cycles from the timer preload to the firing cycle
 TIMEOUT_IRQ = 3                   # timeout at the end of f, bit in f + 1, INT_STATUS f + 2, irq_o f + 3
 RETRY_DELAY = 2                   # SEQ_ERROR clear in A, repeated divider request in A + 2
+RAIL_RETRY_DELAY = 3              # SEQ_ERROR clear in A, new rail request on the channel from A + 3
+DIVIDER_ANSWER = 4                # cycles from a divider request to the answer of the pin responder
 
+ERROR_ACK = R.PMC_SEQ_ERR_ACK_LSB
 ERROR_DIV = R.PMC_SEQ_ERR_DIV_LSB
 DIV_TIMEOUT = 1 << INT["DIV_TIMEOUT"]
+VR_TIMEOUT = 1 << INT["VR_TIMEOUT"]
 VR_BAD_ACK = 1 << INT["VR_BAD_ACK"]
 
 
@@ -65,6 +69,8 @@ class PinBench:
         self.irq_rises: list[int] = []
         self.divider_requests: list[tuple[int, int, int]] = []
         self.skip_changes: list[tuple[int, int]] = []
+        self.rail_requests: list[tuple[int, int, int, int]] = []
+        self.answer_dividers = False
 
     # ---- time -------------------------------------------------------------------
 
@@ -100,7 +106,7 @@ class PinBench:
         await RisingEdge(dut.clk_i)
         await RisingEdge(dut.clk_i)
         self.edge0 = int(get_sim_time("ps"))
-        for task in (self._watch_irq(), self._watch_dividers(), self._watch_skips()):
+        for task in (self._watch_irq(), self._watch_dividers(), self._watch_skips(), self._watch_rails()):
             cocotb.start_soon(task)
         await Timer(1, unit="ps")
 
@@ -120,6 +126,27 @@ class PinBench:
                 if requests >> domain & 1:
                     value = values >> (DIVIDER_BITS * domain) & 0xFF
                     self.divider_requests.append((self.cycle(), domain, value))
+                    if self.answer_dividers:
+                        cocotb.start_soon(self._answer(self.cycle() + DIVIDER_ANSWER, domain, value))
+
+    async def _answer(self, cycle: int, domain: int, value: int) -> None:
+        """Clock generator that applies every request and answers after a fixed delay."""
+        field = 0xFF << (DIVIDER_BITS * domain)
+        await self.to_cycle(cycle)
+        self.dut.div_ack_i.value = as_int(self.dut.div_ack_i) | 1 << domain
+        self.dut.div_ack_value_i.value = (as_int(self.dut.div_ack_value_i) & ~field) | value << (DIVIDER_BITS * domain)
+        await self.to_cycle(cycle + 1)
+        self.dut.div_ack_i.value = as_int(self.dut.div_ack_i) & ~(1 << domain)
+
+    async def _watch_rails(self) -> None:
+        """Requests on the channel; vr_req_ready_i stays high, so each is accepted in its first cycle."""
+        while True:
+            await RisingEdge(self.dut.vr_req_valid_o)
+            while as_int(self.dut.vr_req_valid_o) == 1:
+                self.rail_requests.append((self.cycle(), as_int(self.dut.vr_req_rail_o),
+                                           as_int(self.dut.vr_req_vid_o), as_int(self.dut.vr_req_tag_o)))
+                await RisingEdge(self.dut.clk_i)
+                await Timer(1, unit="ps")
 
     async def _watch_skips(self) -> None:
         while True:
@@ -192,8 +219,35 @@ class PinBench:
 # =============================================================================
 
 
-def timer_handle(dut, domain: int):
-    return dut.u_seq.gen_domain[domain].u_domain.div_timer_q
+def timer_handle(dut, domain: int, name: str):
+    return getattr(dut.u_seq.gen_domain[domain].u_domain, name)
+
+
+async def enable_one_domain(bench: PinBench, domain: int, rows) -> None:
+    """One valid table, then enable; nothing else runs."""
+    for entry, row in enumerate(rows):
+        word0, word1 = row.words()
+        await bench.write(R.PMC_PSTATE_W0(domain, entry), word0)
+        await bench.write(R.PMC_PSTATE_W1(domain, entry), word1)
+    await bench.write(R.PMC_GLB_PST_COMMIT, 1 << domain)
+    for _ in range(100):
+        if not await bench.read(R.PMC_GLB_PST_COMMIT) & (1 << domain):
+            break
+        await bench.to_cycle(bench.cycle() + 20)
+    await bench.check_read(R.PMC_GLB_PST_DONE, 1 << domain, "PST_DONE after the first commit")
+    await bench.write(R.PMC_GLB_PST_DONE, 1 << domain)
+    await bench.write(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+
+
+async def advance_timer(bench: PinBench, handle, cycle: int) -> int:
+    """Move a timer to TIMER_LEAD counts before the maximum in the given cycle; returns the counts skipped."""
+    await bench.to_cycle(cycle)
+    await FallingEdge(bench.dut.clk_i)
+    count = as_int(handle)
+    jump = TIMEOUT_MAX - TIMER_LEAD - count
+    handle.value = count + jump
+    LOG.info("timer at %d in cycle %d, preloaded to 0x%06X", count, bench.cycle(), count + jump)
+    return jump
 
 
 async def divider_timeout_at_maximum(dut, preload: bool) -> None:
@@ -214,20 +268,7 @@ async def divider_timeout_at_maximum(dut, preload: bool) -> None:
     await bench.write(R.PMC_SEQ_DIV_TIMEOUT, MASK32)
     await bench.check_read(R.PMC_SEQ_DIV_TIMEOUT, TIMEOUT_MAX, "SEQ_DIV_TIMEOUT written with all ones")
     await bench.write(R.PMC_GLB_INT_ENABLE, DIV_TIMEOUT)
-
-    # one valid table, then enable; nothing else runs
-    for entry, row in enumerate(rows):
-        word0, word1 = row.words()
-        await bench.write(R.PMC_PSTATE_W0(domain, entry), word0)
-        await bench.write(R.PMC_PSTATE_W1(domain, entry), word1)
-    await bench.write(R.PMC_GLB_PST_COMMIT, 1 << domain)
-    for _ in range(100):
-        if not await bench.read(R.PMC_GLB_PST_COMMIT) & (1 << domain):
-            break
-        await bench.to_cycle(bench.cycle() + 20)
-    await bench.check_read(R.PMC_GLB_PST_DONE, 1 << domain, "PST_DONE after the first commit")
-    await bench.write(R.PMC_GLB_PST_DONE, 1 << domain)
-    await bench.write(R.PMC_GLB_CTRL, R.PMC_CTRL_ENABLE)
+    await enable_one_domain(bench, domain, rows)
 
     # first transition: the divider of entry 0, and no answer
     limit = bench.cycle() + 4_000
@@ -241,15 +282,7 @@ async def divider_timeout_at_maximum(dut, preload: bool) -> None:
                  f"value {rows[0].divider}")
     LOG.info("divider request of domain %d in cycle %d", domain, start)
 
-    jump = 0
-    if preload:
-        handle = timer_handle(dut, domain)
-        await bench.to_cycle(start + 100)
-        await FallingEdge(dut.clk_i)
-        count = as_int(handle)
-        jump = TIMEOUT_MAX - TIMER_LEAD - count
-        handle.value = count + jump
-        LOG.info("timer at %d in cycle %d, preloaded to 0x%06X", count, bench.cycle(), count + jump)
+    jump = await advance_timer(bench, timer_handle(dut, domain, "div_timer_q"), start + 100) if preload else 0
     fire = start + TIMEOUT_MAX - jump
 
     # clear before f, set after it (a read returns the value of its setup cycle)
@@ -294,6 +327,69 @@ async def corners_divider_timeout_at_maximum(dut):
 async def corners_divider_timeout_full_count(dut):
     """SEQ_DIV_TIMEOUT at its maximum, all 2^24 - 1 cycles simulated (about an hour)."""
     await divider_timeout_at_maximum(dut, preload=False)
+
+
+@cocotb.test()
+async def corners_rail_timeout_at_maximum(dut):
+    """SEQ_ACK_TIMEOUT at its maximum and a regulator that accepts but never answers.
+
+    The divider is answered, so the first transition requests the rail in
+    cycle s, and the request is accepted there. The acknowledge timeout fires
+    at the end of s + T. The timer is moved ahead through the simulator as in
+    the divider test.
+    """
+    bench = PinBench(dut)
+    await bench.start()
+    bench.answer_dividers = True
+    domain = 3
+    rows = make_table(vid_base=30)
+
+    await bench.check_read(R.PMC_SEQ_ACK_TIMEOUT, R.PMC_SEQ_TIMEOUT_RESET, "SEQ_ACK_TIMEOUT after reset")
+    await bench.write(R.PMC_SEQ_ACK_TIMEOUT, TIMEOUT_MAX)
+    await bench.check_read(R.PMC_SEQ_ACK_TIMEOUT, TIMEOUT_MAX, "SEQ_ACK_TIMEOUT at its maximum")
+    await bench.write(R.PMC_GLB_INT_ENABLE, VR_TIMEOUT)
+    await enable_one_domain(bench, domain, rows)
+
+    limit = bench.cycle() + 4_000
+    while not bench.rail_requests and bench.cycle() < limit:
+        await bench.to_cycle(bench.cycle() + 16)
+    if not bench.rail_requests:
+        raise AssertionError("no rail request within 4,000 cycles of enable")
+    start, rail, vid, tag = bench.rail_requests[0]
+    bench.expect((rail, vid, tag) == (domain, rows[0].vid, 0),
+                 f"first rail request rail {rail} VID {vid} tag {tag}, expected rail {domain} VID {rows[0].vid} tag 0")
+    bench.expect([d for _, d, _ in bench.divider_requests] == [domain],
+                 f"divider requests {bench.divider_requests}, expected one of domain {domain} before the rail")
+    LOG.info("rail %d request VID %d accepted in cycle %d", rail, vid, start)
+
+    jump = await advance_timer(bench, timer_handle(dut, domain, "ack_timer_q"), start + 100)
+    fire = start + TIMEOUT_MAX - jump
+    await bench.check_read(R.PMC_SEQ_ERROR, 0, "SEQ_ERROR before the firing cycle", setup=fire - 1)
+    await bench.check_read(R.PMC_SEQ_ERROR, 1 << (ERROR_ACK + domain), "SEQ_ERROR after the firing cycle",
+                           setup=fire + 1)
+    await bench.to_cycle(fire + 8)
+    bench.expect(bench.irq_rises == [fire + TIMEOUT_IRQ],
+                 f"irq_o rose in cycles {bench.irq_rises}, expected {fire + TIMEOUT_IRQ} (timeout fires in {fire})")
+    status = await bench.read(R.PMC_GLB_INT_STATUS)
+    bench.expect(status & VR_TIMEOUT != 0, f"INT_STATUS 0x{status:05X} without VR_TIMEOUT")
+
+    # the range keeps the VID that timed out, and no rail request runs while the bit is set
+    await bench.to_cycle(fire + 200)
+    state = await bench.read(R.PMC_SEQ_STATE(domain))
+    low, high = state >> R.PMC_SEQ_STATE_VID_LOW_LSB & 0xFF, state >> R.PMC_SEQ_STATE_VID_HIGH_LSB & 0xFF
+    bench.expect(low <= vid <= high, f"SEQ_STATE range {low} to {high} lost the VID {vid} that timed out")
+    bench.expect(not state & R.PMC_SEQ_STATE_KNOWN, f"SEQ_STATE 0x{state:08X} shows a known point")
+    bench.expect(len(bench.rail_requests) == 1, f"rail requests {bench.rail_requests[1:4]} while the bit is set")
+
+    # clear in A: a new request with the next tag, on the channel from A + 3 at the earliest
+    cleared = await bench.write(R.PMC_SEQ_ERROR, 1 << (ERROR_ACK + domain))
+    await bench.to_cycle(cleared + 40)
+    retry = bench.rail_requests[1:]
+    bench.expect(len(retry) == 1 and retry[0][1:] == (domain, vid, 1) and
+                 cleared + RAIL_RETRY_DELAY <= retry[0][0] <= cleared + RAIL_RETRY_DELAY + 4,
+                 f"rail requests after the SEQ_ERROR clear in cycle {cleared}: {retry[:4]}, expected one of "
+                 f"rail {domain} VID {vid} tag 1 from cycle {cleared + RAIL_RETRY_DELAY}")
+    bench.finish()
 
 
 # =============================================================================
