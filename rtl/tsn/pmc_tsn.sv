@@ -6,7 +6,14 @@
 
 module pmc_tsn
   import pmc_pkg::*;
-(
+#(
+    // The parameters shadow the package counts on purpose, so that a layout
+    // can build the unit at reduced size. The ports keep their full width.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NumSensors = pmc_pkg::NumSensors,
+    parameter int unsigned NumDomains = pmc_pkg::NumDomains
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,6 +33,7 @@ module pmc_tsn
 );
 
   localparam int unsigned SensorLsb = 16;
+  localparam int unsigned IndexW = $clog2(NumSensors);
 
   localparam temp_t TempMin = temp_t'(-(2 ** (TempW - 1)));
   localparam status_count_t CountMax = '1;
@@ -42,7 +50,7 @@ module pmc_tsn
 
   logic                  s1_valid_q;
   logic                  s1_bad_q;
-  logic [SensorIdxW-1:0] s1_sensor_q;
+  logic [    IndexW-1:0] s1_sensor_q;
   logic [  RawTempW-1:0] s1_raw_q;
 
   assign ths_tready_o  = rst_ni && !odd_q;
@@ -63,7 +71,7 @@ module pmc_tsn
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_sensor_q <= accept_sensor;
+      s1_sensor_q <= accept_sensor[IndexW-1:0];
       s1_raw_q    <= ths_tdata_i[RawTempW-1:0];
     end
   end
@@ -96,13 +104,15 @@ module pmc_tsn
   // Calibration and filter
   // ===========================================================================
 
-  logic  [     GainW-1:0] gain;
-  temp_t                  offset;
-  logic                   filtered_valid;
-  logic  [SensorIdxW-1:0] filtered_sensor;
-  temp_t                  filtered;
+  logic  [ GainW-1:0] gain;
+  temp_t              offset;
+  logic               filtered_valid;
+  logic  [IndexW-1:0] filtered_sensor;
+  temp_t              filtered;
 
-  pmc_tsn_cal u_cal (
+  pmc_tsn_cal #(
+      .NumSensors(NumSensors)
+  ) u_cal (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .table_i (table_i),
@@ -113,7 +123,9 @@ module pmc_tsn
       .offset_o(offset)
   );
 
-  pmc_tsn_filter u_filter (
+  pmc_tsn_filter #(
+      .NumSensors(NumSensors)
+  ) u_filter (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .valid_i          (s1_valid_q),
@@ -153,17 +165,25 @@ module pmc_tsn
   logic  [NumDomains-1:0] domain_reported;
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
-    temp_t domain_latest[SensorsPerDomain];
+    temp_t                        domain_latest  [SensorsPerDomain];
+    logic  [SensorsPerDomain-1:0] domain_sensors;
 
+    // sensors past the count of a reduced unit never report
     for (genvar i = 0; i < SensorsPerDomain; i++) begin : gen_sensor
-      assign domain_latest[i] = latest_q[SensorsPerDomain*d+i];
+      if (SensorsPerDomain * d + i < NumSensors) begin : gen_present
+        assign domain_latest[i]  = latest_q[SensorsPerDomain*d+i];
+        assign domain_sensors[i] = reported_q[SensorsPerDomain*d+i];
+      end else begin : gen_absent
+        assign domain_latest[i]  = TempMin;
+        assign domain_sensors[i] = 1'b0;
+      end
     end
 
     pmc_tsn_domain_max u_max (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .filtered_i(domain_latest),
-        .reported_i(reported_q[SensorsPerDomain*d+:SensorsPerDomain]),
+        .reported_i(domain_sensors),
         .max_o     (domain_max[d]),
         .reported_o(domain_reported[d])
     );
@@ -201,7 +221,9 @@ module pmc_tsn
 
   logic hot_event;
 
-  pmc_tsn_period u_period (
+  pmc_tsn_period #(
+      .NumDomains(NumDomains)
+  ) u_period (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .boundary_i       (timebase_i.boundary && timebase_i.thermal),
@@ -239,6 +261,11 @@ module pmc_tsn
     for (int s = 0; s < NumSensors; s++) begin
       latest_consistent[s] = reported_q[s] || latest_q[s] == TempMin;
     end
+  end
+
+  if (NumDomains < 1 || NumDomains > pmc_pkg::NumDomains || NumSensors < 2 ||
+      NumSensors > SensorsPerDomain * NumDomains) begin : gen_size_check
+    $error("pmc_tsn: %0d sensors in %0d domains is not a valid size", NumSensors, NumDomains);
   end
 
   `PMC_ASSERT(UnreportedAtMinimum, &latest_consistent)

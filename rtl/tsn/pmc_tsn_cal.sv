@@ -6,17 +6,22 @@
 
 module pmc_tsn_cal
   import pmc_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned NumSensors = pmc_pkg::NumSensors,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned IndexW     = $clog2(NumSensors)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input  table_req_t table_i,
     output table_rsp_t table_o,
 
-    input  logic                   select_i,
-    input  logic  [SensorIdxW-1:0] sensor_i,
-    output logic  [     GainW-1:0] gain_o,
-    output temp_t                  offset_o
+    input  logic               select_i,
+    input  logic  [IndexW-1:0] sensor_i,
+    output logic  [ GainW-1:0] gain_o,
+    output temp_t              offset_o
 );
 
   localparam logic [GainW-1:0] GainUnity = GainW'(1) << GainFracBits;
@@ -27,19 +32,19 @@ module pmc_tsn_cal
   // Calibration flops
   // ===========================================================================
 
-  logic  [     GainW-1:0] gain_q      [NumSensors];
-  temp_t                  offset_q    [NumSensors];
+  logic  [ GainW-1:0] gain_q      [NumSensors];
+  temp_t              offset_q    [NumSensors];
 
-  logic                   ready_q;
-  data_t                  read_data_q;
+  logic               ready_q;
+  data_t              read_data_q;
 
-  logic                   request;
-  logic                   in_range;
-  logic  [SensorIdxW-1:0] word;
+  logic               request;
+  logic               in_range;
+  logic  [IndexW-1:0] word;
 
   assign request  = table_i.valid && !ready_q;
   assign in_range = table_i.address < TableAddrW'(NumSensors);
-  assign word     = table_i.address[SensorIdxW-1:0];
+  assign word     = table_i.address[IndexW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,7 +99,7 @@ module pmc_tsn_cal
   // Checks
   // ===========================================================================
 
-  `PMC_ASSERT(SelectInRange, !select_i || sensor_i < SensorIdxW'(NumSensors))
+  `PMC_ASSERT(SelectInRange, !select_i || 32'(sensor_i) < NumSensors)
   `PMC_ASSERT_SEQ(AnswerOnce, table_o.ready |=> !table_o.ready)
 
   // table bus answer bound of one cycle

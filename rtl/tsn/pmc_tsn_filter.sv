@@ -6,27 +6,33 @@
 
 module pmc_tsn_filter
   import pmc_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned NumSensors = pmc_pkg::NumSensors,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned IndexW     = $clog2(NumSensors)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // record in its first stage, calibration one stage later
-    input logic                   valid_i,
-    input logic  [SensorIdxW-1:0] sensor_i,
-    input logic  [  RawTempW-1:0] raw_i,
-    input logic  [     GainW-1:0] gain_i,
-    input temp_t                  offset_i,
+    input logic                 valid_i,
+    input logic  [  IndexW-1:0] sensor_i,
+    input logic  [RawTempW-1:0] raw_i,
+    input logic  [   GainW-1:0] gain_i,
+    input temp_t                offset_i,
 
     // filtered value, written to the latest-value flops this cycle
-    output logic                   filtered_valid_o,
-    output logic  [SensorIdxW-1:0] filtered_sensor_o,
-    output temp_t                  filtered_o
+    output logic               filtered_valid_o,
+    output logic  [IndexW-1:0] filtered_sensor_o,
+    output temp_t              filtered_o
 );
 
   localparam int unsigned Samples = 8;
   localparam int unsigned SampleW = 16;
   localparam int unsigned RowW = Samples * SampleW;
   localparam int unsigned RamWords = 256;
+  localparam int unsigned AddressW = $clog2(RamWords);
   localparam int unsigned ProductW = RawTempW + GainW;
   localparam int unsigned ScaledW = ProductW - GainFracBits;
   localparam int unsigned SumW = ScaledW + 2;
@@ -44,32 +50,32 @@ module pmc_tsn_filter
   // Pipeline registers
   // ===========================================================================
 
-  logic                                            s2_valid_q;
-  logic        [      SensorIdxW-1:0]              s2_sensor_q;
-  logic        [        RawTempW-1:0]              s2_raw_q;
+  logic                                      s2_valid_q;
+  logic        [    IndexW-1:0]              s2_sensor_q;
+  logic        [  RawTempW-1:0]              s2_raw_q;
 
-  logic                                            s3_valid_q;
-  logic        [      SensorIdxW-1:0]              s3_sensor_q;
-  logic        [        ProductW-1:0]              s3_product_q;
-  temp_t                                           s3_offset_q;
-  row_t                                            s3_row_q;
+  logic                                      s3_valid_q;
+  logic        [    IndexW-1:0]              s3_sensor_q;
+  logic        [  ProductW-1:0]              s3_product_q;
+  temp_t                                     s3_offset_q;
+  row_t                                      s3_row_q;
 
-  logic                                            s4_valid_q;
-  logic        [      SensorIdxW-1:0]              s4_sensor_q;
-  temp_t                                           s4_sample_q;
-  logic                                            s4_fill_q;
-  logic        [         Samples-2:0][SampleW-1:0] s4_row_q;
+  logic                                      s4_valid_q;
+  logic        [    IndexW-1:0]              s4_sensor_q;
+  temp_t                                     s4_sample_q;
+  logic                                      s4_fill_q;
+  logic        [   Samples-2:0][SampleW-1:0] s4_row_q;
 
-  logic                                            s5_valid_q;
-  logic        [      SensorIdxW-1:0]              s5_sensor_q;
-  row_t                                            s5_row_q;
+  logic                                      s5_valid_q;
+  logic        [    IndexW-1:0]              s5_sensor_q;
+  row_t                                      s5_row_q;
 
-  logic                                            s6_valid_q;
-  logic        [      SensorIdxW-1:0]              s6_sensor_q;
-  logic signed [           QuadW-1:0]              s6_low_q;
-  logic signed [           QuadW-1:0]              s6_high_q;
+  logic                                      s6_valid_q;
+  logic        [    IndexW-1:0]              s6_sensor_q;
+  logic signed [     QuadW-1:0]              s6_low_q;
+  logic signed [     QuadW-1:0]              s6_high_q;
 
-  logic        [      NumSensors-1:0]              history_valid_q;
+  logic        [NumSensors-1:0]              history_valid_q;
 
   // ===========================================================================
   // History RAM
@@ -77,13 +83,13 @@ module pmc_tsn_filter
 
   // Records are accepted on even cycles only, so reads (first stage) fall on
   // odd cycles and write-backs (fourth stage) on even ones.
-  logic                                            ram_enable;
-  logic        [$clog2(RamWords)-1:0]              ram_address;
-  row_t                                            ram_read_data;
-  row_t                                            ram_write_data;
+  logic                                      ram_enable;
+  logic        [  AddressW-1:0]              ram_address;
+  row_t                                      ram_read_data;
+  row_t                                      ram_write_data;
 
   assign ram_enable  = valid_i || s4_valid_q;
-  assign ram_address = s4_valid_q ? s4_sensor_q : sensor_i;
+  assign ram_address = s4_valid_q ? AddressW'(s4_sensor_q) : AddressW'(sensor_i);
 
   pmc_ram_sp #(
       .Words(RamWords),
@@ -257,7 +263,7 @@ module pmc_tsn_filter
   // ===========================================================================
 
   `PMC_ASSERT(RamPortFree, !(valid_i && s4_valid_q))
-  `PMC_ASSERT(SensorInRange, !valid_i || sensor_i < SensorIdxW'(NumSensors))
+  `PMC_ASSERT(SensorInRange, !valid_i || 32'(sensor_i) < NumSensors)
   `PMC_ASSERT(
       SampleSignExtended,
       !s4_valid_q || ram_write_data[0][SampleW-1:TempW] == {(SampleW - TempW) {ram_write_data[0][TempW-1]}})

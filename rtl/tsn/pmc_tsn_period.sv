@@ -6,7 +6,11 @@
 
 module pmc_tsn_period
   import pmc_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NumDomains = pmc_pkg::NumDomains
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,8 +28,8 @@ module pmc_tsn_period
   localparam int unsigned RoundW = 32;
   localparam int unsigned TermW = TempW + 2;
   localparam int unsigned PredSumW = TempW + 3;
-  localparam int unsigned Groups = 3;
-  localparam int unsigned GroupSize = NumDomains / Groups;
+  localparam int unsigned GroupSize = 3;
+  localparam int unsigned Groups = (NumDomains + GroupSize - 1) / GroupSize;
   localparam int unsigned BaseShift = 16;
 
   localparam temp_t TempMin = temp_t'(-(2 ** (TempW - 1)));
@@ -149,14 +153,37 @@ module pmc_tsn_period
   // Stage 5: hottest prediction, first level
   // ===========================================================================
 
-  temp_t group_max_q[Groups];
+  // A reduced unit fills its last group with the minimum.
+  temp_t grouped    [Groups*GroupSize];
+  temp_t group_max_q[          Groups];
+
+  for (genvar i = 0; i < Groups * GroupSize; i++) begin : gen_grouped
+    if (i < NumDomains) begin : gen_domain
+      assign grouped[i] = predicted_q[i];
+    end else begin : gen_fill
+      assign grouped[i] = TempMin;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_q[4]) begin
       for (int g = 0; g < Groups; g++) begin
-        group_max_q[g] <= larger(larger(predicted_q[GroupSize*g], predicted_q[GroupSize*g+1]),
-                                 predicted_q[GroupSize*g+2]);
+        group_max_q[g] <=
+            larger(larger(grouped[GroupSize*g], grouped[GroupSize*g+1]), grouped[GroupSize*g+2]);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Hottest prediction, second level
+  // ===========================================================================
+
+  temp_t hottest;
+
+  always_comb begin
+    hottest = group_max_q[0];
+    for (int g = 1; g < Groups; g++) begin
+      hottest = larger(hottest, group_max_q[g]);
     end
   end
 
@@ -176,16 +203,16 @@ module pmc_tsn_period
     if (!rst_ni) begin
       thermal_o.period    <= 1'b0;
       thermal_o.hot       <= '0;
-      thermal_o.temp      <= {NumDomains{TempMin}};
-      thermal_o.predicted <= {NumDomains{TempMin}};
+      thermal_o.temp      <= {pmc_pkg::NumDomains{TempMin}};
+      thermal_o.predicted <= {pmc_pkg::NumDomains{TempMin}};
       thermal_o.hottest   <= TempMin;
       hot_event_o         <= 1'b0;
     end else begin
       thermal_o.period <= stage_q[5];
-      hot_event_o      <= stage_q[5] && (hot_next_q != thermal_o.hot);
+      hot_event_o      <= stage_q[5] && (hot_next_q != thermal_o.hot[NumDomains-1:0]);
       if (stage_q[5]) begin
-        thermal_o.hot     <= hot_next_q;
-        thermal_o.hottest <= larger(larger(group_max_q[0], group_max_q[1]), group_max_q[2]);
+        thermal_o.hot[NumDomains-1:0] <= hot_next_q;
+        thermal_o.hottest             <= hottest;
         for (int d = 0; d < NumDomains; d++) begin
           thermal_o.temp[d]      <= sample_q[d];
           thermal_o.predicted[d] <= predicted_q[d];
@@ -203,7 +230,7 @@ module pmc_tsn_period
   // Checks
   // ===========================================================================
 
-  `PMC_ASSERT_INIT(ThreeGroupsOfThree, Groups * GroupSize == NumDomains && GroupSize == 3)
+  `PMC_ASSERT_INIT(AtMostThreeGroups, Groups >= 1 && Groups <= 3)
   // boundaries come at least one interval apart
   `PMC_ASSUME(BoundaryAfterPublish, !(boundary_i && |stage_q))
   `PMC_ASSERT_SEQ(PeriodOneCycle, thermal_o.period |=> !thermal_o.period)
