@@ -34,3 +34,20 @@ def test_tsn(testcase):
         testcase=testcase,
         build_name="unit_tsn",
     )
+
+
+# the size of a reduced layout, two domains of sixteen sensors
+REDUCED = {"NumSensors": 32, "NumDomains": 2}
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_tsn_reduced(testcase):
+    run_cocotb(
+        toplevel="pmc_tsn",
+        filelist="rtl/tsn/pmc_tsn.f",
+        test_module=HERE / "tsn_tests.py",
+        testcase=testcase,
+        parameters=REDUCED,
+        build_name="unit_tsn_reduced",
+        extra_env={"PMC_TSN_SENSORS": str(REDUCED["NumSensors"]), "PMC_TSN_DOMAINS": str(REDUCED["NumDomains"])},
+    )

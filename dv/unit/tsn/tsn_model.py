@@ -4,11 +4,15 @@
 
 from __future__ import annotations
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
-NUM_SENSORS = 144
-NUM_DOMAINS = 9
+# The bench can run the unit at a reduced size. The ports keep the width of
+# the full size, and the domains past the count hold their reset values.
+NUM_SENSORS = int(os.environ.get("PMC_TSN_SENSORS", "144"))
+NUM_DOMAINS = int(os.environ.get("PMC_TSN_DOMAINS", "9"))
+PORT_DOMAINS = 9
 SENSORS_PER_DOMAIN = 16
 SAMPLES = 8
 TEMP_MIN = -2048
@@ -104,9 +108,9 @@ class TsnModel:
         self.table_ready = 0
         self.table_data = 0
         self.period = 0
-        self.hot = [0] * NUM_DOMAINS
-        self.temp = [TEMP_MIN] * NUM_DOMAINS
-        self.predicted = [TEMP_MIN] * NUM_DOMAINS
+        self.hot = [0] * PORT_DOMAINS
+        self.temp = [TEMP_MIN] * PORT_DOMAINS
+        self.predicted = [TEMP_MIN] * PORT_DOMAINS
         self.hottest = TEMP_MIN
         self.hot_event = 0
         self.previous = [TEMP_MIN] * NUM_DOMAINS
@@ -120,8 +124,8 @@ class TsnModel:
         maxima = []
         reported = []
         for d in range(NUM_DOMAINS):
-            sensors = range(SENSORS_PER_DOMAIN * d, SENSORS_PER_DOMAIN * (d + 1))
-            maxima.append(max(self.latest[s] for s in sensors))
+            sensors = range(SENSORS_PER_DOMAIN * d, min(SENSORS_PER_DOMAIN * (d + 1), NUM_SENSORS))
+            maxima.append(max((self.latest[s] for s in sensors), default=TEMP_MIN))
             reported.append(any(self.reported[s] for s in sensors))
         return maxima, reported
 
@@ -251,7 +255,13 @@ class TsnModel:
                 hot.append(int(sample >= cfg.hot_set))
         self.previous = list(maxima)
         self.previous_reported = list(reported)
+        idle = PORT_DOMAINS - NUM_DOMAINS
         self.publish = (
             t + PUBLISH_LATENCY,
-            {"hot": hot, "temp": list(maxima), "predicted": predicted, "hottest": max(predicted)},
+            {
+                "hot": hot + [0] * idle,
+                "temp": list(maxima) + [TEMP_MIN] * idle,
+                "predicted": predicted + [TEMP_MIN] * idle,
+                "hottest": max(predicted),
+            },
         )

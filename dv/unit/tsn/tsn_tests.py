@@ -13,8 +13,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from tsn_model import (
-    NUM_DOMAINS,
     NUM_SENSORS,
+    PORT_DOMAINS,
+    SAMPLES,
     SENSORS_PER_DOMAIN,
     TEMP_MAX,
     TsnConfig,
@@ -54,9 +55,9 @@ def unpack_thermal(value: int) -> dict:
 
     return {
         "period": field(237, 1),
-        "hot": [field(228 + d, 1) for d in range(NUM_DOMAINS)],
-        "temp": [signed(field(120 + 12 * d, 12), 12) for d in range(NUM_DOMAINS)],
-        "predicted": [signed(field(12 + 12 * d, 12), 12) for d in range(NUM_DOMAINS)],
+        "hot": [field(228 + d, 1) for d in range(PORT_DOMAINS)],
+        "temp": [signed(field(120 + 12 * d, 12), 12) for d in range(PORT_DOMAINS)],
+        "predicted": [signed(field(12 + 12 * d, 12), 12) for d in range(PORT_DOMAINS)],
         "hottest": signed(field(0, 12), 12),
     }
 
@@ -318,7 +319,7 @@ async def back_to_back_sensor(dut):
     def stimulus(b: Bench) -> None:
         n = state["n"]
         if n < 400:
-            sensor = 37
+            sensor = 37 % NUM_SENSORS
         elif n < 1200:
             sensor = rng.choice([5, 6])
         else:
@@ -390,7 +391,7 @@ async def short_period(dut):
 
 @cocotb.test()
 async def hot_hysteresis(dut):
-    """Domain 3 walks across the set and clear thresholds."""
+    """Domain 3, or the last one of a reduced unit, walks across the set and clear thresholds."""
     bench = Bench(dut, seed_of("hot_hysteresis"))
     rng = bench.rng
     bench.cfg = TsnConfig(hot_set=800, hot_clear=720, critical=2047)
@@ -400,21 +401,22 @@ async def hot_hysteresis(dut):
     # sees settled filters: above set, between, below clear, between, at set,
     # at clear, one below clear.
     levels = [820, 760, 700, 760, 800, 720, 719]
+    domain = min(3, (NUM_SENSORS - 1) // SENSORS_PER_DOMAIN)
     state = {"sensor": 0}
 
     def stimulus(b: Bench) -> None:
         period = b.cycle // INTERVAL
         level = levels[min(period // 2, len(levels) - 1)]
-        sensor = 48 + state["sensor"] % SENSORS_PER_DOMAIN
+        sensor = SENSORS_PER_DOMAIN * domain + state["sensor"] % SENSORS_PER_DOMAIN
         if b.offer(sensor, level):
             state["sensor"] += 1
 
     await bench.run(INTERVAL * 2 * len(levels) + 16, stimulus)
     bench.report()
-    settled = [hot[3] for hot in bench.hot_log[1::2]]
-    dut._log.info("domain 3 hot at settled boundaries %s", settled)
+    settled = [hot[domain] for hot in bench.hot_log[1::2]]
+    dut._log.info("domain %d hot at settled boundaries %s", domain, settled)
     assert settled == [1, 1, 0, 0, 1, 1, 0]
-    assert all(hot[d] == 0 for hot in bench.hot_log for d in range(NUM_DOMAINS) if d != 3)
+    assert all(hot[d] == 0 for hot in bench.hot_log for d in range(PORT_DOMAINS) if d != domain)
 
 
 @cocotb.test()
@@ -425,11 +427,13 @@ async def critical_trip_holds(dut):
     bench.cfg = TsnConfig(hot_set=800, hot_clear=720, critical=900)
     await bench.start()
     bench.rst_n = 1
-    phase = {"hot": True, "sent": False}
+    phase = {"hot": True, "sent": 0}
 
+    # A full history of hot records trips whatever the sensor held before and
+    # whatever calibration the random table writes left, down to a gain of 0.75.
     def stimulus(b: Bench) -> None:
-        if phase["hot"] and not phase["sent"] and b.cycle >= 900:
-            phase["sent"] = b.offer(100, 1000)
+        if phase["hot"] and phase["sent"] < SAMPLES and b.cycle >= 900:
+            phase["sent"] += b.offer(min(100, NUM_SENSORS - 1), 1400)
         else:
             b.offer(rng.randrange(NUM_SENSORS), rng.randint(100, 600))
         if rng.random() < 0.02:
@@ -469,7 +473,7 @@ async def threshold_lowered(dut):
     bench.rst_n = 1
 
     def stimulus(b: Bench) -> None:
-        b.offer(rng.randrange(16, 32), rng.randint(300, 500))
+        b.offer(rng.randrange(16, 32) % NUM_SENSORS, rng.randint(300, 500))
 
     await bench.run(600, stimulus)
     assert bench.model.trip == 0
