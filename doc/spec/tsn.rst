@@ -11,6 +11,10 @@ critical threshold latches the critical trip until reset. Sensor s belongs to
 domain s / 16. The unit does not depend on CTRL.ENABLE, so it takes records,
 filters, publishes and trips while ENABLE is low as well.
 
+The unit is sized by the parameters ``NumSensors`` (default 144) and
+``NumDomains`` (default 9), and ``pmc_top`` uses the defaults, which the rest
+of this section assumes.
+
 Cycle t below is a cycle of ``clk_i``. A value "in cycle t" is the value held
 by a flop between the rising edge that starts cycle t and the rising edge that
 ends it. Cycle 0 is the first cycle after reset. Temperatures are S9.3
