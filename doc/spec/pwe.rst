@@ -223,10 +223,12 @@ three cycles apart, so at least one of any three consecutive cycles is free
 of records. The table bus and the background copy share the free cycles. The
 table bus wins a free cycle that both want, except when the copy lost the
 port to the table bus in an earlier cycle and has not been served since, in
-which case the copy wins. Each side therefore waits behind at most one port
-access of the other, and a port access of the table bus or of the copy is
-issued at the latest five cycles after the first cycle in which it could be
-issued.
+which case the copy wins. A copy access therefore waits behind at most one
+table access, and is issued at the latest five cycles after the first cycle
+in which it could be issued (two record cycles, one table access and two more
+record cycles). A table access waits behind at most one copy access and is
+issued at the latest four cycles after the first cycle in which it could be
+issued (section `Coefficient table bus`_).
 
 Core energy
 -----------
@@ -400,13 +402,16 @@ after the last row write of cluster c. ``refused`` and ``failed`` are never
 raised.
 
 The copy runs one cluster at a time. When no copy is running, the copy of
-the lowest cluster whose copy is waiting starts, so clusters committed at the
-same boundary are copied in rising order. A row takes a read, a data cycle
-and a write, and the read and the write each need a free cycle of the RAM
-port. With the port free, the first read is in cycle b+3 (or two cycles after
-the last row write of the copy before), a copy lasts 48 cycles, and the done
-answers of k clusters committed at the same boundary b, with no copy running
-at b, come in the cycles below, counting the clusters from 0.
+the first waiting cluster after the cluster copied last starts, in the order
+0 to 7 and back to 0. While no copy runs or waits, the order restarts at
+cluster 0, so clusters committed at the same boundary with no copy running
+or waiting are copied in rising order. A row takes a read, a data
+cycle and a write, and the read and the write each need a free cycle of the
+RAM port. With the port free, the first read is in cycle b+3 (or two cycles
+after the last row write of the copy before), a copy lasts 48 cycles, and the
+done answers of k clusters committed at the same boundary b, with no copy
+running or waiting at b and no commit applied at a later boundary before the
+last of them answers, come in the cycles below, counting the clusters from 0.
 
 .. code-block:: text
 
@@ -418,13 +423,22 @@ or a table access takes it delays the answer, and every later answer, by
 exactly one cycle. A copy has 32 port accesses, and each is delayed by at
 most five cycles, so under any mix of records and back-to-back table
 accesses the answers of the same k clusters come no later than the cycles
-below.
+below. Records at the maximum rate and table requests timed against them can
+delay every access by five cycles, so the bound is reached.
 
 .. code-block:: text
 
    done of cluster number i in rising order <= b + 211 + 209 i     i = 0 .. k-1
 
 With eight clusters the last answer comes in cycle b+1,674 at the latest.
+
+Commits at different boundaries can overlap, and a cluster committed while
+other copies run or wait can be passed by a cluster committed later. Because
+the order moves on from the cluster copied last, every other cluster is copied
+at most once before a waiting one, so at most seven copies run ahead of it,
+the one running at b included. The done answer of a coefficient commit
+applied at boundary b therefore comes in cycle b+1,674 at the latest,
+whatever commits overlap it. The unit asserts this bound.
 
 Because the register block refuses shadow writes of a cluster while its
 commit is pending, no table write reaches a cluster during its copy. A table
@@ -456,11 +470,24 @@ same way, replaces the 16-bit field and writes the row back in the first
 port cycle granted at least two cycles after the read, and ``table_o.ready``
 is high in the cycle after the write.
 
-Each port access waits at most five cycles, behind records and at most one
-copy access (section `Coefficient RAM`_). ``table_o.ready`` is therefore
-high in cycle a+8 at the latest for a read and in cycle a+14 at the latest
-for a write, whatever copy is running and whatever the table traffic. The
-unit asserts the bound of 14 cycles, which is well inside ``TableWaitMax``.
+The read of a request wants the port from cycle a+1, and only records can
+delay it. The copy could win against it only with its turn, which it takes
+when it loses to a table access and loses when it is served. The previous
+request had its last access in cycle a-3 or earlier, and one of the cycles
+a-2 to a is free of records, so the copy was served there, or needed no
+access. A record takes two cycles, so the read is issued by cycle a+3, and
+``table_o.ready`` is high in cycle a+5 at the latest.
+
+The write of a write request wants the port from cycle g+2, where g is the
+cycle in which its read was issued. The copy holds its turn then only if it
+lost to that read and a record is taken in cycle g+1, because cycle g+1 is
+otherwise free and the copy is served in it. The write is then refused in
+cycle g+2 for that record, in cycle g+3 for one copy access and in cycles g+4
+and g+5 for the next record, and is issued by cycle g+6. ``table_o.ready`` is
+therefore high in cycle a+10 at the latest for a write, whatever copy is
+running and whatever the table traffic. Both figures are reached with records
+taken in cycles a+1, a+4 and a+7 while a copy runs. The unit asserts the
+bound of 10 cycles, which is well inside ``TableWaitMax``.
 The request must stay valid through its ready cycle and be low in the cycle
 after it, as the table bus section requires.
 

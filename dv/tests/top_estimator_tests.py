@@ -23,8 +23,8 @@ import regmap  # noqa: E402
 from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
 from pmc_model import estimator_float  # noqa: E402
 from pmc_model.estimator import (  # noqa: E402
-    COPY_NEXT_BOUND, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel, OperatingPoint,
-    clamp, copy_done_window)
+    COPY_FIRST_FREE, COPY_WINDOW, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, CappingInputModel,
+    OperatingPoint, clamp, copy_done_window)
 from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
 
 MASK32                  = 0xFFFF_FFFF
@@ -41,24 +41,22 @@ R = regmap
 def copy_done_windows(applied: list[tuple[int, int]]) -> dict[tuple[int, int], tuple[int, int]]:
     """Earliest and latest done cycle of each coefficient copy, per commit boundary and cluster.
 
-    Clusters of one boundary with no copy running take the stated window in
-    rising order. When a copy of an earlier boundary may still run, a lower
-    cluster can go ahead of a waiting one, so every copy that may still be
-    queued gets the end of the whole queue as its latest done.
+    Clusters of one boundary with no copy outstanding take the stated window
+    in rising order. A commit that may overlap a copy of another boundary,
+    before or after it, keeps its earliest done and takes the bound that the
+    estimator section gives every commit, b + 1,674.
     """
     windows: dict[tuple[int, int], tuple[int, int]] = {}
     for boundary in sorted({b for b, _ in applied}):
         clusters = sorted(c for b, c in applied if b == boundary)
-        queued = [key for key, (_, latest) in windows.items() if latest >= boundary]
-        if not queued:
-            for rank, cluster in enumerate(clusters):
-                windows[(boundary, cluster)] = copy_done_window(boundary, rank)
-            continue
-        end = max(windows[key][1] for key in queued) + COPY_NEXT_BOUND * len(clusters)
-        for key in queued:
-            windows[key] = (windows[key][0], end)
-        for cluster in clusters:
-            windows[(boundary, cluster)] = (boundary + 1, end)
+        outstanding = [key for key, (_, latest) in windows.items() if latest >= boundary]
+        for key in outstanding:
+            windows[key] = (windows[key][0], key[0] + COPY_WINDOW)
+        for rank, cluster in enumerate(clusters):
+            earliest, latest = copy_done_window(boundary, rank)
+            if outstanding:
+                earliest, latest = boundary + COPY_FIRST_FREE, boundary + COPY_WINDOW
+            windows[(boundary, cluster)] = (earliest, latest)
     return windows
 
 

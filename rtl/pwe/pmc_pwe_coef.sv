@@ -222,12 +222,19 @@ module pmc_pwe_coef
   // Background copy of the new active bank into the new shadow
   // ===========================================================================
 
+  localparam logic [ClusterIdxW-1:0] LastCluster = ClusterIdxW'(NumClusters - 1);
+
   logic [ClusterIdxW-1:0] copy_next;
 
+  // Waiting copies are taken in turn after the cluster copied last, so a
+  // cluster that is committed again cannot keep a higher one waiting. With no
+  // copy waiting the turn restarts at cluster 0.
   always_comb begin
-    copy_next = '0;
-    for (int c = NumClusters - 1; c >= 0; c--) begin
-      if (copy_pending_q[c]) copy_next = ClusterIdxW'(c);
+    copy_next = copy_cluster_q;
+    for (int step = NumClusters; step >= 1; step--) begin
+      if (copy_pending_q[copy_cluster_q+ClusterIdxW'(step)]) begin
+        copy_next = copy_cluster_q + ClusterIdxW'(step);
+      end
     end
   end
 
@@ -242,7 +249,7 @@ module pmc_pwe_coef
     if (!rst_ni) begin
       copy_active_q  <= 1'b0;
       copy_state_q   <= CopyRead;
-      copy_cluster_q <= '0;
+      copy_cluster_q <= LastCluster;
       copy_row_q     <= '0;
     end else if (!copy_active_q) begin
       if (copy_pending_q != '0) begin
@@ -250,6 +257,8 @@ module pmc_pwe_coef
         copy_state_q   <= CopyRead;
         copy_cluster_q <= copy_next;
         copy_row_q     <= '0;
+      end else begin
+        copy_cluster_q <= LastCluster;
       end
     end else begin
       unique case (copy_state_q)
@@ -393,14 +402,19 @@ module pmc_pwe_coef
   // ===========================================================================
 
   // bounds of the coefficient RAM section of the specification
-  localparam int unsigned TableAnswerMax = 14;
+  localparam int unsigned TableAnswerMax = 10;
   localparam int unsigned CopyWaitMax = 5;
+  localparam int unsigned CommitAnswerMax = 1674;
   localparam int unsigned WaitW = 5;
+  localparam int unsigned CommitWaitW = 11;
 
   typedef logic [WaitW-1:0] wait_t;
+  typedef logic [CommitWaitW-1:0] commit_wait_t;
 
-  wait_t table_wait_q;
-  wait_t copy_wait_q;
+  wait_t                          table_wait_q;
+  wait_t                          copy_wait_q;
+  commit_wait_t [NumClusters-1:0] commit_wait_q;
+  logic         [NumClusters-1:0] commit_late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,8 +434,25 @@ module pmc_pwe_coef
     end
   end
 
+  // A commit applied at boundary b is pending from b+2 and answered by
+  // b+CommitAnswerMax, so it is pending for at most CommitAnswerMax-2 cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClusters; c++) begin
+        commit_wait_q[c] <= copy_pending_q[c] ? commit_wait_q[c] + commit_wait_t'(1) : '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_commit_late
+    assign commit_late[c] = copy_pending_q[c] && commit_wait_q[c] >= commit_wait_t'(CommitAnswerMax - 2);
+  end
+
   `PMC_ASSERT(TableAnsweredInTime, !table_i.valid || table_wait_q <= wait_t'(TableAnswerMax))
   `PMC_ASSERT(CopyGrantedInTime, copy_wait_q <= wait_t'(CopyWaitMax))
+  `PMC_ASSERT(CommitAnsweredInTime, commit_late == '0)
   `PMC_ASSERT(TableAddressInRange, !table_i.valid || table_i.address[TableAddrW-1:CoefAddrW] == '0)
   `PMC_ASSERT(
       NoWriteDuringCommit,

@@ -35,8 +35,8 @@ FILL_DELAY        = 9
 PUBLISH_DELAY     = 39
 LEAK_SCALE_UNITY  = 0x1000
 
-# a reset this soon after a bank flip may cut the background copy; the last
-# of eight clusters committed at one boundary answers by b + 211 + 209 * 7
+# every coefficient commit answers by b + 211 + 209 * 7, whatever commits
+# overlap it, and a reset this soon after a bank flip may cut its copy
 COPY_FIRST_FREE   = 51
 COPY_NEXT_FREE    = 49
 COPY_FIRST_BOUND  = 211
