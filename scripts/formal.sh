@@ -12,6 +12,13 @@ if [[ ${#jobs[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# The equivalence miters read their mutated copies from build/equiv, made
+# afresh from the mutant table and the RTL on disk
+if ! python3 dv/formal/equiv/mutant_copy.py build/equiv; then
+  echo "formal: FAIL mutant copies for dv/formal/equiv"
+  exit 1
+fi
+
 # The jobs run side by side, each in its own folder, and are checked after
 # every one has ended
 prefixes=()
