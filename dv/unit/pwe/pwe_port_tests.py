@@ -9,7 +9,7 @@ from collections import Counter, defaultdict
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from pwe_model import NUM_CLUSTERS
+from pwe_model import NUM_CLUSTERS, NUM_CORES, NUM_EVENTS
 from pwe_tests import Bench, field, seed_of
 
 # worst answers in cycles after the request or the commit boundary; a read never
@@ -17,6 +17,7 @@ from pwe_tests import Bench, field, seed_of
 TABLE_READ_WORST = 5
 TABLE_WRITE_WORST = 10
 COMMIT_ANSWER_WORST = 1674
+COPY_ANSWER_WORST = 211
 RECORD_SPACING = 3
 # a commit may be written again from the access after its done answer
 RECOMMIT_DELAY = 3
@@ -183,3 +184,47 @@ async def commit_answer_under_recommits(dut):
     assert len(last) == 3, f"cluster 7 answered {len(last)} of 3 commits"
     assert all(monitor.overlapped[NUM_CLUSTERS - 1]), "a commit of cluster 7 overlapped no other copy"
     assert all(wait <= COMMIT_ANSWER_WORST for _, _, wait in answers)
+
+
+@cocotb.test()
+async def copy_answer_bound_reached(dut):
+    """A copy whose every port access waits five cycles answers at the stated bound."""
+    bench = PortBench(dut, seed_of("copy_answer_bound_reached"))
+    await bench.start()
+    monitor = PortMonitor(bench)
+    bench.cfg.interval_len = 256
+    await bench.load_all_coefficients()
+    await bench.commit(list(range(NUM_CLUSTERS)))
+    bench.record_rate = 0.0
+    bench.gaps = (1,)
+    await bench.run(300)
+    earlier = len(monitor.commit_answers)
+
+    # cluster 7 alone, applied at the next boundary b, with the port idle around it
+    await bench.run_until(lambda: bench.boundary_at == bench.cycle - 1, 1000)
+    bench.coef_commit[NUM_CLUSTERS - 1] = 1
+    first = bench.boundary_at
+    await bench.run_until(lambda: bench.boundary_at != first, 1000)
+    boundary = bench.boundary_at
+    await bench.run(2)
+
+    # From b+3, the first cycle of the copy, each 13-cycle row of the copy meets
+    # records in cycles 0, 3, 7 and 10 and reads issued in cycles 1 and 8.
+    # The reads take the free cycles the copy wants, so each copy access waits
+    # behind two records, one read and two more records.
+    cores = iter(range(NUM_CORES))
+    for offset in range(260):
+        row, phase = divmod(offset, 13)
+        if row < 16 and phase in (0, 3, 7, 10):
+            deltas = [bench.rng.getrandbits(12) for _ in range(NUM_EVENTS)]
+            bench.record_queue.append((next(cores), bench.collecting, deltas))
+        if row < 16 and phase in (1, 8):
+            bench.table_ops.append(("read", bench.rng.randrange(1024), 0))
+        await bench.step()
+    assert not bench.errors, "\n".join(bench.errors)
+
+    answers = [(applied, wait) for c, applied, wait in monitor.commit_answers[earlier:]]
+    dut._log.info("copy of cluster 7 applied at the boundary in cycle %d answered %s cycles later",
+                  boundary, [wait for _, wait in answers])
+    assert len(answers) == 1, answers
+    assert answers[0][1] == COPY_ANSWER_WORST, f"answer in b+{answers[0][1]}, stated worst b+{COPY_ANSWER_WORST}"

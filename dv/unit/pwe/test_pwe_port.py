@@ -16,6 +16,7 @@ HERE = Path(__file__).resolve().parent
 TESTS = [
     "table_answer_at_every_phase",
     "commit_answer_under_recommits",
+    "copy_answer_bound_reached",
 ]
 
 
