@@ -13,6 +13,7 @@ root=$(pwd)
 declare -A params=(
   [cpm]="NumClusters 2"
   [seq]="NumDomains 2"
+  [tsn]="NumSensors 32 NumDomains 2"
   [pwe_mul]="AW 56 BW 32"
 )
 # The register block has over 7,000 pins, so its die is sized by the pin

@@ -68,6 +68,8 @@ module pmc_top
   output logic                                crit_trip_o
 );
 
+  `include "pmc_assert.svh"
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -461,5 +463,13 @@ module pmc_top
     .busy_o              (droop_busy),
     .status_o            (drp_status)
   );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // The estimator's table and copy bounds hold for records at least three
+  // cycles apart, which the three-beat telemetry frame gives.
+  `PMC_ASSERT_SEQ_CLK(RecordsThreeApart, record_valid && record_ready |=> !(record_valid && record_ready) [* 2], clk_i, rst_n)
 
 endmodule
