@@ -29,8 +29,8 @@ CLOCK_NS = 2.5
 SMALLEST_ESTIMATE = 2.0**-40 * 6636 / 32768 * 400e6 / 65536 * (1 - 1e-9)
 COPY_BOUND = 4000
 # answer bounds of the estimator specification, in cycles after the request
-TABLE_READ_BOUND = 8
-TABLE_WRITE_BOUND = 14
+TABLE_READ_BOUND = 5
+TABLE_WRITE_BOUND = 10
 # done of the i-th of the clusters committed at boundary b, no copy running at b
 COPY_FIRST_BOUND = 211
 COPY_NEXT_BOUND = 209
