@@ -48,7 +48,10 @@ report cannot be parsed, when either figure is under 90 %, and when an
 exclusion matches no coverage point. Holes are closed with tests. Code is
 excluded only when no input sequence at the ports of ``pmc_top`` can reach
 it, or when the tool cannot count it. Every exclusion is listed in
-``dv/coverage/exclusions.txt`` with its reason and in the table below.
+``dv/coverage/exclusions.txt`` with its reason and in the table below. The
+file names each excluded line by its text, not its number, so an edit that
+moves a line keeps its exclusion, and the report fails when a text is no
+longer found.
 
 Verilator 5.052 never counts the taken arm of an ``if`` whose body returns
 from a function. The else count of the same ``if`` is lower than the call
@@ -57,52 +60,53 @@ show them taken, and a test checks the result of the arm where one is named.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 62
+   :widths: 28 24 48
 
    * - File
-     - Lines
+     - Excluded
      - Reason
    * - ``rtl/cpm/pmc_cpm_pkg.sv``
-     - 24-27
-     - saturating calibration returns from a function (not counted), the
-       code below zero is checked by ``coverage_monitor_offset_below_zero``
+     - both saturating arms of the offset calibration
+     - arms return from a function (not counted), the code below zero is
+       checked by ``coverage_monitor_offset_below_zero``
    * - ``rtl/lim/pmc_lim_pi.sv``
-     - 50-51
-     - loop clamp returns from a function (not counted), taken by the
-       limiter tests
+     - both arms of the loop clamp
+     - arms return from a function (not counted), taken by the limiter
+       tests and checked against the model
    * - ``rtl/reg/pmc_reg_cfg.sv``
-     - 95-96
-     - period clamp returns from a function (not counted), checked by
+     - both arms of the period clamp
+     - arms return from a function (not counted), checked by
        ``coverage_periods_written_zero``
    * - ``rtl/pwe/pmc_pwe_timer.sv``
-     - 24-25, 30-31
-     - T, H and N arrive already clamped by the register block
+     - the clamps of T, H and N
+     - the values arrive already clamped by the register block
    * - ``rtl/reg/pmc_reg_cfg.sv``
-     - 346
+     - the default arm of the droop write decode
      - a droop register write is decoded only for DRP_LEVEL to
        DRP_FALLBACK, and any other word of the group ends in PSLVERR
+       (checked by ``corners_droop_group_holes``)
    * - ``rtl/seq/pmc_seq_store.sv``
-     - 335-336
+     - the skipped table read
      - P-state addresses of domains 9 and above end in PSLVERR at the
        register block and never reach the table bus
    * - ``rtl/tsn/pmc_tsn_filter.sv``
-     - 145
+     - the floor of the calibrated sample
      - the scaled code is never negative and the offset is at least -2048,
        so the calibrated sum never falls below -2048
    * - ``rtl/reg/pmc_reg.sv``
-     - 428
+     - saturation of the table wait counter
      - assertion counter, saturates at 127 only after TableWaitBound (96
        cycles) has fired
    * - ``rtl/pwe/pmc_pwe_coef.sv``
-     - 410
+     - saturation of the table wait counter
      - assertion counter, saturates at 31 only after TableAnsweredInTime
-       (14 cycles) has fired
+       (10 cycles) has fired
    * - ``rtl/pwe/pmc_pwe_coef.sv``
-     - 415
+     - saturation of the copy wait counter
      - assertion counter, saturates at 31 only after CopyGrantedInTime
        (5 cycles) has fired
    * - ``rtl/seq/pmc_seq_store.sv``
-     - 543
+     - the stop of the table wait counter
      - assertion counter, stops at the bound that TableAnswerBound forbids
        reaching
 
