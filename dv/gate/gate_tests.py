@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, Timer
 import top_capping_tests as capping
 import top_estimator_tests as estimator
 
-LOG = logging.getLogger("gate")
+LOG = logging.getLogger("cocotb.gate")
 
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 8
