@@ -115,6 +115,8 @@ def cell_function(module: dict) -> Cell:
         if FLOP.match(kind):
             name = f"q{bit}"
             if name not in result.registers:
+                # entered before its inputs, so that feedback through it ends here
+                result.registers[name] = None
                 result.registers[name] = register(kind, {p: expression(b) for p, b in inputs.items()})
             return "{@" + name + "}"
         template = UNARY.get(kind) or BINARY.get(kind) or OTHER.get(kind)
@@ -130,7 +132,7 @@ def cell_function(module: dict) -> Cell:
 
 def register(kind: str, pins: dict[str, str]) -> Register:
     match = FLOP.match(kind)
-    family, clock, first, second, third = match.groups()
+    family, clock, first, second, _ = match.groups()
     edge = "posedge" if clock == "P" else "negedge"
     if family == "DFF" and not first:
         return Register(pins["C"], edge, pins["D"])
@@ -159,6 +161,9 @@ class Expander:
     def instance(self, kind: str, connections: dict[str, str]) -> None:
         cell = self.cells[kind]
         self.used[kind] = self.used.get(kind, 0) + 1
+        unknown = set(connections) - set(cell.inputs) - set(cell.outputs)
+        if unknown:
+            raise ValueError(f"{kind}: no pin {', '.join(sorted(unknown))}")
         nets = {}
         for pin in cell.inputs:
             net = connections.get(pin, "").strip()
@@ -178,16 +183,16 @@ class Expander:
         write = self.output.write
         for name, flop in cell.registers.items():
             state = names[name]
-            events = [f"{flop.edge} {fill(flop.clock)}"]
+            clock = f"{flop.edge} {fill(flop.clock)}"
             write(f"  reg {state};\n")
             if flop.set is None:
-                write(f"  always @({events[0]})\n    {state} <= {fill(flop.data)};\n")
+                write(f"  always @({clock})\n    {state} <= {fill(flop.data)};\n")
                 continue
             # one shared net per distinct set or reset level, so that the
             # simulator groups every register on a reset tree under one trigger
             set_net = self.async_net(fill(flop.set))
             reset_net = self.async_net(fill(flop.reset))
-            write(f"  always @({events[0]} or posedge {set_net} or posedge {reset_net})\n"
+            write(f"  always @({clock} or posedge {set_net} or posedge {reset_net})\n"
                   f"    if ({reset_net}) {state} <= 1'b0;\n"
                   f"    else if ({set_net}) {state} <= 1'b1;\n"
                   f"    else {state} <= {fill(flop.data)};\n")
