@@ -39,14 +39,16 @@ LIBERTY = [PLATFORM / "lib/NLDM" / name for name in (
 )]
 
 # The reset test needs four-state values, so it runs in Icarus. The rest
-# run in Verilator, where the netlist is a few thousand times faster.
+# run in Verilator, where the netlist runs about fifty times faster.
 ICARUS_TESTS = ["gate_reset_from_x"]
 VERILATOR_TESTS = ["gate_telemetry_estimate", "gate_budget_and_pstate", "code_at_threshold"]
 
 # Half a million statements compile into large C++ files, and memory is
-# the limit on a shared machine, so at most three compile jobs run
+# the limit on a shared machine, so at most three compile jobs run. Without
+# optimization the compile takes a quarter of the time and the tests run at
+# half the speed, the better trade for a few thousand cycles per test.
 COMPILE_JOBS = 3
-OPTIMIZE = "-O1"
+OPTIMIZE = "-O0"
 
 
 class NetlistVerilator(Verilator):
