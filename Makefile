@@ -77,11 +77,12 @@ mutants: | $(PY)
 synth:
 	scripts/synth.sh
 
-# unit layouts; PNR_UNITS picks units
+# unit layouts; PNR_UNITS picks units or modules of a unit
 pnr:
 	scripts/pnr.sh
 
-# netlist tests in Icarus, on the netlist that make synth wrote
+# netlist tests on the netlist that make synth wrote: the reset test in
+# Icarus, the functional tests in Verilator (PMC_NETLIST picks another netlist)
 gatesim: | $(PY)
 	$(PY) dv/gate/run_gate.py
 
