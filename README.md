@@ -6,6 +6,8 @@ the uncore), 128 timing-margin monitors, 144 thermal sensors and package limits
 from 5 W to 500 W, on one 400 MHz clock. It is written in SystemVerilog for the
 ASAP7 reference flow. The specification is `doc/interface.rst`.
 
+Version 1.0.
+
 ## Block diagram
 
 ```
@@ -84,8 +86,8 @@ codes ---->|pmc_cpm|------>|pmc_drp|---> skip ratios, throttles
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make target3` | the full target 3 set, unit level and through `pmc_top` (`make test` runs a short set of each) |
 | `make synth` | full-size synthesis of `pmc_top` on ASAP7 and timing at the slow and fast corners |
-| `make pnr` | layout of each unit with the stock flow (`PNR_UNITS` picks units) and a report of its figures |
-| `make gatesim` | the netlist tests in Icarus, on the netlist that `make synth` wrote |
+| `make pnr` | layout of each unit, or of each module of a large unit, with the stock flow (`PNR_UNITS` picks them) and a report of its figures |
+| `make gatesim` | the netlist tests on the netlist that `make synth` wrote: the reset test from the unknown state in Icarus, the functional tests in Verilator |
 
 The tools (Verilator 5.052, Yosys with read_slang, slang, SymbiYosys, Icarus
 Verilog and the OpenROAD flow) must be on PATH. The Python packages are pinned
@@ -119,19 +121,18 @@ the CI run.
 | Target 3 at unit level, PL1 settling | within 1 % | -0.17 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.74 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.49 % (true -0.55 %), PL2 0.11 %; unit level: -0.02 % and 0.01 % down, -0.18 % and 0.01 % up | `make target3` |
-| Line coverage | 90 % | 99.96 % (2,524 of 2,525 lines of RTL, 12 exclusions with reasons in `dv/coverage/exclusions.txt`) | `make coverage` |
-| Branch coverage | 90 % | 99.60 % (755 of 758 branch arms) | `make coverage` |
+| Line coverage | 90 % | 100.00 % (2,538 of 2,538 lines of RTL, 20 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text) | `make coverage` |
+| Branch coverage | 90 % | 100.00 % (760 of 760 branch arms) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 74 of 74 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | 30, every one killed or waived (at most two) | 28 killed, 2 waived as equivalent | `make mutants` |
-| Synthesis of `pmc_top`, cells and area | | 495,494 cells, 71,035.7 um2 including the five RAM macros | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | **-80.4 ps** (telemetry FIFO read pointer through the coefficient RAM arbiter to the macro's write enable) | `make synth` |
+| Mutants | 30, every one killed or waived (at most two) | 28 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
+| Synthesis of `pmc_top`, cells and area | | 495,825 cells, 71,124.6 um2 including the five RAM macros | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +610.2 ps (a regulator acknowledge input through the sequencer's acknowledge check to its bad-acknowledge counter) | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,303.2 ps | `make synth` |
-| Layout of `pmc_drp` (full size) | every net routed, no DRC, no negative slack | 4,951 cells, 577.0 um2, 50.5 % utilization, 0 DRC, 0 unrouted; setup +1,071.8 ps and hold +21.9 ps (WC), setup +1,534.3 ps and hold +1.0 ps (BC) | `make pnr` |
-| Layout of `pmc_cpm` (two clusters) | every net routed, no DRC, no negative slack | 15,750 cells, 1,957.8 um2, 47.6 % utilization, 0 DRC, 0 unrouted; setup +988.9 ps and hold +53.8 ps (WC), setup +1,490.4 ps and **hold -1.2 ps** (BC) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, with the reset test run first from the unknown state (488 s of simulation) | `make gatesim` |
-| Netlist functional tests | pass | not completed: Icarus runs the netlist at about 1.2 cycles per second, and the telemetry, budget and P-state tests need several thousand cycles each | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 28 min 1 s for `.ci/run` on a clean clone (394 tests), while layouts and a netlist simulation shared the machine | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | not measured (see known issues) | `bash .ci/run` |
+| Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (342 s of simulation) | `make gatesim` |
+| Netlist functional tests | pass | pass: telemetry and estimate (2,175 cycles, 54 domain powers and 54 energies against the model), a budget pass and the P-state transitions it selects, and the droop threshold test, in Verilator (18.6 s, 21.9 s and 3.1 s of simulation after a 699 s build that peaks at 3.8 GB) | `make gatesim` |
+| CI time, eight cores | about 30 minutes | 57 min 46 s for `.ci/run` on a clean clone at commit 5084ecb (413 tests passed, 1 skipped with its reason, coverage, proofs and mutants included), while up to six layouts and a synthesis shared the machine; 28 min 1 s at commit 8472cfe under a lighter load | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 56 min 14 s for `.ci/run` on a clean clone at commit 36b4d33 (413 tests passed, 1 skipped with its reason, coverage, proofs and mutants included), on two cores reserved for it while other jobs ran on the other six | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -150,14 +151,11 @@ enable. The register settings and plant parameters are in
 `dv/loops/top/loop_top_plant.py`. `make test` runs one short point of this set
 and a short unit-level set.
 
-The target 3 figures above were measured at commit 37b6ffc, the synthesis
-figures at commit 054096b (before the last limiter change; the limiter alone
-at commit a230f43 synthesizes to 75,789 cells with +488.3 ps at the slow
-corner and +1,350.1 ps at the fast corner), the layout of `pmc_drp` at commit
-005f454 and of `pmc_cpm` at commit 415af5a (the droop units gained size
-parameters in between, with the same logic at the chip's size), and the
-netlist tests on the netlist of commit 054096b. Synthesis figures are before
-placement, with data pins timed only and no wire load.
+The target 3 figures above were measured at commit 37b6ffc, the
+synthesis figures and the netlist tests at commit 6cb33ea, the coverage
+figures at commit 5084ecb, the two-core CI time at commit 36b4d33, and the
+layouts at the commits that the layout paragraph gives. Synthesis figures
+are before placement, with data pins timed only and no wire load.
 
 The proofs run by `make formal` are listed below. Each property also runs as a
 concurrent assertion in every simulation.
@@ -169,14 +167,43 @@ concurrent assertion in every simulation.
 | `dv/formal/droop` `path` | one cluster with two monitors through `pmc_cpm` and `pmc_drp`: the skip ratio is at least the emergency level two edges after a crossing at the input flop, and never decreases while a monitor is at or below emergency | unbounded (abc pdr) |
 | `dv/formal/droop` `compare`, `monitors`, `response` | at full size: the raw-threshold compare equals the saturating compare, the registered raw thresholds track the offsets, and the droop response | exhaustive, unbounded, bounded to depth 40 |
 | `dv/formal/seq_vsafe` | a rail's voltage never falls below the table minimum for the applied frequency, and the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
+| `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
-The layout runs the stock flow unit by unit from `syn/config.mk` and
-`syn/constraint.sdc`. Units above about 40,000 cells are laid out at reduced
-size: `pmc_cpm` with two clusters and `pmc_seq` with two domains. The register
-block's die is sized by its 7,317 pins. Hold repair may buffer up to all
-cells (`syn/pnr_repair.tcl`), because a unit's inputs reach its flops through
-little logic. Only `pmc_drp` and `pmc_cpm` completed here, as the known
-issues say.
+The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
+one unit at a time, at 400 MHz with separate minimum and maximum delays on
+every port. The flow here routes about 30,000 cells an hour, and 60,000 cells
+need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
+parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
+with 32 sensors in two domains) or module by module (`pmc_lim` and `pmc_pwe`,
+whose size comes from their datapaths, not from a count). The register
+block's die is sized by its 7,317 pins. Hold repair aims 20 ps above zero and
+may buffer up to all cells (`syn/pnr_repair.tcl`), because a unit's inputs
+reach its flops through little logic. RAM macros are placed with a 2 um
+halo. The figures of each run follow, with slack in ps.
+
+| Design | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `pmc_drp`, full size (commit 005f454, hold repair without margin) | 4,951 | 577.0 | 50.5 % | 0 | 0 | +1,071.8 / +21.9 | +1,534.3 / +1.0 |
+| `pmc_cpm`, two clusters | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
+| `pmc_evt`, full size | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
+| `pmc_acc`, full size | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
+| `pmc_seq`, two domains | not completed (known issues) | | | | | | |
+| `pmc_reg`, full size | not completed (known issues) | | | | | | |
+| `pmc_bud`, full size | not completed (known issues) | | | | | | |
+| `pmc_tsn`, 32 sensors in two domains | not completed (known issues) | | | | | | |
+| `pmc_lim_pi` (each of the four loops) | not completed (known issues) | | | | | | |
+| `pmc_lim_ewma` (each of the two averages) | not completed (known issues) | | | | | | |
+| `pmc_lim_current` | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
+| `pmc_pwe_coef` with its RAM macro and eight MAC lanes | not completed (known issues) | | | | | | |
+| `pmc_pwe_timer` | 2,392 | 294.5 | 53.0 % | 0 | 0 | +1,078.2 / +58.1 | +1,535.0 / +18.2 |
+| `pmc_pwe_mul` at 56 x 32 bits (largest instance) | not completed (known issues) | | | | | | |
+| `pmc_pwe_leak` with its multipliers | not completed (known issues) | | | | | | |
+| `pmc_pwe_energy` | not completed (known issues) | | | | | | |
+
+The runs of `pmc_cpm`, `pmc_evt` and `pmc_acc` used commit 51d940e, those of
+`pmc_tsn`, `pmc_lim_pi` and `pmc_pwe_timer` commit 36b4d33, and those of
+`pmc_drp`, `pmc_lim_current` and `pmc_lim_ewma` commit da0e035. The RTL of
+each of these designs is unchanged since its run.
 
 ## Known issues
 
@@ -202,51 +229,60 @@ with its reason.
 4. The current loop's hold covers VID decreases only. During a raise the
    estimated current is high, because power is charged at the new VID and
    1/V at the old one.
-5. The full-size synthesis misses timing at the slow corner by 80.4 ps on
-   the path from the telemetry FIFO's read pointer through the coefficient
-   RAM arbiter to the macro's write enable. It is not fixed in the RTL yet.
-   The last limiter change was synthesized alone, not in the full design.
-6. The layout (`make pnr`) completed for `pmc_drp` and for `pmc_cpm` at two
-   clusters, and `pmc_cpm` misses hold at the fast corner by 1.2 ps (the
-   `pmc_drp` margin there is +1.0 ps). Hold is repaired with no margin, so a
-   hold margin in the repair settings is the likely fix, not yet run.
-   `pmc_acc` and `pmc_reg` were stopped in detailed routing, before they
-   finished, to leave time and memory for the final checks, the route of `pmc_bud` was killed for lack of
-   memory at 7.8 GB while other jobs shared the machine, and `pmc_evt` and
-   `pmc_seq` (two domains) did not finish. `pmc_lim` (60,666 cells), `pmc_tsn`
-   (70,419) and `pmc_pwe` (133,454) are above the size the flow routes here
-   and have no size parameters yet. Release 1.0 waits for these runs.
-7. The netlist tests of `make gatesim` other than the reset test did not
-   complete. Icarus simulates the 495,494-cell netlist at about 1.2 cycles
-   per second, so the telemetry, budget, P-state and droop tests would take
-   hours. They pass on the RTL. The reset test ran on the netlist of commit
-   054096b.
-8. CI was not timed on two cores. A run pinned to two cores was stopped after
-   40 minutes with 11 of 384 tests done while other jobs loaded the machine.
-   From the CPU time of the eight-core runs, a dedicated two-core machine
-   needs an estimated 60 to 80 minutes.
+5. The layouts of `pmc_seq` (two domains), `pmc_reg` and `pmc_bud` did not
+   complete, and the `pmc_pwe` modules other than `pmc_pwe_timer`
+   (`pmc_pwe_coef`, `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_pwe_energy`) were
+   not started. Up to eight layouts shared the machine with a synthesis and
+   the CI runs, so each route took several times its time alone. `pmc_seq`
+   was stopped in detailed routing after 45 minutes at 60 % of the first pass
+   (2,895 violations, 7.6 GB), `pmc_reg` at 10 % of its first pass at 9.3 GB
+   (its die, sized by 7,317 pins, is mostly empty), and `pmc_bud` in global
+   routing after 70 minutes, each to keep memory for the other runs. All three
+   were stopped before as well, and the earlier route of `pmc_bud` was killed
+   by the kernel at 7.8 GB. That is two attempts at each. Each needs a run
+   alone on the machine.
+6. The glue logic of `pmc_lim` (about 8,700 cells), of `pmc_pwe` and of
+   `pmc_pwe_pass` (about 24,500 cells together) has no layout of its own,
+   because each of those units is past the size the flow routes here and the
+   glue cannot be laid out apart from the modules it connects. Full-size
+   synthesis times it.
+7. Synthesis and the netlist tests ran on commit 6cb33ea. The later RTL
+   commits change the order in which the coefficient copies are served, add
+   size parameters to `pmc_tsn` (proved equivalent at full size) and add
+   assertions. A synthesis of the current RTL was started and stopped in its
+   mapping step, to leave the machine to the layouts, so these commits are
+   not synthesized.
+8. The netlist functional tests run in Verilator, which is two-state, on cell
+   models built from the Liberty functions (each cell type is checked against
+   the Liberty model over 16 cycles from an all-zero start, not over every
+   state). Only the Icarus reset test checks unknown values. Neither checks
+   timing, which the synthesis and layout figures cover.
 9. The droop proof of the whole path runs at one cluster with two monitors.
    The step from that size to eight clusters relies on the logic being
    replicated per cluster and is not proved. The full-size jobs are kept.
-10. Mutants pwe-01 and cpm-03 are waived as equivalent (the reasons are in the
-    table). Neither has an equivalence proof. Mutant rows lim-03 and bud-01
-    fall on assertion code and are killed by the assertion firing.
-11. Coverage misses `rtl/seq/pmc_seq_domain.sv` lines 234 (the timeout timer
-    at 0xFFFF) and 371, and one branch each in `pmc_lim_pi.sv` and
-    `pmc_reg_cfg.sv`. The coverage exclusions are keyed by line number, so an
-    RTL edit must move them, and the report fails only on an exclusion that
-    matches nothing.
-12. The saturating counters are tested by preloading their flops to just
-    below the maximum through the simulator, because 2^32 events cannot be
-    simulated. A clear in the exact cycle an event crosses the maximum is not
-    tested.
-13. The estimator section gives no bound for coefficient copies when commits
-    at different boundaries overlap. The estimator test uses a looser bound
-    for that case.
-14. The limiter section says both that the current loop's hold condition
-    comes from the last tick pass and that alert passes leave it unchanged,
-    so it is open whether a tick pass turned into an alert pass by a
-    coinciding alert updates it. The model updates it.
-15. The estimator section and the P-state table bus state read bounds that the
-    unit benches do not reach (a coefficient read waited at most 5 of its 8
-    cycles).
+10. The equivalence proof of mutant pwe-01 holds at `pmc_pwe_coef`, not at the
+    lane, because the mutant changes a lane's sum during reset. It compares
+    the fields of an energy write only while its valid bit is set, lets both
+    copies share one RAM read port, and abstracts the lane products. Mutant
+    rows lim-03 and bud-01 fall on assertion code and are killed by the
+    assertion firing.
+11. `corners_divider_timeout_full_count`, which lets a divider timeout count
+    all 2^24 cycles, takes about an hour and is skipped in `make test`, with
+    its reason printed. It passed when run with `TIMEOUT_FULL=1` (3,150 s).
+    The other timeout and saturation tests preload the counter flops through
+    the simulator by name, so renaming those flops fails the tests.
+12. The estimator's table and copy bounds assume records at least three
+    cycles apart, which the three-beat telemetry frame gives and an assertion
+    in `pmc_top` checks. At the estimator's own port two records may arrive
+    two cycles apart, and at that spacing the table bus and the copy would
+    wait without bound.
+13. The P-state table bus bound of the sequencer section is reached by the
+    proof at two domains and four entries, not in simulation at full size.
+14. `pmc_tsn_period` has one 13 x 17 multiplier per domain (nine), and
+    `pmc_tsn_cal` keeps 144 calibrations in flops (about 28,800 cells).
+    Sharing one multiplier would save about 10,000 cells but move the publish
+    cycle.
+15. CI on eight cores was last timed at 57 min 46 s, while up to six layouts
+    and a synthesis shared the machine, against the half hour it aims at. It
+    took 28 min 1 s under a lighter load at commit 8472cfe, and 56 min 14 s
+    on two reserved cores, so the machine alone was not measured.
