@@ -183,7 +183,7 @@ halo. The figures of each run follow, with slack in ps.
 
 | Design | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `pmc_drp`, full size (commit 005f454, hold repair without margin) | 4,951 | 577.0 | 50.5 % | 0 | 0 | +1,071.8 / +21.9 | +1,534.3 / +1.0 |
+| `pmc_drp`, full size | 5,792 | 639.9 | 55.1 % | 0 | 0 | +1,024.0 / +72.5 | +1,514.4 / +19.6 |
 | `pmc_cpm`, two clusters | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
 | `pmc_acc`, full size | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
@@ -200,10 +200,9 @@ halo. The figures of each run follow, with slack in ps.
 | `pmc_pwe_leak` with its multipliers | not completed (known issues) | | | | | | |
 | `pmc_pwe_energy` | not completed (known issues) | | | | | | |
 
-The runs of `pmc_cpm`, `pmc_evt` and `pmc_acc` used commit 51d940e, those of
-`pmc_tsn`, `pmc_lim_pi` and `pmc_pwe_timer` commit 36b4d33, and those of
-`pmc_drp`, `pmc_lim_current` and `pmc_lim_ewma` commit da0e035. The RTL of
-each of these designs is unchanged since its run.
+The runs of `pmc_cpm`, `pmc_evt` and `pmc_acc` used commit 51d940e, that of
+`pmc_pwe_timer` commit 36b4d33, and those of `pmc_drp` and `pmc_lim_current`
+commit da0e035. The RTL of each of these designs is unchanged since its run.
 
 ## Known issues
 
@@ -230,7 +229,9 @@ with its reason.
    estimated current is high, because power is charged at the new VID and
    1/V at the old one.
 5. The layouts of `pmc_seq` (two domains), `pmc_reg` and `pmc_bud` did not
-   complete, and the `pmc_pwe` modules other than `pmc_pwe_timer`
+   complete, `pmc_tsn` (32 sensors in two domains), `pmc_lim_pi` and
+   `pmc_lim_ewma` were still in detailed routing when these figures were
+   taken, and the `pmc_pwe` modules other than `pmc_pwe_timer`
    (`pmc_pwe_coef`, `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_pwe_energy`) were
    not started. Up to eight layouts shared the machine with a synthesis and
    the CI runs, so each route took several times its time alone. `pmc_seq`
