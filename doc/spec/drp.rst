@@ -13,7 +13,7 @@ Ports
 -----
 
 The unit's ports are listed below. All settings come from the droop response
-registers (DRP_LEVEL to DRP_FALLBACK) through ``cfg_i`` and are used in the
+registers (DRP_LEVEL to DRP_THROTTLE_STEP) through ``cfg_i`` and are used in the
 cycle in which they are presented, without a copy.
 
 .. list-table::
@@ -28,7 +28,7 @@ cycle in which they are presented, without a copy.
      - in
      - ``cfg_drp_t``
      - emergency level, hold, release step, dwell, escalation step,
-       throttle levels, fallback ratio
+       throttle levels, throttle release step, fallback ratio
    * - ``emergency_i``, ``warning_i``
      - in
      - 128 each
@@ -107,6 +107,9 @@ resets to idle.
    * - ``timer``
      - 16
      - hold or dwell time left, in cycles
+   * - ``eased``
+     - 3
+     - throttle levels released since the last emergency, saturating at 7
    * - ``skip``
      - 4
      - merged skip ratio, drives ``skip_ratio_o[c]``
@@ -135,6 +138,7 @@ restarts.
          = level                      otherwise (0 in idle)
    level = max(base, LEVEL, PS)
    peak  = level
+   eased = 0
    timer = HOLD
    state = hold
 
@@ -167,23 +171,36 @@ Release staircase
 -----------------
 
 In release with no emergency the timer counts down the dwell. In a cycle in
-which the timer is 0 or 1 the dwell expires and the level steps down by STEP
-(``cfg_i.release_step``, DRP_RELEASE), saturating at 0. The step-down is
-blocked in any cycle in which N is high. A blocked step leaves every register
-unchanged and is taken in the first cycle in which N is low (by then E is
-high, because N leads E by one cycle, so the cluster escalates instead).
+which the timer is 0 or 1 the dwell expires. The level then steps down by
+STEP (``cfg_i.release_step``, DRP_RELEASE), saturating at 0, and the
+cluster's throttle is eased by TSTEP more levels (``cfg_i.throttle_step``,
+DRP_THROTTLE_STEP), saturating at 7. Both steps are blocked in any cycle in
+which N is high. A blocked step leaves every register unchanged and is taken
+in the first cycle in which N is low (by then E is high, because N leads E by
+one cycle, so the cluster escalates instead). The cluster returns to idle at
+the step that leaves both the level at 0 and the droop throttle of section
+`Throttle`_ at 0.
 
 .. code-block:: text
 
    release, E low:  if timer > 1       timer = timer - 1
                     else if N          no change (blocked)
                     else               level = max(0, level - STEP)
-                                       if level == 0   state = idle, peak = 0, timer = 0
+                                       eased = min(7, eased + TSTEP)
+                                       if level == 0 and (TSTEP == 0 or eased >= ETHROTTLE)
+                                                       state = idle, peak = 0, eased = 0, timer = 0
                                        else            timer = DWELL
 
-The staircase takes one step every max(DWELL, 1) cycles. A STEP of 0 keeps the
-cluster in release at its level until the next emergency. An idle cluster
-with no emergency keeps level, peak and timer at zero.
+The staircase takes one step every max(DWELL, 1) cycles. With the reset
+settings (LEVEL 8, STEP 1, DWELL 16, an emergency throttle of 4 and TSTEP 1)
+the throttle eases from 4 to 0 over the first four steps while the skip ratio
+falls from 8 to 4, and the skip ratio reaches 0 four steps later. A STEP of 0
+keeps the cluster in release at its level until the next emergency, while
+the throttle still eases. A TSTEP of 0 keeps the emergency throttle through
+the whole staircase and drops it to zero with the last step of the skip
+ratio, which is the release of versions 1.0 and 1.1 (section `Release of the
+throttle`_). An idle cluster with no emergency keeps level, peak, eased and
+timer at zero.
 
 Skip ratio and fallback
 -----------------------
@@ -216,27 +233,59 @@ Throttle
 --------
 
 The throttle of core k in cluster c = k / 8 is registered on the same edge
-as the skip ratio. It depends on the new state of the cluster and on the
-warning flags of the core's two monitors in cycle t.
+as the skip ratio. It depends on the new state and eased count of the
+cluster and on the warning flags of the core's two monitors in cycle t. The
+droop throttle of the cluster is the emergency throttle less the levels
+already eased, and a core whose monitors cross the warning threshold gets at
+least the warning throttle in every state.
 
 .. code-block:: text
 
-   throttle[k] = EMERGENCY_THROTTLE   if new state != idle
-               = WARNING_THROTTLE     else if warning_i[2k] or warning_i[2k+1]
-               = 0                    otherwise
+   droop       = max(0, ETHROTTLE - eased)   if new state != idle
+               = 0                           otherwise
+   throttle[k] = max(droop, WTHROTTLE if warning_i[2k] or warning_i[2k+1] else 0)
 
-EMERGENCY_THROTTLE and WARNING_THROTTLE are ``cfg_i.emergency_throttle`` and
-``cfg_i.warning_throttle`` (DRP_THROTTLE bits [2:0] and [6:4]). A cluster that
-is idle has no emergency flag in that cycle, so a warning throttle applies
-only to cores whose monitors cross the warning threshold alone. Every core of
-a cluster in hold or release gets the emergency throttle, whatever its flags.
+ETHROTTLE and WTHROTTLE are ``cfg_i.emergency_throttle`` and
+``cfg_i.warning_throttle`` (DRP_THROTTLE bits [2:0] and [6:4]). In hold the
+eased count is zero, so every core of the cluster gets the emergency
+throttle. In release the droop throttle falls by TSTEP at each step of the
+staircase, and a warning during release keeps at least the warning throttle
+on the cores that see it. An emergency during release loads the eased count
+with zero, so the throttle returns to the emergency throttle with the
+escalation.
 
 The throttle driven on ``throttle_o[k]`` is the larger of that value and the
-next pre-throttle level PT' of the cluster.
+next pre-throttle level PT' of the cluster, held in a cycle in which N is
+high, as the skip ratio is.
 
 .. code-block:: text
 
-   throttle_o[k] = max(throttle[k], PT')
+   merged[k]     = max(throttle[k], PT')
+   throttle_o[k] = throttle_o[k] if (N and merged[k] < throttle_o[k]) else merged[k]
+
+So the throttle of a core in cycle t+1 is never below that of cycle t when
+any monitor of its cluster is at or below emergency at its input flop in
+cycle t, whatever is written to DRP_THROTTLE or DRP_THROTTLE_STEP in that
+cycle, and the eased count rises only at an unblocked step of the staircase.
+
+Release of the throttle
+-----------------------
+
+Versions 1.0 and 1.1 held the emergency throttle through the whole skip
+staircase and dropped every core of the cluster from it to zero in the cycle
+of the last skip step. On the rail plant of the di/dt plant bench, with all eight clusters stepped to full issue and prediction off,
+issue then rose from 56 to 120 slots per cluster in one cycle, which is
+itself a current step, and every cluster crossed emergency again about every
+200 cycles under steady full load. The release of the droop response
+therefore eases the throttle down the staircase as well, and the reset value
+of DRP_THROTTLE_STEP is 1. The old release is kept as DRP_THROTTLE_STEP = 0.
+Three rules changed with it, and apply for every TSTEP, 0 included: the
+cluster stays in release until its droop throttle has reached zero, a warned
+core keeps at least the warning throttle in hold and release (before, the
+emergency throttle applied even where it was the lower of the two), and a
+core's throttle is held in a cycle in which N is high (before, a write of a
+lower emergency throttle or a warning flag that fell in such a cycle lowered
+it).
 
 Busy and status
 ---------------
@@ -268,11 +317,11 @@ to the output flops is one edge, so an event register set in cycle t gives
 the assertion ``PredictOneEdge`` checks. PS comes from a flop, so the droop
 path keeps its two edges.
 
-The two rules of the previous sections hold for every PS' and PT', because
-the merge only raises the candidate and the hold of the ratio under N acts
-on the merged value. With every PS', PT' and PS at zero the outputs are those
-of the droop state machine of release 1.0, with or without a failed divider
-handshake.
+The rules of the previous sections hold for every PS' and PT', because
+the merge only raises the candidate and the holds of the ratio and the
+throttle under N act on the merged values. With every PS', PT' and PS at zero
+the outputs are those of the droop state machine alone, with or without a
+failed divider handshake.
 
 Reset
 -----

@@ -825,6 +825,13 @@ an emergency level of 4 and a warning level of 2.
      - yes
      - 4
      - [3:0] skip ratio of a cluster whose divider handshake failed
+   * - 0x91C
+     - DRP_THROTTLE_STEP
+     - RW
+     - yes
+     - 1
+     - [2:0] throttle levels eased per release step (0 holds the emergency
+       throttle until the last skip step)
    * - 0x920
      - DRP_STATUS
      - RO
