@@ -305,6 +305,40 @@
 #define PMC_DDT_RISE_MAX          120u
 
 /* ========================================================================== */
+/* Voltage trimming                                                           */
+/* ========================================================================== */
+
+#define PMC_VTR_CTRL(c)           (0x0C00u + 4u * (c))
+#define PMC_VTR_LIMIT(c)          (0x0C20u + 4u * (c))
+#define PMC_VTR_TARGET(c)         (0x0C40u + 4u * (c))
+#define PMC_VTR_WINDOW(c)         (0x0C60u + 4u * (c))
+#define PMC_VTR_STATUS(c)         (0x0C80u + 4u * (c))
+#define PMC_VTR_LOWERED(c)        (0x0CA0u + 4u * (c))
+#define PMC_VTR_RAISED(c)         (0x0CC0u + 4u * (c))
+#define PMC_VTR_BACKOFFS(c)       (0x0CE0u + 4u * (c))
+#define PMC_VTR_CLEAR             0x0D00u
+
+#define PMC_VTR_CTRL_RESET        0x0u
+#define PMC_VTR_LIMIT_RESET       0x0u
+#define PMC_VTR_TARGET_RESET      0x0000FF00u
+#define PMC_VTR_WINDOW_RESET      0x04020004u
+
+#define PMC_VTR_CTRL_ENABLE       (1u << 0)
+#define PMC_VTR_LIMIT_LSB         0
+#define PMC_VTR_LOWER_LSB         0
+#define PMC_VTR_UPPER_LSB         8
+#define PMC_VTR_WINDOW_LSB        0
+#define PMC_VTR_BACKOFF_LSB       16
+#define PMC_VTR_HOLDOFF_LSB       24
+#define PMC_VTR_TRIM_LSB          0
+#define PMC_VTR_IMPLIED_LSB       8
+
+#define PMC_VTR_WINDOW_MIN        1u
+#define PMC_VTR_WINDOW_MAX        256u
+#define PMC_VTR_BACKOFF_MIN       1u
+#define PMC_VTR_BACKOFF_MAX       31u
+
+/* ========================================================================== */
 /* Tables                                                                     */
 /* ========================================================================== */
 

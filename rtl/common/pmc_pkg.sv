@@ -83,6 +83,11 @@ package pmc_pkg;
   localparam int unsigned DdtStepW     = 4;
   localparam int unsigned EventCountW  = 32;
 
+  // voltage trimming
+  localparam int unsigned TrimW        = 5;
+  localparam int unsigned TrimWindowW  = 9;
+  localparam int unsigned HoldoffW     = 8;
+
   // ===========================================================================
   // Number formats
   // ===========================================================================
@@ -152,6 +157,7 @@ package pmc_pkg;
   typedef logic [DataW-1:0]         data_t;
   typedef logic [HintW-1:0]         hint_t;
   typedef logic [HintSumW-1:0]      hint_sum_t;
+  typedef logic [TrimW-1:0]         trim_t;
 
   // fraction and shift pair, value = frac / 2^16 / 2^shift
   typedef struct packed {
@@ -198,6 +204,15 @@ package pmc_pkg;
     DdtHold    = 2'd1,
     DdtRelease = 2'd2
   } ddt_state_e;
+
+  // trim decision of one cluster, named by the rail's direction
+  typedef enum logic [2:0] {
+    TrimKeep    = 3'd0,
+    TrimLower   = 3'd1,
+    TrimRaise   = 3'd2,
+    TrimBackoff = 3'd3,
+    TrimClear   = 3'd4
+  } trim_cmd_e;
 
   // ===========================================================================
   // Time base and estimate
@@ -393,6 +408,30 @@ package pmc_pkg;
     ddt_cluster_t [NumClusters-1:0]        cluster;
   } cfg_ddt_t;
 
+  // trim settings of one cluster
+  typedef struct packed {
+    logic                                  enable;
+    trim_t                                 limit;
+    mon_code_t                             lower;
+    mon_code_t                             upper;
+    logic [TrimWindowW-1:0]                window;
+    trim_t                                 backoff;
+    logic [HoldoffW-1:0]                   holdoff;
+  } vtr_cluster_t;
+
+  typedef struct packed {
+    vtr_cluster_t [NumClusters-1:0]        cluster;
+  } cfg_vtr_t;
+
+  // sequencer state of one domain for the trim loop
+  typedef struct packed {
+    logic                                  settled;
+    logic                                  backoff_ack;
+    trim_t                                 trim;
+    vid_t                                  implied;
+    logic                                  untrimmed;
+  } seq_trim_t;
+
   // ===========================================================================
   // Status toward the register block
   // ===========================================================================
@@ -487,5 +526,11 @@ package pmc_pkg;
     logic [NumClusters-1:0][ThrottleW-1:0] pre_throttle;
     logic [NumClusters-1:0][EventCountW-1:0] events;
   } ddt_status_t;
+
+  typedef struct packed {
+    logic [NumClusters-1:0][31:0]          lowered;
+    logic [NumClusters-1:0][31:0]          raised;
+    logic [NumClusters-1:0][31:0]          backoffs;
+  } vtr_status_t;
 
 endpackage

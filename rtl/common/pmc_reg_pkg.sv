@@ -303,6 +303,43 @@ package pmc_reg_pkg;
   localparam int unsigned DdtRiseMax        = 120;
 
   // ===========================================================================
+  // Voltage trimming (pmc_vtr)
+  // ===========================================================================
+
+  localparam reg_addr_t VtrCtrl         = 16'h0C00;
+  localparam reg_addr_t VtrLimit        = 16'h0C20;
+  localparam reg_addr_t VtrTarget       = 16'h0C40;
+  localparam reg_addr_t VtrWindow       = 16'h0C60;
+  localparam reg_addr_t VtrStatus       = 16'h0C80;
+  localparam reg_addr_t VtrLowered      = 16'h0CA0;
+  localparam reg_addr_t VtrRaised       = 16'h0CC0;
+  localparam reg_addr_t VtrBackoffs     = 16'h0CE0;
+  localparam reg_addr_t VtrClear        = 16'h0D00;
+
+  // trimming off, a band that never moves the trim, recommended window
+  localparam logic [31:0] VtrCtrlReset      = 32'h0000_0000;
+  localparam logic [31:0] VtrLimitReset     = 32'h0000_0000;
+  localparam logic [31:0] VtrTargetReset    = 32'h0000_FF00;
+  localparam logic [31:0] VtrWindowReset    = 32'h0402_0004;
+
+  localparam int unsigned VtrEnableBit      = 0;
+  localparam int unsigned VtrLimitLsb       = 0;
+  localparam int unsigned VtrLowerLsb       = 0;
+  localparam int unsigned VtrUpperLsb       = 8;
+  localparam int unsigned VtrWindowLsb      = 0;
+  localparam int unsigned VtrBackoffLsb     = 16;
+  localparam int unsigned VtrHoldoffLsb     = 24;
+  localparam int unsigned VtrTrimLsb        = 0;
+  localparam int unsigned VtrImpliedLsb     = 8;
+
+  // VTR_WINDOW writes outside these ranges are refused, and so is a
+  // VTR_TARGET write with LOWER above UPPER
+  localparam int unsigned VtrWindowMin      = 1;
+  localparam int unsigned VtrWindowMax      = 256;
+  localparam int unsigned VtrBackoffMin     = 1;
+  localparam int unsigned VtrBackoffMax     = 31;
+
+  // ===========================================================================
   // Tables
   // ===========================================================================
 
