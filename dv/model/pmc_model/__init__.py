@@ -199,6 +199,9 @@ def _build_map() -> list[Register]:
     ]
     for name, reset, mask in droop:
         add(f"DRP_{name}", regmap.CONSTANTS[f"PMC_DRP_{name}"], RW, True, reset, mask)
+    # present once the header defines it, so the rest of the map stays usable without it
+    if hasattr(r, "PMC_DRP_THROTTLE_STEP"):
+        add("DRP_THROTTLE_STEP", r.PMC_DRP_THROTTLE_STEP, RW, True, 1, _bits(2))
     add("DRP_STATUS", r.PMC_DRP_STATUS, RO, False, 0, _bits(15), live=True)
     for c in range(NUM_CLUSTERS):
         add(f"DRP_SKIP[{c}]", r.PMC_DRP_SKIP(c), RO, False, 0, _bits(3), live=True)

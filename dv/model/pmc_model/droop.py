@@ -17,6 +17,7 @@ CORES_PER_CLUSTER = 8
 CODE_RESET = 255
 MINIMUM_RESET = 255
 SKIP_MAX = 15
+EASED_MAX = 7
 TIMER_MASK = 0xFFFF
 
 IDLE = 0
@@ -47,6 +48,7 @@ class DroopSettings:
     emergency_throttle: int = 4
     warning_throttle: int = 2
     fallback: int = 4
+    throttle_step: int = 1
 
     def copy(self) -> "DroopSettings":
         return DroopSettings(**self.__dict__)
@@ -61,6 +63,7 @@ DROOP_FIELDS = {
     "DRP_ESCALATE": (("escalate", 0xF, 0),),
     "DRP_THROTTLE": (("emergency_throttle", 0x7, 0), ("warning_throttle", 0x7, 4)),
     "DRP_FALLBACK": (("fallback", 0xF, 0),),
+    "DRP_THROTTLE_STEP": (("throttle_step", 0x7, 0),),
 }
 
 
@@ -162,13 +165,14 @@ class MonitorModel:
 
 
 class ClusterState:
-    __slots__ = ("state", "level", "peak", "timer", "skip")
+    __slots__ = ("state", "level", "peak", "timer", "eased", "skip")
 
     def __init__(self) -> None:
         self.state = IDLE
         self.level = 0
         self.peak = 0
         self.timer = 0
+        self.eased = 0
         self.skip = 0
 
 
@@ -191,7 +195,11 @@ class ResponseModel:
         # event counts survive a reset, so a test can report them over its whole run
         if not hasattr(self, "counts"):
             self.counts = {name: 0 for name in ("entry", "escalation", "rehold", "expiry", "step", "blocked", "fallback",
-                                                "merge_skip", "load_from_pre_skip")}
+                                                "merge_skip", "load_from_pre_skip", "throttle_step",
+                                                "throttle_blocked", "warning_in_release", "idle_from_throttle",
+                                                "throttle_held")}
+        # cases of the last edge per cluster, named as the counts
+        self.events: list[set[str]] = [set() for _ in range(CLUSTERS)]
 
     def set_register(self, name: str, data: int) -> None:
         for field, mask, shift in DROOP_FIELDS[name]:
@@ -212,10 +220,12 @@ class ResponseModel:
         pre_skip_now = pre_skip_now or [0] * CLUSTERS
         left_idle = False
         throttle = [0] * CORES
+        events: list[set[str]] = []
         for c, cluster in enumerate(self.clusters):
             flag = any(emergency[MONITORS_PER_CLUSTER * c:MONITORS_PER_CLUSTER * (c + 1)])
             now = emergency_now[c]
-            state, level, peak, timer = cluster.state, cluster.level, cluster.peak, cluster.timer
+            state, level, peak, timer, eased = cluster.state, cluster.level, cluster.peak, cluster.timer, cluster.eased
+            seen: set[str] = set()
 
             # emergency and hold
             if flag:
@@ -226,6 +236,7 @@ class ResponseModel:
                     self.counts["load_from_pre_skip"] += 1
                     level = pre_skip_now[c]
                 peak = level
+                eased = 0
                 timer = settings.hold
                 if state == IDLE:
                     left_idle = True
@@ -239,15 +250,24 @@ class ResponseModel:
                 else:
                     timer -= 1
             elif state == RELEASE:
+                easing = eased < settings.emergency_throttle
                 if timer > 1:
                     timer -= 1
                 elif now:
                     self.counts["blocked"] += 1
+                    if easing and settings.throttle_step:
+                        seen.add("throttle_blocked")
                 else:
                     self.counts["step"] += 1
+                    if easing and settings.throttle_step:
+                        seen.add("throttle_step")
+                    was_zero = level == 0
                     level = max(0, level - settings.release_step)
-                    if level == 0:
-                        state, peak, timer = IDLE, 0, 0
+                    eased = min(EASED_MAX, eased + settings.throttle_step)
+                    if level == 0 and (settings.throttle_step == 0 or eased >= settings.emergency_throttle):
+                        if was_zero:
+                            seen.add("idle_from_throttle")
+                        state, peak, eased, timer = IDLE, 0, 0, 0
                     else:
                         timer = settings.dwell
 
@@ -260,16 +280,26 @@ class ResponseModel:
             if pre_skip[c] > candidate:
                 self.counts["merge_skip"] += 1
 
-            # throttle of the cluster's cores
+            # throttle of the cluster's cores, held like the skip ratio while N is set
+            droop = max(0, settings.emergency_throttle - eased) if state != IDLE else 0
             for core in range(CORES_PER_CLUSTER * c, CORES_PER_CLUSTER * (c + 1)):
-                if state != IDLE:
-                    throttle[core] = settings.emergency_throttle
-                elif warning[2 * core] or warning[2 * core + 1]:
-                    throttle[core] = settings.warning_throttle
-                throttle[core] = max(throttle[core], pre_throttle[c])
+                warned = warning[2 * core] or warning[2 * core + 1]
+                level_core = max(droop, settings.warning_throttle if warned else 0)
+                if warned and state == RELEASE and eased > 0 and settings.warning_throttle > droop:
+                    seen.add("warning_in_release")
+                merged_core = max(level_core, pre_throttle[c])
+                if now and merged_core < self.throttle[core]:
+                    seen.add("throttle_held")
+                    merged_core = self.throttle[core]
+                throttle[core] = merged_core
 
-            cluster.state, cluster.level, cluster.peak, cluster.timer, cluster.skip = state, level, peak, timer & TIMER_MASK, skip
+            for name in seen:
+                self.counts[name] += 1
+            events.append(seen)
+            cluster.state, cluster.level, cluster.peak, cluster.timer, cluster.eased, cluster.skip = \
+                state, level, peak, timer & TIMER_MASK, eased, skip
         self.throttle = throttle
+        self.events = events
         self.droop_event = left_idle
 
     # ---- outputs ------------------------------------------------------------
