@@ -265,7 +265,7 @@ class ResponseModel:
                     level = max(0, level - settings.release_step)
                     eased = min(EASED_MAX, eased + settings.throttle_step)
                     if level == 0 and (settings.throttle_step == 0 or eased >= settings.emergency_throttle):
-                        if was_zero:
+                        if was_zero and easing and settings.throttle_step:
                             seen.add("idle_from_throttle")
                         state, peak, eased, timer = IDLE, 0, 0, 0
                     else:
