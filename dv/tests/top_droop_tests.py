@@ -22,7 +22,9 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
-from pmc_model.droop import CLUSTERS, CORES, IDLE, MONITORS, MONITORS_PER_CLUSTER, RELEASE, DroopPathModel  # noqa: E402
+from env.coverage import hit  # noqa: E402
+from pmc_model.droop import (CLUSTERS, CORES, CORES_PER_CLUSTER, HOLD, IDLE, MONITORS,  # noqa: E402
+                              MONITORS_PER_CLUSTER, RELEASE, DroopPathModel)
 
 LOG = logging.getLogger("cocotb.top_droop")
 LOG.setLevel(logging.INFO)
@@ -42,8 +44,27 @@ DDT_MODE = os.environ.get("PMC_DDT_MODE", "")
 DDT_MODES = ("", "tied", "disabled")
 
 
+# model cases of the release recorded as bins of top.droop.throttle
+THROTTLE_BINS = {
+    "throttle_step":      "step",
+    "throttle_blocked":   "step_blocked",
+    "warning_in_release": "warning_in_release",
+    "idle_from_throttle": "idle_from_throttle",
+    "throttle_held":      "held",
+}
+
+
 def skip_of(vector: int, cluster: int) -> int:
     return (vector >> (4 * cluster)) & 0xF
+
+
+def throttle_of(vector: int, core: int) -> int:
+    return (vector >> (3 * core)) & 0x7
+
+
+def cluster_throttles(vector: int, cluster: int) -> list[int]:
+    first = CORES_PER_CLUSTER * cluster
+    return [throttle_of(vector, core) for core in range(first, first + CORES_PER_CLUSTER)]
 
 
 # =============================================================================
@@ -98,6 +119,10 @@ class DroopBench:
         self.reads_checked = 0
         self.expected_skip: dict[int, int] = {}
         self.observed_skip: dict[int, int] = {}
+        self.observed_throttle: dict[int, int] = {}
+        # outputs and compare of the previous cycle, for the hold under N
+        self.previous_outputs: tuple[int, int, list[bool]] | None = None
+        self.hold_checks = 0
         self.state_history: dict[int, list[int]] = {}
         # target 1
         self.open_droops: list[list] = []
@@ -227,6 +252,7 @@ class DroopBench:
         reads = self.reads.pop(u, [])
         self.checked += 1
         self.observed_skip[u] = skip
+        self.observed_throttle[u] = throttle
 
         if in_reset:
             m.reset()
@@ -238,6 +264,7 @@ class DroopBench:
             self.previous_crossing = [False] * MONITORS
             self.expected_skip[u] = 0
             self.state_history[u] = [IDLE] * CLUSTERS
+            self.previous_outputs = None
             # Before the first clock edge a flop keeps its random initial value when rst_ni
             # starts low, because the simulator sees no falling edge, so that cycle is not checked.
             if u > 0 and (skip != 0 or throttle != 0):
@@ -312,6 +339,7 @@ class DroopBench:
         for cluster in sorted(onsets):
             self.open_droops.append([u, cluster, None])
 
+        self._check_hold(u, skip, throttle)
         self.cycle_hook(u, skip, throttle, hints)
 
         # divider timeout bit as pmc_seq keeps it, then the edge
@@ -320,6 +348,9 @@ class DroopBench:
         if self.released is not None:
             self.released.step(codes, failed_now, u in self.min_clears)
         m.step(codes, failed_now, u in self.min_clears, hints, self.ddt_clears.pop(u, 0))
+        for seen in m.response.events:
+            for name in seen:
+                hit("top.droop.throttle", THROTTLE_BINS[name])
         self.min_clears.discard(u)
         self._advance_divider(u, div_req, div_ack)
         clear = self.interrupt_clears.pop(u, 0)
@@ -340,6 +371,22 @@ class DroopBench:
             if div_req >= 0 and div_req >> cluster & 1:
                 self.div_request[cluster] = (u, max(1, self.div_timeout))
             self.div_failed[cluster] = (self.div_failed[cluster] and not clear >> cluster & 1) or fire
+
+    def _check_hold(self, u: int, skip: int, throttle: int) -> None:
+        """No skip ratio or throttle of a cluster falls after a cycle with its compare set."""
+        previous = self.previous_outputs
+        self.previous_outputs = (skip, throttle, list(self.model.emergency_now))
+        if previous is None or skip < 0 or throttle < 0 or previous[0] < 0 or previous[1] < 0:
+            return
+        last_skip, last_throttle, now = previous
+        for cluster in range(CLUSTERS):
+            if not now[cluster]:
+                continue
+            self.hold_checks += 1
+            before, after = cluster_throttles(last_throttle, cluster), cluster_throttles(throttle, cluster)
+            if skip_of(skip, cluster) < skip_of(last_skip, cluster) or any(a < b for a, b in zip(after, before)):
+                self.fail(f"cycle {u}: cluster {cluster} fell after a cycle with its compare set: skip "
+                          f"{skip_of(last_skip, cluster)} to {skip_of(skip, cluster)}, throttles {before} to {after}")
 
     def reset_hook(self, u: int) -> None:
         """Extra checks of a derived bench in a reset cycle."""
@@ -371,7 +418,8 @@ class DroopBench:
     def finish(self) -> None:
         self.stop()
         counts = self.model.response.counts
-        LOG.info("checked %d cycles and %d register reads; model events %s", self.checked, self.reads_checked, counts)
+        LOG.info("checked %d cycles, %d register reads and %d cluster cycles after a compare; model events %s",
+                 self.checked, self.reads_checked, self.hold_checks, counts)
         if self.mode:
             LOG.info("predictor %s: %d cycles differ from the released model", self.mode, self.released_mismatches)
         assert self.checked > 0, "the checker saw no cycle"
@@ -417,7 +465,7 @@ async def set_thresholds(env: TopEnv, thresholds: list[tuple[int, int]]) -> None
 
 
 async def set_droop(env: TopEnv, level=8, hold=64, release=1, dwell=16, escalate=2,
-                    emergency_throttle=4, warning_throttle=2, fallback=4) -> None:
+                    emergency_throttle=4, warning_throttle=2, fallback=4, throttle_step=1) -> None:
     await write(env, "DRP_LEVEL", level)
     await write(env, "DRP_HOLD", hold)
     await write(env, "DRP_RELEASE", release)
@@ -425,6 +473,7 @@ async def set_droop(env: TopEnv, level=8, hold=64, release=1, dwell=16, escalate
     await write(env, "DRP_ESCALATE", escalate)
     await write(env, "DRP_THROTTLE", (warning_throttle << 4) | emergency_throttle)
     await write(env, "DRP_FALLBACK", fallback)
+    await write(env, "DRP_THROTTLE_STEP", throttle_step)
 
 
 async def wait_idle(env: TopEnv, bench: DroopBench, limit: int = 20_000) -> None:
@@ -528,12 +577,14 @@ async def program_storm(env: TopEnv, storm: Storm, generator: random.Random, qui
                     escalate=generator.choice((0, 1, 2, 5, 15)),
                     emergency_throttle=generator.randint(0, 7),
                     warning_throttle=generator.randint(0, 7),
-                    fallback=generator.randint(0, 15))
+                    fallback=generator.randint(0, 15),
+                    throttle_step=generator.choice((0, 1, 1, 1, 2, 3, 7)))
 
 
 async def storm_apb(env: TopEnv, storm: Storm, generator: random.Random, stop: list[bool]) -> None:
     """Configuration writes and status reads while the storm runs."""
-    droop_names = ("DRP_LEVEL", "DRP_HOLD", "DRP_RELEASE", "DRP_DWELL", "DRP_ESCALATE", "DRP_THROTTLE", "DRP_FALLBACK")
+    droop_names = ("DRP_LEVEL", "DRP_HOLD", "DRP_RELEASE", "DRP_DWELL", "DRP_ESCALATE", "DRP_THROTTLE", "DRP_FALLBACK",
+                   "DRP_THROTTLE_STEP")
     while not stop[0]:
         await env.cycles(generator.randint(1, 30))
         choice = generator.random()
@@ -548,7 +599,7 @@ async def storm_apb(env: TopEnv, storm: Storm, generator: random.Random, stop: l
             await write(env, "INT_STATUS", DROOP_BIT)
         elif choice < 0.70:
             name = generator.choice(droop_names)
-            limit = {"DRP_HOLD": 40, "DRP_DWELL": 12, "DRP_THROTTLE": 0x7F}.get(name, 15)
+            limit = {"DRP_HOLD": 40, "DRP_DWELL": 12, "DRP_THROTTLE": 0x7F, "DRP_THROTTLE_STEP": 7}.get(name, 15)
             await write(env, name, generator.randint(0, limit))
         elif choice < 0.85:
             cluster = generator.randrange(CLUSTERS)
@@ -939,5 +990,322 @@ async def droop_first_cycle_after_reset(dut):
                 bench.fail(f"cluster {cluster}: skip {skip_of(seen[3], cluster)} in cycle 3, expected the reset level 8")
         bench.schedule(await edge(env), {m: 255 for m in range(MONITORS)})
         await wait_idle(env, bench)
+    env.finish()
+    bench.finish()
+
+
+# =============================================================================
+# Throttle release
+# =============================================================================
+
+
+def step_cycle(first: int, hold: int, dwell: int, step: int) -> int:
+    """Cycle of release step number step (from 1) after a code at emergency driven in cycle first alone."""
+    # input flop in first + 1, flag in first + 2, hold from first + 3
+    return first + 3 + max(hold, 1) + step * max(dwell, 1) - 1
+
+
+def output_runs(bench: DroopBench, cluster: int, core: int, start: int, end: int) -> list[tuple[int, int]]:
+    """(skip ratio of the cluster, throttle of the core) of every run of equal outputs."""
+    runs: list[tuple[int, int]] = []
+    for cycle in range(start, end + 1):
+        pair = (skip_of(bench.observed_skip[cycle], cluster), throttle_of(bench.observed_throttle[cycle], core))
+        if not runs or runs[-1] != pair:
+            runs.append(pair)
+    return runs
+
+
+def eased_throttles(emergency_throttle: int, throttle_step: int) -> list[int]:
+    """Throttles of a release that eases by throttle_step, from the emergency throttle to 0."""
+    values = [emergency_throttle]
+    while values[-1] and throttle_step:
+        values.append(max(0, values[-1] - throttle_step))
+    return values
+
+
+async def droop_once(env: TopEnv, bench: DroopBench, monitor: int, code: int = 40) -> int:
+    """A code at emergency driven in one cycle, whose number is returned."""
+    first = await edge(env)
+    bench.schedule(first, {monitor: code})
+    bench.schedule(first + 1, {monitor: 255})
+    return first
+
+
+@cocotb.test()
+async def throttle_release_steps(dut):
+    """Whole releases with the throttle eased per step, from the reset values to a level of zero."""
+    env, bench, _ = await bring_up(dut)
+    await set_thresholds(env, [(0, 100)] * CLUSTERS)
+    cases = [
+        (0, {}),
+        (2, dict(level=5, hold=5, dwell=3, emergency_throttle=7, throttle_step=2)),
+        (3, dict(level=9, hold=1, release=2, dwell=2, emergency_throttle=7, throttle_step=3)),
+        (5, dict(level=6, hold=0, dwell=0, emergency_throttle=5, throttle_step=7)),
+        # the throttle outlasts the level, and a level of zero
+        (6, dict(level=2, hold=3, dwell=4, emergency_throttle=7, throttle_step=1)),
+        (7, dict(level=0, hold=2, dwell=5, emergency_throttle=3, throttle_step=1)),
+    ]
+    for cluster, changes in cases:
+        settings = {**dict(level=8, hold=64, release=1, dwell=16, emergency_throttle=4, throttle_step=1), **changes}
+        await set_droop(env, **settings)
+        counts = dict(bench.model.response.counts)
+        first = await droop_once(env, bench, MONITORS_PER_CLUSTER * cluster + 5)
+
+        # DRP_STATUS read while the last throttle steps run
+        due = step_cycle(first, settings["hold"], settings["dwell"], settings["emergency_throttle"] - 1)
+        await env.clock_reset.to_cycle(max(env.cycle, due))
+        await read(env, "DRP_STATUS")
+        await wait_idle(env, bench)
+
+        core = CORES_PER_CLUSTER * cluster + 3
+        runs = output_runs(bench, cluster, core, first, max(bench.observed_throttle))
+        throttles = [throttle for index, (_, throttle) in enumerate(runs) if index == 0 or throttle != runs[index - 1][1]]
+        expected = [0] + eased_throttles(settings["emergency_throttle"], settings["throttle_step"])
+        steps = bench.model.response.counts["throttle_step"] - counts["throttle_step"]
+        want_steps = -(-settings["emergency_throttle"] // settings["throttle_step"])
+        LOG.info("cluster %d, settings %s: outputs %s, %d throttle steps", cluster, changes, runs, steps)
+        if throttles != expected:
+            bench.fail(f"cluster {cluster}: throttles {throttles} through the release, expected {expected}")
+        if steps != want_steps:
+            bench.fail(f"cluster {cluster}: {steps} throttle steps in the model, expected {want_steps}")
+        if runs[-1] != (0, 0):
+            bench.fail(f"cluster {cluster}: outputs {runs[-1]} at the end of the release")
+    if bench.model.response.counts["idle_from_throttle"] < 2:
+        bench.fail(f"the throttle ended only {bench.model.response.counts['idle_from_throttle']} releases")
+    env.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def emergency_at_throttle_step(dut):
+    """A code at emergency in the cycle of a throttle step blocks it, and the flag that follows escalates."""
+    env, bench, _ = await bring_up(dut)
+    hold, dwell, level, escalate, emergency_throttle = 6, 5, 6, 3, 5
+    await set_thresholds(env, [(0, 100)] * CLUSTERS)
+    await set_droop(env, level=level, hold=hold, release=1, dwell=dwell, escalate=escalate,
+                    emergency_throttle=emergency_throttle, throttle_step=1)
+
+    for cluster, step, late in ((1, 1, 0), (2, 2, 0), (3, 3, -1), (4, 2, 1), (6, 4, 0), (7, 3, 0)):
+        monitor = MONITORS_PER_CLUSTER * cluster + 11
+        counts = dict(bench.model.response.counts)
+        first = await droop_once(env, bench, monitor, 50)
+        due = step_cycle(first, hold, dwell, step)
+        # late 0: input flop low in the step cycle, -1: flag high in it, 1: input flop low one cycle after it
+        bench.schedule(due - 1 + late, {monitor: 60})
+        bench.schedule(due + late, {monitor: 255})
+        await env.cycles(due - first + 12)
+        await bench.settle()
+
+        core = CORES_PER_CLUSTER * cluster
+        throttles = [throttle_of(bench.observed_throttle[c], core) for c in range(due - 1, due + 5)]
+        states = [bench.state_history[c][cluster] for c in range(due - 1, due + 4)]
+        before = emergency_throttle - (step - 1)
+        LOG.info("cluster %d, step %d, case %d: states %s throttles %s", cluster, step, late, states, throttles)
+        if states[1] != RELEASE or throttles[1] != before:
+            bench.fail(f"cluster {cluster}: state {states[1]} and throttle {throttles[1]} in the step cycle, "
+                       f"expected release and {before}")
+        if late in (0, -1) and min(throttles[1:]) < before:
+            bench.fail(f"cluster {cluster}: throttle fell below {before} around an emergency at the step: {throttles}")
+        if late == 1 and throttles[2] != before - 1:
+            bench.fail(f"cluster {cluster}: throttle {throttles[2]} after an unblocked step, expected {before - 1}")
+        if max(throttles) != emergency_throttle or HOLD not in states:
+            bench.fail(f"cluster {cluster}: no escalation back to the emergency throttle: {states} {throttles}")
+        blocked = bench.model.response.counts["throttle_blocked"] - counts["throttle_blocked"]
+        if blocked != (1 if late == 0 else 0):
+            bench.fail(f"cluster {cluster}: {blocked} blocked throttle steps in the model, case {late}")
+        await wait_idle(env, bench)
+    env.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def warning_during_throttle_release(dut):
+    """Warnings while the throttle steps down keep the warned cores at the warning throttle or above."""
+    env, bench, _ = await bring_up(dut)
+    await set_thresholds(env, [(150, 100)] * CLUSTERS)
+    hold, dwell = 4, 6
+    for cluster, emergency_throttle, warning_throttle in ((2, 5, 3), (4, 2, 6), (0, 7, 7)):
+        await set_droop(env, level=6, hold=hold, release=1, dwell=dwell, emergency_throttle=emergency_throttle,
+                        warning_throttle=warning_throttle, throttle_step=1)
+        base = MONITORS_PER_CLUSTER * cluster
+        first = await droop_once(env, bench, base, 50)
+
+        # core 1 warned from the hold to past the last throttle step, core 2 around every other step,
+        # core 3 for one cycle at the second step
+        start, end = first + 4, step_cycle(first, hold, dwell, emergency_throttle + 1)
+        bench.schedule(start, {base + 2: 120})
+        bench.schedule(end, {base + 2: 255})
+        for step in range(1, emergency_throttle + 2, 2):
+            due = step_cycle(first, hold, dwell, step)
+            bench.schedule(due - 3, {base + 5: 130})
+            bench.schedule(due + 1, {base + 5: 255})
+        due = step_cycle(first, hold, dwell, 2)
+        bench.schedule(due - 1, {base + 7: 140})
+        bench.schedule(due, {base + 7: 255})
+        await wait_idle(env, bench)
+
+        # the flag of monitor 2 is high from start + 2 to end + 1, so the outputs from start + 3 to end + 2
+        core = CORES_PER_CLUSTER * cluster + 1
+        seen = [throttle_of(bench.observed_throttle[c], core) for c in range(start + 3, end + 3)]
+        LOG.info("cluster %d, throttles %d and %d: warned core %s", cluster, emergency_throttle, warning_throttle, seen)
+        if min(seen) < warning_throttle:
+            bench.fail(f"cluster {cluster}: warned core {core} at {min(seen)}, below the warning throttle "
+                       f"{warning_throttle}: {seen}")
+        if warning_throttle > emergency_throttle and max(seen) != warning_throttle:
+            bench.fail(f"cluster {cluster}: warned core {core} never at the warning throttle in hold: {seen}")
+    if bench.model.response.counts["warning_in_release"] == 0:
+        bench.fail("no warning met the throttle steps")
+    env.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def write_during_release(dut):
+    """DRP_THROTTLE_STEP, DRP_DWELL and DRP_THROTTLE written at every phase of a dwell, and under the compare."""
+    env, bench, _ = await bring_up(dut)
+    await set_thresholds(env, [(0, 100)] * CLUSTERS)
+    hold, dwell = 3, 6
+    writes = [("DRP_THROTTLE_STEP", 3), ("DRP_THROTTLE_STEP", 0), ("DRP_DWELL", 2), ("DRP_DWELL", 11),
+              ("DRP_THROTTLE_STEP", 2), ("DRP_THROTTLE", 0x22)]
+    landed: dict[str, set[int]] = defaultdict(set)
+    for round_number, (name, value) in enumerate(writes * (dwell + 1)):
+        delay = round_number // len(writes)
+        cluster = round_number % CLUSTERS
+        await set_droop(env, level=5, hold=hold, dwell=dwell, emergency_throttle=6, throttle_step=1)
+        first = await droop_once(env, bench, MONITORS_PER_CLUSTER * cluster + 1)
+        # a second cluster three cycles behind, so the write meets it in another phase
+        bench.schedule(first + 3, {MONITORS_PER_CLUSTER * ((cluster + 3) % CLUSTERS) + 9: 30})
+        bench.schedule(first + 4, {MONITORS_PER_CLUSTER * ((cluster + 3) % CLUSTERS) + 9: 255})
+
+        # the write is seen from the cycle after it completes, swept over the dwell of the second step
+        due = step_cycle(first, hold, dwell, 2)
+        await env.clock_reset.to_cycle(due - dwell + delay - 2)
+        seen_from = await write(env, name, value) + 1
+        landed[name].add(seen_from - due)
+        await wait_idle(env, bench)
+    LOG.info("writes seen at these cycles from the second step: %s", {k: sorted(v) for k, v in landed.items()})
+
+    # lower settings written while a monitor stays at emergency: the throttles hold until the compare clears
+    await set_droop(env, level=5, hold=2, dwell=4, emergency_throttle=6, warning_throttle=0, throttle_step=1)
+    monitor = MONITORS_PER_CLUSTER * 5 + 14
+    first = await droop_once(env, bench, monitor)
+    due = step_cycle(first, 2, 4, 2)
+    await env.clock_reset.to_cycle(due - 5)
+    bench.schedule(await edge(env), {monitor: 20})
+    await env.cycles(3)
+    held = bench.model.response.counts["throttle_held"]
+    await write(env, "DRP_THROTTLE", 0x01)
+    await write(env, "DRP_THROTTLE_STEP", 7)
+    await env.cycles(5)
+    bench.schedule(await edge(env), {monitor: 255})
+    await wait_idle(env, bench)
+    if bench.model.response.counts["throttle_held"] == held:
+        bench.fail("the lower throttle written under the compare was never held in the model")
+    if bench.model.response.counts["throttle_step"] == 0:
+        bench.fail("no throttle step taken")
+    env.finish()
+    bench.finish()
+
+
+async def access_in_cycle_zero(env: TopEnv, name: str, write_data: int | None):
+    """An APB access set up in cycle 0 after the reset release; returns its completion."""
+    dut = env.dut
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = int(write_data is not None)
+    dut.paddr_i.value = model.BY_NAME[name].offset
+    dut.pwdata_i.value = write_data or 0
+    dut.pstrb_i.value = 0xF
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    await Timer(1, unit="ps")
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    await env.cycles(2)
+    return env.apb.history[-1]
+
+
+@cocotb.test()
+async def reset_in_mid_release(dut):
+    """Reset while the throttles step down, an access set up in cycle 0, then a release from the reset values."""
+    env, bench, _ = await bring_up(dut)
+    registers = model.RegisterModel()
+    hold, dwell = 2, 6
+    rounds = [(1, "DRP_THROTTLE_STEP", None), (2, "DRP_THROTTLE_STEP", 3), (0, "DRP_STATUS", None)]
+    for round_number, (throttle_step, name, write_data) in enumerate(rounds):
+        await set_thresholds(env, [(0, 100)] * CLUSTERS)
+        await set_droop(env, level=7, hold=hold, dwell=dwell, emergency_throttle=6, throttle_step=throttle_step)
+        first = await edge(env)
+        for cluster in range(CLUSTERS):
+            monitor = MONITORS_PER_CLUSTER * cluster + 3
+            bench.schedule(first + 2 * cluster, {monitor: 30})
+            bench.schedule(first + 2 * cluster + 1, {monitor: 255})
+        await env.clock_reset.to_cycle(step_cycle(first, hold, dwell, 2 + round_number) + 1)
+        await env.clock_reset.assert_reset()
+        await env.cycles(2 + round_number)
+        # the bus is held so that no other access, such as the predictor enables, starts first
+        async with env.apb.reserved():
+            cycle0 = await env.clock_reset.release_reset()
+            done = await access_in_cycle_zero(env, name, write_data)
+        await bench.settle()
+        eased = [cluster.eased for cluster in bench.model.response.clusters]
+
+        if done.cycle != cycle0 + 1 or done.error:
+            bench.fail(f"round {round_number}: {name} access set up in cycle 0 completed in cycle "
+                       f"{done.cycle - cycle0}, error {done.error}")
+        if write_data is None and name.startswith("DRP_THROTTLE_STEP"):
+            registers.reset()
+            expected = registers.read(done.address).data
+            if done.rdata != expected:
+                bench.fail(f"round {round_number}: {name} reads 0x{done.rdata:X} in cycle 1, expected 0x{expected:X}")
+        if write_data is not None:
+            await bench.settle()
+            value = await read(env, name)
+            if value != write_data:
+                bench.fail(f"round {round_number}: {name} written in cycle 0 reads 0x{value:X}")
+        LOG.info("round %d: reset at step %d of the release, %s in cycle %d, eased after reset %s",
+                 round_number, 2 + round_number, name, done.cycle - cycle0, eased)
+
+        # a droop after reset, at the reset threshold of zero
+        await droop_once(env, bench, MONITORS_PER_CLUSTER * (round_number + 2), 0)
+        await wait_idle(env, bench)
+    if bench.model.response.counts["throttle_step"] == 0:
+        bench.fail("no throttle step taken")
+    env.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def throttle_step_zero_old_release(dut):
+    """DRP_THROTTLE_STEP 0 keeps the emergency throttle until the last skip step, as releases 1.0 and 1.1 did."""
+    env, bench, _ = await bring_up(dut)
+    await set_thresholds(env, [(0, 100)] * CLUSTERS)
+    outputs: dict[tuple[int, int], list[tuple[int, int]]] = {}
+    cases = ((1, 8, 4), (5, 3, 7), (6, 0, 5), (4, 2, 0))
+    for throttle_step in (0, 1):
+        for cluster, level, emergency_throttle in cases:
+            await set_droop(env, level=level, hold=4, release=1, dwell=5, emergency_throttle=emergency_throttle,
+                            throttle_step=throttle_step)
+            first = await droop_once(env, bench, MONITORS_PER_CLUSTER * cluster + 8)
+            await wait_idle(env, bench)
+            runs = output_runs(bench, cluster, CORES_PER_CLUSTER * cluster + 4, first, max(bench.observed_throttle))
+            outputs[(throttle_step, cluster)] = runs
+            LOG.info("step %d, cluster %d: outputs %s", throttle_step, cluster, runs)
+            if throttle_step:
+                continue
+            # the emergency throttle in hold and at every skip level, then both to zero together
+            expected = [(0, 0)] + [(skip, emergency_throttle) for skip in range(level, 0, -1)] + [(0, 0)]
+            if level == 0:
+                expected = [(0, 0), (0, emergency_throttle), (0, 0)]
+            expected = [pair for index, pair in enumerate(expected) if index == 0 or pair != expected[index - 1]]
+            if runs != expected:
+                bench.fail(f"cluster {cluster}: outputs {runs} with DRP_THROTTLE_STEP 0, expected the old release "
+                           f"{expected}")
+    for cluster, level, emergency_throttle in cases:
+        same = outputs[(0, cluster)] == outputs[(1, cluster)]
+        if same != (emergency_throttle == 0):
+            bench.fail(f"cluster {cluster}: DRP_THROTTLE_STEP 0 and 1 give {'the same' if same else 'different'} "
+                       f"outputs with an emergency throttle of {emergency_throttle}")
     env.finish()
     bench.finish()

@@ -24,6 +24,7 @@ module pmc_didt_plant
   // figures over the cycles with measure_i high
   input  logic                                   measure_i,
   input  logic [MonCodeW-1:0]                    emergency_code_i,
+  input  logic [31:0]                            settle_cycles_i,
   output logic [NumClusters-1:0][31:0]           lowest_uv_o,
   output logic [NumClusters-1:0][MonCodeW-1:0]   lowest_code_o,
   output logic [NumClusters-1:0][31:0]           emergency_cycles_o,
@@ -33,7 +34,11 @@ module pmc_didt_plant
   output logic [NumClusters-1:0][ThrottleW-1:0]  rise_throttle_o,
   output logic [NumClusters-1:0][SkipW-1:0]      rise_skip_o,
   output logic [NumClusters-1:0]                 rise_seen_o,
-  output logic [NumClusters-1:0][31:0]           rise_cycle_o
+  output logic [NumClusters-1:0][31:0]           rise_cycle_o,
+  output logic [NumClusters-1:0][31:0]           crossings_o,
+  output logic [NumClusters-1:0][31:0]           first_crossing_o,
+  output logic [NumClusters-1:0][31:0]           late_crossings_o,
+  output logic [NumClusters-1:0][31:0]           issue_rise_o
 );
 
   `include "pmc_assert.svh"
@@ -88,6 +93,9 @@ module pmc_didt_plant
 
   logic [HintLead-1:0][NumCores-1:0][HintW-1:0] lead_q;
   logic [NumCores-1:0][HintW-1:0]       wanted_previous_q;
+  logic [NumClusters-1:0]               crossed_q;
+  logic [NumClusters-1:0]               droop_seen_q;
+  int unsigned                          issued_previous_q [NumClusters];
   logic [31:0]                          cycle_q;
   int                                   trace_file;
 
@@ -157,6 +165,13 @@ module pmc_didt_plant
       rise_skip_o        <= '0;
       rise_seen_o        <= '0;
       rise_cycle_o       <= '0;
+      crossings_o        <= '0;
+      first_crossing_o   <= '1;
+      late_crossings_o   <= '0;
+      issue_rise_o       <= '0;
+      crossed_q          <= '0;
+      droop_seen_q       <= '0;
+      for (int c = 0; c < NumClusters; c++) issued_previous_q[c] <= 0;
     end else begin
       real                           load [NumClusters];
       real                           current [NumClusters];
@@ -234,6 +249,24 @@ module pmc_didt_plant
           if (lowest < lowest_code_o[c]) lowest_code_o[c] <= lowest;
           if (crossed) emergency_cycles_o[c] <= emergency_cycles_o[c] + 1;
           any_crossed |= crossed;
+
+          // crossings counted at their first cycle, and after settle_cycles_i from the first one
+          crossed_q[c] <= crossed;
+          if (crossed && !crossed_q[c]) begin
+            crossings_o[c] <= crossings_o[c] + 1;
+            if (!droop_seen_q[c]) first_crossing_o[c] <= cycle_q;
+            if (droop_seen_q[c] && cycle_q >= first_crossing_o[c] + settle_cycles_i) begin
+              late_crossings_o[c] <= late_crossings_o[c] + 1;
+            end
+          end
+
+          // largest one-cycle rise of the issue let through, in 1/128 slot, from the first crossing on
+          issued_previous_q[c] <= wanted_sum[c] - withheld_sum[c];
+          if (droop_seen_q[c] && wanted_sum[c] - withheld_sum[c] > issued_previous_q[c] &&
+              wanted_sum[c] - withheld_sum[c] - issued_previous_q[c] > issue_rise_o[c]) begin
+            issue_rise_o[c] <= wanted_sum[c] - withheld_sum[c] - issued_previous_q[c];
+          end
+          if (crossed) droop_seen_q[c] <= 1'b1;
           wanted_o[c]   <= wanted_o[c] + wanted_sum[c];
           withheld_o[c] <= withheld_o[c] + withheld_sum[c];
 

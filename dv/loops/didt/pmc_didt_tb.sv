@@ -26,6 +26,7 @@ module pmc_didt_tb
   input  logic [15:0]                            resonance_cycles_i,
   input  logic                                   measure_i,
   input  logic [MonCodeW-1:0]                    emergency_code_i,
+  input  logic [31:0]                            settle_cycles_i,
 
   // figures
   output logic [NumClusters-1:0][31:0]           lowest_uv_o,
@@ -38,6 +39,10 @@ module pmc_didt_tb
   output logic [NumClusters-1:0][SkipW-1:0]      rise_skip_o,
   output logic [NumClusters-1:0]                 rise_seen_o,
   output logic [NumClusters-1:0][31:0]           rise_cycle_o,
+  output logic [NumClusters-1:0][31:0]           crossings_o,
+  output logic [NumClusters-1:0][31:0]           first_crossing_o,
+  output logic [NumClusters-1:0][31:0]           late_crossings_o,
+  output logic [NumClusters-1:0][31:0]           issue_rise_o,
   output logic [NumClusters-1:0][SkipW-1:0]      skip_ratio_o,
   output logic [NumCores-1:0][ThrottleW-1:0]     throttle_o
   /*verilator public_off*/
@@ -164,6 +169,7 @@ module pmc_didt_tb
     .mon_code_o         (mon_code),
     .measure_i          (measure_i),
     .emergency_code_i   (emergency_code_i),
+    .settle_cycles_i    (settle_cycles_i),
     .lowest_uv_o        (lowest_uv_o),
     .lowest_code_o      (lowest_code_o),
     .emergency_cycles_o (emergency_cycles_o),
@@ -173,7 +179,11 @@ module pmc_didt_tb
     .rise_throttle_o    (rise_throttle_o),
     .rise_skip_o        (rise_skip_o),
     .rise_seen_o        (rise_seen_o),
-    .rise_cycle_o       (rise_cycle_o)
+    .rise_cycle_o       (rise_cycle_o),
+    .crossings_o        (crossings_o),
+    .first_crossing_o   (first_crossing_o),
+    .late_crossings_o   (late_crossings_o),
+    .issue_rise_o       (issue_rise_o)
   );
 
   // the capping loop is never enabled here, so nothing may reach the regulator

@@ -139,6 +139,10 @@ class ApbPort:
             await self.host.read(address)
             return await self._next()
 
+    def reserved(self) -> Lock:
+        """The bus lock, for a caller that drives the pins itself."""
+        return self._lock
+
     def write_nowait(self, address: int, data: int, strobe: int = 0xF) -> None:
         self.host.write_nowait(address, data & 0xFFFF_FFFF, strb=strobe)
 

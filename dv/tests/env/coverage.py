@@ -39,6 +39,7 @@ POINTS = {
                                "commit", "ack_timeout", "ready_timeout", "div_timeout", "bad_ack"],
     "top.droop.event":        ["warning", "emergency", "escalation", "release_step", "release_end",
                                "fallback"],
+    "top.droop.throttle":     ["step", "step_blocked", "warning_in_release", "idle_from_throttle", "held"],
     "top.register.access":    ["read", "write", "table_wait", "lock"],
     "top.register.error":     ["unmapped_read", "unmapped_write", "read_only", "locked", "pending",
                                "strobe"],
