@@ -259,16 +259,18 @@
 #define PMC_DRP_ESCALATE          0x0910u
 #define PMC_DRP_THROTTLE          0x0914u
 #define PMC_DRP_FALLBACK          0x0918u
+#define PMC_DRP_THROTTLE_STEP     0x091Cu
 #define PMC_DRP_STATUS            0x0920u
 #define PMC_DRP_SKIP(c)           (0x0940u + 4u * (c))
 
-#define PMC_DRP_LEVEL_RESET       0x8u
-#define PMC_DRP_HOLD_RESET        0x40u
-#define PMC_DRP_RELEASE_RESET     0x1u
-#define PMC_DRP_DWELL_RESET       0x10u
-#define PMC_DRP_ESCALATE_RESET    0x2u
-#define PMC_DRP_THROTTLE_RESET    0x24u
-#define PMC_DRP_FALLBACK_RESET    0x4u
+#define PMC_DRP_LEVEL_RESET         0x8u
+#define PMC_DRP_HOLD_RESET          0x40u
+#define PMC_DRP_RELEASE_RESET       0x1u
+#define PMC_DRP_DWELL_RESET         0x10u
+#define PMC_DRP_ESCALATE_RESET      0x2u
+#define PMC_DRP_THROTTLE_RESET      0x24u
+#define PMC_DRP_FALLBACK_RESET      0x4u
+#define PMC_DRP_THROTTLE_STEP_RESET 0x1u
 
 /* ========================================================================== */
 /* Di/dt predictor                                                            */

@@ -83,7 +83,7 @@ show them taken, and a test checks the result of the arm where one is named.
    * - ``rtl/reg/pmc_reg_cfg.sv``
      - the default arm of the droop write decode
      - a droop register write is decoded only for DRP_LEVEL to
-       DRP_FALLBACK, and any other word of the group ends in PSLVERR
+       DRP_THROTTLE_STEP, and any other word of the group ends in PSLVERR
        (checked by ``corners_droop_group_holes``)
    * - ``rtl/seq/pmc_seq_store.sv``
      - the skipped table read

@@ -375,6 +375,7 @@ package pmc_pkg;
     throttle_t                             emergency_throttle;
     throttle_t                             warning_throttle;
     skip_t                                 fallback;
+    throttle_t                             throttle_step;
   } cfg_drp_t;
 
   // predictor settings of one cluster

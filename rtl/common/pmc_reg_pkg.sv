@@ -255,16 +255,18 @@ package pmc_reg_pkg;
   localparam reg_addr_t DrpEscalate     = 16'h0910;
   localparam reg_addr_t DrpThrottle     = 16'h0914;
   localparam reg_addr_t DrpFallback     = 16'h0918;
+  localparam reg_addr_t DrpThrottleStep = 16'h091C;
   localparam reg_addr_t DrpStatus       = 16'h0920;
   localparam reg_addr_t DrpSkip         = 16'h0940;
 
-  localparam logic [31:0] DrpLevelReset     = 32'h0000_0008;
-  localparam logic [31:0] DrpHoldReset      = 32'h0000_0040;
-  localparam logic [31:0] DrpReleaseReset   = 32'h0000_0001;
-  localparam logic [31:0] DrpDwellReset     = 32'h0000_0010;
-  localparam logic [31:0] DrpEscalateReset  = 32'h0000_0002;
-  localparam logic [31:0] DrpThrottleReset  = 32'h0000_0024;
-  localparam logic [31:0] DrpFallbackReset  = 32'h0000_0004;
+  localparam logic [31:0] DrpLevelReset        = 32'h0000_0008;
+  localparam logic [31:0] DrpHoldReset         = 32'h0000_0040;
+  localparam logic [31:0] DrpReleaseReset      = 32'h0000_0001;
+  localparam logic [31:0] DrpDwellReset        = 32'h0000_0010;
+  localparam logic [31:0] DrpEscalateReset     = 32'h0000_0002;
+  localparam logic [31:0] DrpThrottleReset     = 32'h0000_0024;
+  localparam logic [31:0] DrpFallbackReset     = 32'h0000_0004;
+  localparam logic [31:0] DrpThrottleStepReset = 32'h0000_0001;
 
   // ===========================================================================
   // Di/dt predictor (pmc_ddt)

@@ -53,6 +53,7 @@ module pmc_reg_cfg
   localparam local_index_t DrpEscalateWord = 6'd4;
   localparam local_index_t DrpThrottleWord = 6'd5;
   localparam local_index_t DrpFallbackWord = 6'd6;
+  localparam local_index_t DrpThrottleStepWord = 6'd7;
 
   // predictor words: register in index bits [5:3], cluster in [2:0]
   localparam int unsigned DdtWordSelectLsb = 3;
@@ -352,19 +353,21 @@ module pmc_reg_cfg
       drp_q.emergency_throttle <= ThrottleW'(DrpThrottleReset);
       drp_q.warning_throttle   <= ThrottleW'(DrpThrottleReset >> WarningThrottleLsb);
       drp_q.fallback           <= SkipW'(DrpFallbackReset);
+      drp_q.throttle_step      <= ThrottleW'(DrpThrottleStepReset);
     end else if (drp_write) begin
       unique case (write_i.index)
-        DrpLevelWord:    drp_q.emergency_level <= wdata[SkipW-1:0];
-        DrpHoldWord:     drp_q.hold <= wdata[CycleW-1:0];
-        DrpReleaseWord:  drp_q.release_step <= wdata[SkipW-1:0];
-        DrpDwellWord:    drp_q.dwell <= wdata[CycleW-1:0];
-        DrpEscalateWord: drp_q.escalate_step <= wdata[SkipW-1:0];
+        DrpLevelWord:        drp_q.emergency_level <= wdata[SkipW-1:0];
+        DrpHoldWord:         drp_q.hold <= wdata[CycleW-1:0];
+        DrpReleaseWord:      drp_q.release_step <= wdata[SkipW-1:0];
+        DrpDwellWord:        drp_q.dwell <= wdata[CycleW-1:0];
+        DrpEscalateWord:     drp_q.escalate_step <= wdata[SkipW-1:0];
         DrpThrottleWord: begin
           drp_q.emergency_throttle <= wdata[ThrottleW-1:0];
           drp_q.warning_throttle   <= wdata[WarningThrottleLsb+:ThrottleW];
         end
-        DrpFallbackWord: drp_q.fallback <= wdata[SkipW-1:0];
-        default:         ;
+        DrpFallbackWord:     drp_q.fallback <= wdata[SkipW-1:0];
+        DrpThrottleStepWord: drp_q.throttle_step <= wdata[ThrottleW-1:0];
+        default:             ;
       endcase
     end
   end
@@ -531,6 +534,7 @@ module pmc_reg_cfg
     drp_words[DrpThrottleWord][ThrottleW-1:0]                 = drp_q.emergency_throttle;
     drp_words[DrpThrottleWord][WarningThrottleLsb+:ThrottleW] = drp_q.warning_throttle;
     drp_words[DrpFallbackWord]                                = DataW'(drp_q.fallback);
+    drp_words[DrpThrottleStepWord]                            = DataW'(drp_q.throttle_step);
 
     // di/dt predictor
     for (int c = 0; c < NumClusters; c++) begin

@@ -140,9 +140,9 @@ module pmc_reg_decode
       // droop response
       8'h09: begin
         decode_o.block     = BlockDrp;
-        decode_o.mapped    = word <= 6'd6 || word == 6'd8 || (word >= 6'd16 && word <= 6'd23);
+        decode_o.mapped    = word <= 6'd7 || word == 6'd8 || (word >= 6'd16 && word <= 6'd23);
         decode_o.read_only = word >= 6'd8;
-        decode_o.lockable  = word <= 6'd6;
+        decode_o.lockable  = word <= 6'd7;
       end
 
       // di/dt predictor: settings, event counts, clear, status, levels
