@@ -36,7 +36,8 @@ module pmc_drp_cluster
 
   `include "pmc_assert.svh"
 
-  localparam skip_t SkipMax = skip_t'(15);
+  localparam skip_t     SkipMax     = skip_t'(15);
+  localparam throttle_t ThrottleMax = throttle_t'(7);
 
   // ===========================================================================
   // State
@@ -50,6 +51,8 @@ module pmc_drp_cluster
   skip_t                              peak_q;
   cycles_t                            timer_d;
   cycles_t                            timer_q;
+  throttle_t                          eased_d;
+  throttle_t                          eased_q;
   skip_t                              skip_d;
   skip_t                              skip_q;
   throttle_t    [CoresPerCluster-1:0] throttle_d;
@@ -63,10 +66,22 @@ module pmc_drp_cluster
   skip_t                              merged;
   skip_t                              own_load;
   skip_t                              loaded;
+  logic         [        ThrottleW:0] eased_sum;
+  throttle_t                          raised;
+  logic                               last_step;
+  throttle_t                          droop_throttle;
+  throttle_t    [CoresPerCluster-1:0] own_throttle;
+  throttle_t    [CoresPerCluster-1:0] merged_throttle;
 
   assign timer_expired = timer_q <= cycles_t'(1);
   assign escalated     = {1'b0, peak_q} + {1'b0, cfg_i.escalate_step};
   assign stepped       = (level_q > cfg_i.release_step) ? level_q - cfg_i.release_step : '0;
+
+  // throttle step, and the last step once the level is at zero
+  assign eased_sum     = {1'b0, eased_q} + {1'b0, cfg_i.throttle_step};
+  assign raised        = eased_sum[ThrottleW] ? ThrottleMax : eased_sum[ThrottleW-1:0];
+  assign last_step     = (stepped == '0) &&
+                         ((cfg_i.throttle_step == '0) || (raised >= cfg_i.emergency_throttle));
 
   // emergency load
   assign base          = (state_q != DroopRelease) ? level_q :
@@ -83,6 +98,7 @@ module pmc_drp_cluster
     level_d = level_q;
     peak_d  = peak_q;
     timer_d = timer_q;
+    eased_d = eased_q;
 
     if (emergency_i) begin
       // Load from the pre-skip in force, not from the merged ratio. The
@@ -90,6 +106,7 @@ module pmc_drp_cluster
       // loaded into the level.
       level_d = loaded;
       peak_d  = level_d;
+      eased_d = '0;
       timer_d = cfg_i.hold;
       state_d = DroopHold;
     end else begin
@@ -108,9 +125,11 @@ module pmc_drp_cluster
           end else if (!emergency_now_i) begin
             // step-down, blocked above while a code is at emergency
             level_d = stepped;
-            if (stepped == '0) begin
+            eased_d = raised;
+            if (last_step) begin
               state_d = DroopIdle;
               peak_d  = '0;
+              eased_d = '0;
               timer_d = '0;
             end else begin
               timer_d = cfg_i.dwell;
@@ -139,17 +158,24 @@ module pmc_drp_cluster
     // ratio in that cycle.
     skip_d = (emergency_now_i && (merged < skip_q)) ? skip_q : merged;
 
+    droop_throttle = '0;
+    if ((state_d != DroopIdle) && (cfg_i.emergency_throttle > eased_d)) begin
+      droop_throttle = cfg_i.emergency_throttle - eased_d;
+    end
+
+    // Hold each core's throttle while a code is at emergency, as the skip
+    // ratio is, so that a lower register write or a warning that ends
+    // cannot lower it in that cycle.
     for (int k = 0; k < CoresPerCluster; k++) begin
-      if (state_d != DroopIdle) begin
-        throttle_d[k] = cfg_i.emergency_throttle;
-      end else if (warning_i[k]) begin
-        throttle_d[k] = cfg_i.warning_throttle;
-      end else begin
-        throttle_d[k] = '0;
+      own_throttle[k] = droop_throttle;
+      if (warning_i[k] && (cfg_i.warning_throttle > own_throttle[k])) begin
+        own_throttle[k] = cfg_i.warning_throttle;
       end
-      if (pre_throttle_i > throttle_d[k]) begin
-        throttle_d[k] = pre_throttle_i;
-      end
+
+      merged_throttle[k] = (pre_throttle_i > own_throttle[k]) ? pre_throttle_i : own_throttle[k];
+
+      throttle_d[k] = (emergency_now_i && (merged_throttle[k] < throttle_q[k])) ? throttle_q[k] :
+                      merged_throttle[k];
     end
   end
 
@@ -159,6 +185,7 @@ module pmc_drp_cluster
       level_q    <= '0;
       peak_q     <= '0;
       timer_q    <= '0;
+      eased_q    <= '0;
       skip_q     <= '0;
       throttle_q <= '0;
     end else begin
@@ -166,6 +193,7 @@ module pmc_drp_cluster
       level_q    <= level_d;
       peak_q     <= peak_d;
       timer_q    <= timer_d;
+      eased_q    <= eased_d;
       skip_q     <= skip_d;
       throttle_q <= throttle_d;
     end
@@ -202,8 +230,21 @@ module pmc_drp_cluster
   `PMC_ASSERT(MergeCoversOwnSkip, skip_d >= candidate)
 
   for (genvar k = 0; k < CoresPerCluster; k++) begin : g_own_check
-    `PMC_ASSERT(MergeCoversOwnThrottle, throttle_d[k] >= ((state_d != DroopIdle) ?
-                cfg_i.emergency_throttle : warning_i[k] ? cfg_i.warning_throttle : '0))
+    `PMC_ASSERT(MergeCoversOwnThrottle,
+                throttle_d[k] >= droop_throttle &&
+                (!warning_i[k] || throttle_d[k] >= cfg_i.warning_throttle))
   end
+
+  // throttle release
+  for (genvar k = 0; k < CoresPerCluster; k++) begin : g_throttle_check
+    `PMC_ASSERT(ThrottleHoldsOnCompare, !emergency_now_i || throttle_d[k] >= throttle_q[k])
+    `PMC_ASSERT_SEQ(ThrottleHoldsInEmergency,
+                    emergency_now_i |=> throttle_q[k] >= $past(throttle_q[k]))
+  end
+  `PMC_ASSERT(EasedRisesOnStep,
+              eased_d <= eased_q ||
+              (state_q == DroopRelease && timer_expired && !emergency_now_i && !emergency_i))
+  `PMC_ASSERT(IdleEasedZero, (state_q != DroopIdle) || (eased_q == '0))
+  `PMC_ASSERT(HoldEasedZero, (state_q != DroopHold) || (eased_q == '0))
 
 endmodule
