@@ -188,20 +188,42 @@ module ddt_path
   skip_t     [NumClusters-1:0]                  own_skip;
   throttle_t [NumClusters-1:0][CoresPerDrp-1:0] own_throttle;
   logic      [NumClusters-1:0]                  event_register;
+  throttle_t [NumClusters-1:0]                  eased;
+  logic      [NumClusters-1:0]                  step_due;
 
+  // The droop throttle is the emergency throttle less the eased count of the
+  // next state, and a warned core keeps at least the warning throttle.
   for (genvar c = 0; c < NumClusters; c++) begin : g_probe
     droop_state_e                   own_state;
+    throttle_t                      own_eased;
     logic         [CoresPerDrp-1:0] own_warning;
+    throttle_t                      droop_throttle;
+    droop_state_e                   state;
+    cycles_t                        timer;
+    logic                           flag;
 
     assign own_skip[c]       = u_drp.g_cluster[c].u_cluster.candidate;
     assign own_state         = u_drp.g_cluster[c].u_cluster.state_d;
+    assign own_eased         = u_drp.g_cluster[c].u_cluster.eased_d;
     assign own_warning       = u_drp.g_cluster[c].u_cluster.warning_i;
     assign event_register[c] = u_ddt.g_cluster[c].u_cluster.event_q;
 
+    assign droop_throttle    = (own_state == DroopIdle) ? '0 :
+                               (cfg_i.emergency_throttle > own_eased) ?
+                               cfg_i.emergency_throttle - own_eased : '0;
+
     for (genvar k = 0; k < CoresPerDrp; k++) begin : g_core
-      assign own_throttle[c][k] = (own_state != DroopIdle) ? cfg_i.emergency_throttle :
-                                  own_warning[k] ? cfg_i.warning_throttle : '0;
+      assign own_throttle[c][k] = (own_warning[k] && cfg_i.warning_throttle > droop_throttle) ?
+                                  cfg_i.warning_throttle : droop_throttle;
     end
+
+    // staircase step of the cycle, with neither N nor E set
+    assign eased[c]          = u_drp.g_cluster[c].u_cluster.eased_q;
+    assign state             = u_drp.g_cluster[c].u_cluster.state_q;
+    assign timer             = u_drp.g_cluster[c].u_cluster.timer_q;
+    assign flag              = |emergency[c*MonitorsPerCluster+:MonitorsPerCluster];
+    assign step_due[c]       = state == DroopRelease && timer <= cycles_t'(1) &&
+                               !emergency_now[c] && !flag;
   end
 
   // ===========================================================================
@@ -210,6 +232,9 @@ module ddt_path
 
   logic      [NumClusters-1:0]                  compare_q1;
   logic      [NumClusters-1:0][    SkipW-1:0]   skip_ratio_q1;
+  logic      [   NumCores-1:0][ThrottleW-1:0]   throttle_q1;
+  throttle_t [NumClusters-1:0]                  eased_q1;
+  logic      [NumClusters-1:0]                  step_due_q1;
   logic      [NumClusters-1:0]                  in_force_q1;
   logic      [NumClusters-1:0]                  from_hints_q1;
   skip_t     [NumClusters-1:0]                  set_skip_q1;
@@ -223,6 +248,9 @@ module ddt_path
     if (!rst_ni) begin
       compare_q1      <= '0;
       skip_ratio_q1   <= '0;
+      throttle_q1     <= '0;
+      eased_q1        <= '0;
+      step_due_q1     <= '0;
       in_force_q1     <= '0;
       from_hints_q1   <= '0;
       set_skip_q1     <= '0;
@@ -234,6 +262,9 @@ module ddt_path
     end else begin
       compare_q1      <= emergency_now;
       skip_ratio_q1   <= skip_ratio;
+      throttle_q1     <= throttle;
+      eased_q1        <= eased;
+      step_due_q1     <= step_due;
       pre_skip_q1     <= pre_skip;
       pre_throttle_q1 <= pre_throttle;
       own_skip_q1     <= own_skip;
@@ -268,6 +299,9 @@ module ddt_path
         // is matched to the codes by the droop path job, whose predictor
         // levels are free.
         SkipHoldsOnCompare : assert (!compare_q1[c] || skip_ratio[c] >= skip_ratio_q1[c]);
+
+        // (d) the throttle eases only at an unblocked step of the staircase
+        EasedOnlyOnStep : assert (eased[c] <= eased_q1[c] || step_due_q1[c]);
       end
     end
 
@@ -280,6 +314,8 @@ module ddt_path
           assert (!from_hints_q1[c] || throttle[c*CoresPerDrp+k] >= set_throttle_q1[c]);
           PreThrottleInForce : assert (throttle[c*CoresPerDrp+k] >= pre_throttle_q1[c]);
           OwnThrottleInForce : assert (throttle[c*CoresPerDrp+k] >= own_throttle_q1[c][k]);
+          ThrottleHoldsOnCompare :
+          assert (!compare_q1[c] || throttle[c*CoresPerDrp+k] >= throttle_q1[c*CoresPerDrp+k]);
         end
       end
     end

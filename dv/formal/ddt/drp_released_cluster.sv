@@ -1,5 +1,5 @@
 // =============================================================================
-// drp_released_cluster.sv : droop state machine of release 1.0
+// drp_released_cluster.sv : droop state machine without the predictor
 // =============================================================================
 
 module drp_released_cluster
@@ -33,7 +33,8 @@ module drp_released_cluster
 
   `include "pmc_assert.svh"
 
-  localparam skip_t SkipMax = skip_t'(15);
+  localparam skip_t     SkipMax  = skip_t'(15);
+  localparam throttle_t EasedMax = throttle_t'(7);
 
   // ===========================================================================
   // State
@@ -47,6 +48,8 @@ module drp_released_cluster
   skip_t                              peak_q;
   cycles_t                            timer_d;
   cycles_t                            timer_q;
+  throttle_t                          eased_d;
+  throttle_t                          eased_q;
   skip_t                              skip_d;
   skip_t                              skip_q;
   throttle_t    [CoresPerCluster-1:0] throttle_d;
@@ -57,6 +60,8 @@ module drp_released_cluster
   skip_t                              base;
   skip_t                              stepped;
   skip_t                              candidate;
+  throttle_t                          droop;
+  throttle_t                          core;
 
   assign timer_expired = timer_q <= cycles_t'(1);
   assign escalated     = {1'b0, peak_q} + {1'b0, cfg_i.escalate_step};
@@ -71,6 +76,7 @@ module drp_released_cluster
     level_d = level_q;
     peak_d  = peak_q;
     timer_d = timer_q;
+    eased_d = eased_q;
     base    = level_q;
 
     if (emergency_i) begin
@@ -79,6 +85,7 @@ module drp_released_cluster
       end
       level_d = (base > cfg_i.emergency_level) ? base : cfg_i.emergency_level;
       peak_d  = level_d;
+      eased_d = '0;
       timer_d = cfg_i.hold;
       state_d = DroopHold;
     end else begin
@@ -95,11 +102,15 @@ module drp_released_cluster
           if (!timer_expired) begin
             timer_d = timer_q - cycles_t'(1);
           end else if (!emergency_now_i) begin
-            // step-down, blocked above while a code is at emergency
+            // both steps, blocked above while a code is at emergency
             level_d = stepped;
-            if (stepped == '0) begin
+            eased_d = (eased_q > EasedMax - cfg_i.throttle_step) ? EasedMax :
+                      eased_q + cfg_i.throttle_step;
+            if (level_d == '0 && (cfg_i.throttle_step == '0 ||
+                                  eased_d >= cfg_i.emergency_throttle)) begin
               state_d = DroopIdle;
               peak_d  = '0;
+              eased_d = '0;
               timer_d = '0;
             end else begin
               timer_d = cfg_i.dwell;
@@ -126,13 +137,19 @@ module drp_released_cluster
     // ratio in that cycle.
     skip_d = (emergency_now_i && (candidate < skip_q)) ? skip_q : candidate;
 
+    droop = '0;
+    if (state_d != DroopIdle && cfg_i.emergency_throttle >= eased_d) begin
+      droop = cfg_i.emergency_throttle - eased_d;
+    end
+
     for (int k = 0; k < CoresPerCluster; k++) begin
-      if (state_d != DroopIdle) begin
-        throttle_d[k] = cfg_i.emergency_throttle;
-      end else if (warning_i[k]) begin
-        throttle_d[k] = cfg_i.warning_throttle;
-      end else begin
-        throttle_d[k] = '0;
+      core = droop;
+      if (warning_i[k] && cfg_i.warning_throttle > core) begin
+        core = cfg_i.warning_throttle;
+      end
+      throttle_d[k] = core;
+      if (emergency_now_i && core < throttle_q[k]) begin
+        throttle_d[k] = throttle_q[k];
       end
     end
   end
@@ -143,6 +160,7 @@ module drp_released_cluster
       level_q    <= '0;
       peak_q     <= '0;
       timer_q    <= '0;
+      eased_q    <= '0;
       skip_q     <= '0;
       throttle_q <= '0;
     end else begin
@@ -150,6 +168,7 @@ module drp_released_cluster
       level_q    <= level_d;
       peak_q     <= peak_d;
       timer_q    <= timer_d;
+      eased_q    <= eased_d;
       skip_q     <= skip_d;
       throttle_q <= throttle_d;
     end

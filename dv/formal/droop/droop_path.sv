@@ -149,23 +149,51 @@ module droop_path
   // History
   // ===========================================================================
 
-  logic  [NumClusters-1:0]            crossing_q1;
-  logic  [NumClusters-1:0]            crossing_q2;
-  logic  [NumClusters-1:0][SkipW-1:0] skip_q1;
-  skip_t                              level_q1;
+  throttle_t [NumClusters-1:0]                eased;
+  logic      [NumClusters-1:0]                step_due;
+  logic      [NumClusters-1:0]                crossing_q1;
+  logic      [NumClusters-1:0]                crossing_q2;
+  logic      [NumClusters-1:0][    SkipW-1:0] skip_q1;
+  logic      [   NumCores-1:0][ThrottleW-1:0] throttle_q1;
+  throttle_t [NumClusters-1:0]                eased_q1;
+  logic      [NumClusters-1:0]                step_due_q1;
+  skip_t                                      level_q1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crossing_q1 <= '0;
       crossing_q2 <= '0;
       skip_q1     <= '0;
+      throttle_q1 <= '0;
+      eased_q1    <= '0;
+      step_due_q1 <= '0;
       level_q1    <= '0;
     end else begin
       crossing_q1 <= crossing;
       crossing_q2 <= crossing_q1;
       skip_q1     <= skip_ratio;
+      throttle_q1 <= throttle;
+      eased_q1    <= eased;
+      step_due_q1 <= step_due;
       level_q1    <= cfg_i.emergency_level;
     end
+  end
+
+  // ===========================================================================
+  // Eased count and staircase step of the droop state machine
+  // ===========================================================================
+
+  // The flag E of cycle t is the crossing of cycle t-1, so a step is due
+  // only with neither the crossing nor its registered copy set.
+  for (genvar c = 0; c < NumClusters; c++) begin : g_probe
+    droop_state_e state;
+    cycles_t      timer;
+
+    assign eased[c]    = u_drp.g_cluster[c].u_cluster.eased_q;
+    assign state       = u_drp.g_cluster[c].u_cluster.state_q;
+    assign timer       = u_drp.g_cluster[c].u_cluster.timer_q;
+    assign step_due[c] = state == DroopRelease && timer <= cycles_t'(1) && !crossing[c] &&
+                         !crossing_q1[c];
   end
 
   // ===========================================================================
@@ -177,6 +205,17 @@ module droop_path
       if (rst_ni) begin
         PathTwoEdges : assert (!crossing_q2[c] || (skip_ratio[c] >= level_q1));
         SkipNeverFalls : assert (!crossing_q1[c] || (skip_ratio[c] >= skip_q1[c]));
+        EasedOnlyOnStep : assert (eased[c] <= eased_q1[c] || step_due_q1[c]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumCores; k++) begin : g_core
+    localparam int unsigned Cluster = k * MonitorsPerCore / MonitorsPerCluster;
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        ThrottleNeverFalls : assert (!crossing_q1[Cluster] || (throttle[k] >= throttle_q1[k]));
       end
     end
   end

@@ -58,23 +58,51 @@ module droop_response
   // History
   // ===========================================================================
 
-  logic  [NumClusters-1:0]            now_q1;
-  logic  [NumClusters-1:0]            now_q2;
-  logic  [NumClusters-1:0][SkipW-1:0] skip_q1;
-  skip_t                              level_q1;
+  throttle_t [NumClusters-1:0]                eased;
+  logic      [NumClusters-1:0]                step_due;
+  logic      [NumClusters-1:0]                now_q1;
+  logic      [NumClusters-1:0]                now_q2;
+  logic      [NumClusters-1:0][    SkipW-1:0] skip_q1;
+  logic      [   NumCores-1:0][ThrottleW-1:0] throttle_q1;
+  throttle_t [NumClusters-1:0]                eased_q1;
+  logic      [NumClusters-1:0]                step_due_q1;
+  skip_t                                      level_q1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q1   <= '0;
-      now_q2   <= '0;
-      skip_q1  <= '0;
-      level_q1 <= '0;
+      now_q1      <= '0;
+      now_q2      <= '0;
+      skip_q1     <= '0;
+      throttle_q1 <= '0;
+      eased_q1    <= '0;
+      step_due_q1 <= '0;
+      level_q1    <= '0;
     end else begin
-      now_q1   <= emergency_now_i;
-      now_q2   <= now_q1;
-      skip_q1  <= skip_ratio;
-      level_q1 <= cfg_i.emergency_level;
+      now_q1      <= emergency_now_i;
+      now_q2      <= now_q1;
+      skip_q1     <= skip_ratio;
+      throttle_q1 <= throttle;
+      eased_q1    <= eased;
+      step_due_q1 <= step_due;
+      level_q1    <= cfg_i.emergency_level;
     end
+  end
+
+  // ===========================================================================
+  // Eased count and staircase step of the droop state machine
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_probe
+    droop_state_e state;
+    cycles_t      timer;
+    logic         flag;
+
+    assign eased[c]    = u_drp.g_cluster[c].u_cluster.eased_q;
+    assign state       = u_drp.g_cluster[c].u_cluster.state_q;
+    assign timer       = u_drp.g_cluster[c].u_cluster.timer_q;
+    assign flag        = |emergency_i[c*MonitorsPerCluster+:MonitorsPerCluster];
+    assign step_due[c] = state == DroopRelease && timer <= cycles_t'(1) && !emergency_now_i[c] &&
+                         !flag;
   end
 
   // ===========================================================================
@@ -95,6 +123,17 @@ module droop_response
       if (rst_ni) begin
         path_two_edges : assert (!now_q2[c] || (skip_ratio[c] >= level_q1));
         skip_never_falls : assert (!now_q1[c] || (skip_ratio[c] >= skip_q1[c]));
+        eased_only_on_step : assert (eased[c] <= eased_q1[c] || step_due_q1[c]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumCores; k++) begin : g_core
+    localparam int unsigned Cluster = k / CoresPerCluster;
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        throttle_never_falls : assert (!now_q1[Cluster] || (throttle[k] >= throttle_q1[k]));
       end
     end
   end
