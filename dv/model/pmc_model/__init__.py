@@ -189,19 +189,17 @@ def _build_map() -> list[Register]:
 
     # droop response
     droop = [
-        ("LEVEL",    8,    _bits(3)),
-        ("HOLD",     64,   _bits(15)),
-        ("RELEASE",  1,    _bits(3)),
-        ("DWELL",    16,   _bits(15)),
-        ("ESCALATE", 2,    _bits(3)),
-        ("THROTTLE", 0x24, _bits(2) | _bits(6, 4)),
-        ("FALLBACK", 4,    _bits(3)),
+        ("LEVEL",         8,    _bits(3)),
+        ("HOLD",          64,   _bits(15)),
+        ("RELEASE",       1,    _bits(3)),
+        ("DWELL",         16,   _bits(15)),
+        ("ESCALATE",      2,    _bits(3)),
+        ("THROTTLE",      0x24, _bits(2) | _bits(6, 4)),
+        ("FALLBACK",      4,    _bits(3)),
+        ("THROTTLE_STEP", 1,    _bits(2)),
     ]
     for name, reset, mask in droop:
         add(f"DRP_{name}", regmap.CONSTANTS[f"PMC_DRP_{name}"], RW, True, reset, mask)
-    # present once the header defines it, so the rest of the map stays usable without it
-    if hasattr(r, "PMC_DRP_THROTTLE_STEP"):
-        add("DRP_THROTTLE_STEP", r.PMC_DRP_THROTTLE_STEP, RW, True, 1, _bits(2))
     add("DRP_STATUS", r.PMC_DRP_STATUS, RO, False, 0, _bits(15), live=True)
     for c in range(NUM_CLUSTERS):
         add(f"DRP_SKIP[{c}]", r.PMC_DRP_SKIP(c), RO, False, 0, _bits(3), live=True)
