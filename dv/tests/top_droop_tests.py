@@ -1031,6 +1031,12 @@ async def droop_once(env: TopEnv, bench: DroopBench, monitor: int, code: int = 4
     return first
 
 
+async def wait_release(env: TopEnv, bench: DroopBench, first: int) -> None:
+    """Wait until the checker has passed the droop of cycle first and every cluster is idle again."""
+    await env.clock_reset.to_cycle(first + LAG + 4)
+    await wait_idle(env, bench)
+
+
 @cocotb.test()
 async def throttle_release_steps(dut):
     """Whole releases with the throttle eased per step, from the reset values to a level of zero."""
@@ -1055,7 +1061,7 @@ async def throttle_release_steps(dut):
         due = step_cycle(first, settings["hold"], settings["dwell"], settings["emergency_throttle"] - 1)
         await env.clock_reset.to_cycle(max(env.cycle, due))
         await read(env, "DRP_STATUS")
-        await wait_idle(env, bench)
+        await wait_release(env, bench, first)
 
         core = CORES_PER_CLUSTER * cluster + 3
         runs = output_runs(bench, cluster, core, first, max(bench.observed_throttle))
@@ -1113,7 +1119,7 @@ async def emergency_at_throttle_step(dut):
         blocked = bench.model.response.counts["throttle_blocked"] - counts["throttle_blocked"]
         if blocked != (1 if late == 0 else 0):
             bench.fail(f"cluster {cluster}: {blocked} blocked throttle steps in the model, case {late}")
-        await wait_idle(env, bench)
+        await wait_release(env, bench, first)
     env.finish()
     bench.finish()
 
@@ -1142,7 +1148,7 @@ async def warning_during_throttle_release(dut):
         due = step_cycle(first, hold, dwell, 2)
         bench.schedule(due - 1, {base + 7: 140})
         bench.schedule(due, {base + 7: 255})
-        await wait_idle(env, bench)
+        await wait_release(env, bench, end)
 
         # the flag of monitor 2 is high from start + 2 to end + 1, so the outputs from start + 3 to end + 2
         core = CORES_PER_CLUSTER * cluster + 1
@@ -1182,7 +1188,7 @@ async def write_during_release(dut):
         await env.clock_reset.to_cycle(due - dwell + delay - 2)
         seen_from = await write(env, name, value) + 1
         landed[name].add(seen_from - due)
-        await wait_idle(env, bench)
+        await wait_release(env, bench, first)
     LOG.info("writes seen at these cycles from the second step: %s", {k: sorted(v) for k, v in landed.items()})
 
     # lower settings written while a monitor stays at emergency: the throttles hold until the compare clears
@@ -1220,8 +1226,12 @@ async def access_in_cycle_zero(env: TopEnv, name: str, write_data: int | None):
     dut.penable_i.value = 1
     await RisingEdge(dut.clk_i)
     await Timer(1, unit="ps")
+    # the host drives no PWRITE of its own for a read, so every pin goes back to idle
     dut.psel_i.value = 0
     dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    dut.pwdata_i.value = 0
+    dut.pstrb_i.value = 0
     await env.cycles(2)
     return env.apb.history[-1]
 
@@ -1242,6 +1252,12 @@ async def reset_in_mid_release(dut):
             bench.schedule(first + 2 * cluster, {monitor: 30})
             bench.schedule(first + 2 * cluster + 1, {monitor: 255})
         await env.clock_reset.to_cycle(step_cycle(first, hold, dwell, 2 + round_number) + 1)
+        await bench.settle()
+        eased = [cluster.eased for cluster in bench.model.response.clusters]
+        states = [cluster.state for cluster in bench.model.response.clusters]
+        if not any(state == RELEASE and (0 < count < 6 or not throttle_step) for state, count in zip(states, eased)):
+            bench.fail(f"round {round_number}: no cluster in mid-release before the reset: states {states}, "
+                       f"eased {eased}")
         await env.clock_reset.assert_reset()
         await env.cycles(2 + round_number)
         # the bus is held so that no other access, such as the predictor enables, starts first
@@ -1249,7 +1265,6 @@ async def reset_in_mid_release(dut):
             cycle0 = await env.clock_reset.release_reset()
             done = await access_in_cycle_zero(env, name, write_data)
         await bench.settle()
-        eased = [cluster.eased for cluster in bench.model.response.clusters]
 
         if done.cycle != cycle0 + 1 or done.error:
             bench.fail(f"round {round_number}: {name} access set up in cycle 0 completed in cycle "
@@ -1264,12 +1279,12 @@ async def reset_in_mid_release(dut):
             value = await read(env, name)
             if value != write_data:
                 bench.fail(f"round {round_number}: {name} written in cycle 0 reads 0x{value:X}")
-        LOG.info("round %d: reset at step %d of the release, %s in cycle %d, eased after reset %s",
-                 round_number, 2 + round_number, name, done.cycle - cycle0, eased)
+        LOG.info("round %d: reset with states %s and eased counts %s, %s completed in cycle %d",
+                 round_number, states, eased, name, done.cycle - cycle0)
 
         # a droop after reset, at the reset threshold of zero
-        await droop_once(env, bench, MONITORS_PER_CLUSTER * (round_number + 2), 0)
-        await wait_idle(env, bench)
+        first = await droop_once(env, bench, MONITORS_PER_CLUSTER * (round_number + 2), 0)
+        await wait_release(env, bench, first)
     if bench.model.response.counts["throttle_step"] == 0:
         bench.fail("no throttle step taken")
     env.finish()
@@ -1288,7 +1303,7 @@ async def throttle_step_zero_old_release(dut):
             await set_droop(env, level=level, hold=4, release=1, dwell=5, emergency_throttle=emergency_throttle,
                             throttle_step=throttle_step)
             first = await droop_once(env, bench, MONITORS_PER_CLUSTER * cluster + 8)
-            await wait_idle(env, bench)
+            await wait_release(env, bench, first)
             runs = output_runs(bench, cluster, CORES_PER_CLUSTER * cluster + 4, first, max(bench.observed_throttle))
             outputs[(throttle_step, cluster)] = runs
             LOG.info("step %d, cluster %d: outputs %s", throttle_step, cluster, runs)
