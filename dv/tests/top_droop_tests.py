@@ -646,7 +646,8 @@ async def droop_storm(dut):
     assert len(bench.latencies) > 100, f"only {len(bench.latencies)} droops measured"
     assert worst <= TARGET_LATENCY, f"target 1 missed: worst droop latency {worst} cycles"
     counts = bench.model.response.counts
-    for name in ("escalation", "step", "expiry", "rehold"):
+    for name in ("escalation", "step", "expiry", "rehold", "throttle_step", "warning_in_release", "idle_from_throttle",
+                 "throttle_held"):
         assert counts[name] > 0, f"storm never exercised {name}: {counts}"
 
 
