@@ -522,7 +522,7 @@ async def corners_ack_with_higher_request(dut):
 
 
 DROOP_SETTINGS = ("DRP_LEVEL", "DRP_HOLD", "DRP_RELEASE", "DRP_DWELL", "DRP_ESCALATE", "DRP_THROTTLE",
-                  "DRP_FALLBACK")
+                  "DRP_FALLBACK", "DRP_THROTTLE_STEP")
 
 
 @cocotb.test()
@@ -534,7 +534,7 @@ async def corners_droop_group_holes(dut):
     await bench.env.start()
     generator = random.Random(5)
     mapped = {getattr(R, f"PMC_{name}") for name in DROOP_SETTINGS}
-    for name, value in zip(DROOP_SETTINGS, (3, 0x20, 2, 0x30, 1, 0x15, 6)):
+    for name, value in zip(DROOP_SETTINGS, (3, 0x20, 2, 0x30, 1, 0x15, 6, 5)):
         await bench.write(getattr(R, f"PMC_{name}"), value)
 
     holes = 0
