@@ -33,6 +33,19 @@ HINT_LEAD        = 4
 SETTLE_CYCLES    = 300
 WINDOW_CYCLES    = 1024
 
+# ---- Limit cycle of the droop response -----------------------------------------------
+# All eight clusters at full issue with prediction off, held long enough to see
+# whether the release lets the rail cross emergency again. Crossings are
+# counted from LIMIT_SETTLE cycles after the first one. A crossing every few
+# hundred cycles is a limit cycle, and the bound allows at most one crossing
+# per cluster in 10,000 cycles.
+
+LIMIT_WINDOW       = 12_500
+LIMIT_SETTLE       = 2_000
+LIMIT_PER_10K      = 1.0
+LIMIT_SHORT_WINDOW = 6_000
+LIMIT_SHORT_SETTLE = 1_000
+
 # ---- Predictor registers ------------------------------------------------------------
 
 
@@ -88,6 +101,8 @@ class Case:
     warning_code: int = WARNING_CODE
     settle: int = SETTLE_CYCLES
     window: int = WINDOW_CYCLES
+    throttle_step: int | None = None
+    limit_settle: int = LIMIT_SETTLE
 
     def as_dict(self) -> dict:
         return asdict(self)
@@ -106,6 +121,14 @@ def pair(name: str, label: str, clusters: list[int], predictor: Predictor | None
 
 def scenarios() -> list[Case]:
     return pair("one", "one cluster", ONE) + pair("all", "all eight clusters", ALL)
+
+
+def limit_cycle(window: int = LIMIT_WINDOW, settle: int = LIMIT_SETTLE) -> list[Case]:
+    """All eight clusters held at full issue, prediction off, with the old release and at the reset value."""
+    return [Case("limit_step0", "all eight clusters held at full issue, prediction off, DRP_THROTTLE_STEP 0", ALL,
+                 window=window, throttle_step=0, limit_settle=settle),
+            Case("limit_reset", "all eight clusters held at full issue, prediction off, DRP_THROTTLE_STEP at reset",
+                 ALL, window=window, limit_settle=settle)]
 
 
 def sweeps() -> list[Case]:
@@ -157,7 +180,51 @@ def figures(case: Case, raw: dict) -> dict:
     record["line"] = (f"didt: {case.label}: deepest droop {record['droop_mv']:.1f} mV (code {record['code']}), "
                       f"{record['emergency_cycles']} cycles at or below emergency, "
                       f"{record['withheld']:.0f} slots withheld (make didt)")
+    record.update(crossing_figures(case, raw))
     return record
+
+
+def crossing_figures(case: Case, raw: dict) -> dict:
+    """Emergency crossings per 10,000 cycles and the largest one-cycle rise of the issue.
+
+    A crossing is a cycle in which a cluster's lowest code reaches the
+    emergency code after a cycle above it. The rates are per cluster, the
+    worst of the stepped clusters, counted after a cluster's first crossing
+    and from limit_settle cycles after it. The rise is in issue slots.
+    """
+    after, late = [], []
+    for c in case.clusters:
+        first = raw["first_crossing"][c]
+        if raw["crossings"][c] == 0:
+            continue
+        after.append((raw["crossings"][c] - 1) * 10_000 / max(1, case.window - first - 1))
+        span = case.window - first - case.limit_settle
+        late.append(raw["late_crossings"][c] * 10_000 / span if span > 0 else None)
+    record = {
+        "crossings": sum(raw["crossings"][c] for c in case.clusters),
+        "after_per_10k": max(after) if after else 0.0,
+        "late_per_10k": max((value for value in late if value is not None), default=None) if late else 0.0,
+        "issue_rise": max(raw["issue_rise"][c] for c in case.clusters) / 128.0,
+    }
+    late_text = "n/a" if record["late_per_10k"] is None else f"{record['late_per_10k']:.1f}"
+    record["crossing_line"] = (f"didt: {case.label}: {record['after_per_10k']:.1f} emergency crossings per 10,000 "
+                               f"cycles after the first droop, {late_text} from {case.limit_settle} cycles after it, "
+                               f"largest one-cycle rise {record['issue_rise']:.2f} issue slots per cluster "
+                               f"(make didt)")
+    return record
+
+
+def limit_verdict(old: dict, new: dict, bound: float = LIMIT_PER_10K) -> str | None:
+    """None when the bench sees the old release cycle and the reset release settle, else why not."""
+    if old["late_per_10k"] is None or new["late_per_10k"] is None:
+        return "the run is too short to count crossings after settling"
+    if old["late_per_10k"] <= bound:
+        return (f"the old release stays within {bound} crossings per 10,000 cycles "
+                f"({old['late_per_10k']:.1f}), so the bench does not see its limit cycle")
+    if new["late_per_10k"] > bound:
+        return (f"the release at reset keeps a limit cycle: {new['late_per_10k']:.1f} crossings per 10,000 cycles "
+                f"after settling, bound {bound} (old release {old['late_per_10k']:.1f})")
+    return None
 
 
 def compare(off: dict, on: dict) -> str | None:

@@ -25,7 +25,8 @@ RESULTS = Path(os.environ.get("DIDT_RESULTS", "didt_results.json"))
 PERIOD_PS = 2500
 
 SETTINGS = ("PMC_DDT_DETECT", "PMC_DDT_RESPONSE", "PMC_DDT_TIMING")
-DROOP_RESETS = ("DRP_LEVEL", "DRP_HOLD", "DRP_RELEASE", "DRP_DWELL", "DRP_ESCALATE", "DRP_THROTTLE", "DRP_FALLBACK")
+DROOP_RESETS = ("DRP_LEVEL", "DRP_HOLD", "DRP_RELEASE", "DRP_DWELL", "DRP_ESCALATE", "DRP_THROTTLE", "DRP_FALLBACK",
+                "DRP_THROTTLE_STEP")
 
 
 def pack(values, bits: int) -> int:
@@ -85,6 +86,7 @@ class Bench:
         dut.hint_i.value = self.hints(case, stepped=False)
         dut.resonance_cycles_i.value = case.resonance
         dut.emergency_code_i.value = case.emergency_code
+        dut.settle_cycles_i.value = case.limit_settle
         await Timer(10 * PERIOD_PS, unit="ps")
         dut.plant_rst_ni.value = 1
         await Timer(10 * PERIOD_PS, unit="ps")
@@ -100,6 +102,10 @@ class Bench:
             value = await self.read(getattr(regmap, f"PMC_{name}"))
             reset = getattr(regmap, f"PMC_{name}_RESET")
             assert value == reset, f"{name} reads 0x{value:X}, header reset 0x{reset:X}"
+        if case.throttle_step is not None:
+            await self.write(regmap.PMC_DRP_THROTTLE_STEP, case.throttle_step)
+            value = await self.read(regmap.PMC_DRP_THROTTLE_STEP)
+            assert value == case.throttle_step, f"DRP_THROTTLE_STEP reads 0x{value:X}, written {case.throttle_step}"
 
         if case.predictor is not None:
             predictor = dc.Predictor(**case.predictor)
@@ -149,6 +155,10 @@ class Bench:
             "rise_skip": unpack(int(dut.rise_skip_o.value), 4, clusters),
             "rise_seen": unpack(int(dut.rise_seen_o.value), 1, clusters),
             "rise_cycle": unpack(int(dut.rise_cycle_o.value), 32, clusters),
+            "crossings": unpack(int(dut.crossings_o.value), 32, clusters),
+            "first_crossing": unpack(int(dut.first_crossing_o.value), 32, clusters),
+            "late_crossings": unpack(int(dut.late_crossings_o.value), 32, clusters),
+            "issue_rise": unpack(int(dut.issue_rise_o.value), 32, clusters),
         }
 
         # the monitor unit saw the same lowest code as the plant drove
@@ -202,6 +212,7 @@ async def didt_run(dut):
         if outcome["raw"] is not None:
             outcome["figures"] = dc.figures(case, outcome["raw"])
             dut._log.info(outcome["figures"]["line"])
+            dut._log.info(outcome["figures"]["crossing_line"])
         for check in outcome["checks"]:
             dut._log.error("%s: %s", case.name, check)
         data[case.name] = outcome
