@@ -65,7 +65,8 @@ spread of ((5 m) mod 7) - 3 codes, rounded and clamped to 0 to 255, driven on
 ``mon_code_i`` in the cycle after the voltage is reached. The offsets stay at
 zero. The thresholds below are written to every CPM_THRESHOLD. The droop
 response and predictor registers keep the reset values of the register
-header, and the test checks them.
+header, and the test checks them. The only exception is the limit cycle run
+with the old release, which writes DRP_THROTTLE_STEP to 0.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +103,13 @@ follow, over the stepped clusters.
      - cycles in which any monitor is at or below the emergency code
    * - Slots withheld
      - wanted issue less the issue let through, summed over cycles and cores
+   * - Crossings per 10,000 cycles
+     - cycles in which the lowest code of a cluster reaches the emergency code
+       after a cycle above it, counted after the first such cycle of the
+       cluster, for the worst stepped cluster
+   * - Largest one-cycle rise
+     - largest increase of the issue let through by one cluster from one
+       cycle to the next, in slots, from the first crossing of that cluster
 
 Every run also checks the following against the specification:
 
@@ -112,12 +120,42 @@ Every run also checks the following against the specification:
 * The lowest code in CPM_CLUSTER_MIN equals the lowest code the plant drove.
 * Skip ratios and throttles are zero at the idle point before the step.
 
-``make test`` runs the one cluster step with prediction off and on
-(``test_didt_short.py``). ``make didt`` runs both steps and the sweeps of the
-hint step (0 to 3, 4, 8 and 12) and of the resonance (10 and 40 cycles). A
-step fails unless prediction lowers the deepest droop, and a sweep point
-fails if prediction deepens it. `build/venv/bin/python
-dv/loops/didt/didt_tune.py` prints the predictor settings table of section 6.
+``make test`` runs the one cluster step with prediction off and on and a
+short limit cycle check (``test_didt_short.py``). ``make didt`` runs both
+steps, the sweeps of the hint step (0 to 3, 4, 8 and 12) and of the
+resonance (10 and 40 cycles), and the full limit cycle check. A step fails
+unless prediction lowers the deepest droop, and a sweep point fails if
+prediction deepens it. `build/venv/bin/python dv/loops/didt/didt_tune.py`
+prints the predictor settings table of section 7.
+
+Limit cycle
+-----------
+
+All eight clusters are stepped to full issue with prediction off and held
+there, once with DRP_THROTTLE_STEP at 0 (the release of versions 1.0 and
+1.1) and once at its reset value of 1. The runs and the bound are given
+below. Crossings after settling are counted from the given number of cycles
+after the first crossing of each cluster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Window after the step
+     - Settling
+     - Bound after settling
+   * - ``make didt``
+     - 12,500 cycles
+     - 2,000 cycles
+     - 1 crossing per 10,000 cycles per cluster
+   * - ``make test``
+     - 6,000 cycles
+     - 1,000 cycles
+     - 1 crossing per 10,000 cycles per cluster
+
+The check fails if the run at the reset value exceeds the bound. It also
+fails if the run with DRP_THROTTLE_STEP at 0 stays within it, because the
+bench would then not see the known limit cycle of the old release.
 
 Figures
 -------
@@ -137,37 +175,37 @@ reset values of the predictor.
    * - One cluster
      - 20
      - 86.5 mV, 71
-     - 4, 15,975
+     - 4, 11,700
      - 47.8 mV, 109
      - 0, 3,300
    * - All eight
      - 20
      - 86.8 mV, 70
-     - 14, 635,254
+     - 4, 93,600
      - 52.9 mV, 104
      - 0, 26,400
    * - One cluster
      - 10
      - 86.4 mV, 71
-     - 3, 15,832
+     - 3, 11,610
      - 47.8 mV, 109
      - 0, 3,300
    * - All eight
      - 10
      - 86.5 mV, 70
-     - 8, 642,480
+     - 3, 92,880
      - 54.2 mV, 103
      - 0, 26,400
    * - One cluster
      - 40
      - 81.0 mV, 76
-     - 6, 16,215
+     - 6, 11,906
      - 48.0 mV, 109
      - 0, 3,300
    * - All eight
      - 40
      - 81.6 mV, 75
-     - 7, 255,720
+     - 6, 95,246
      - 53.8 mV, 103
      - 0, 26,400
 
@@ -189,15 +227,42 @@ The hint step sweep of one cluster is given below.
      - 50.4 mV, 0, 0
      - 29.8 mV, 0, 1,760
    * - 0 to 12
-     - 71.0 mV, 3, 12,648
+     - 71.0 mV, 3, 9,312
      - 40.1 mV, 0, 2,640
 
 A step to 3 slots per core sums to 24, below LEVEL, so no event is raised.
-With all eight clusters stepped and prediction off, the droop response does
-not settle. It leaves the emergency throttle in force down the whole skip
-staircase and drops it together with the last skip step, so the issue jumps
-from 56 to 120 slots per cluster in one cycle. On top of the package droop
-that jump crosses the emergency threshold again, about every 200 cycles.
+
+The limit cycle runs of ``make didt`` are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DRP_THROTTLE_STEP
+     - Crossings per 10,000 cycles after the first droop
+     - After settling
+     - Largest one-cycle rise (slots)
+     - Cycles at or below emergency, slots withheld
+   * - 0
+     - 49.6
+     - 50.5
+     - 63.75
+     - 128, 7,825,162
+   * - 1 (reset)
+     - 0.0
+     - 0.0
+     - 17.81
+     - 4, 93,600
+
+With DRP_THROTTLE_STEP at 0 the droop response does not settle. It leaves
+the emergency throttle in force down the whole skip staircase and drops it
+together with the last skip step, so the issue jumps from 56.25 to 120 slots
+per cluster in one cycle. On top of the package droop that jump crosses the
+emergency threshold again, about every 200 cycles. At the reset value the
+throttle eases over the first four steps, the largest jump is from 72.19 to
+90 slots (the last throttle step, from throttle 1 and skip 5 to throttle 0
+and skip 4), and no cluster crosses emergency after the first droop. The
+short run of ``make test`` gives 50.1 and 0.0 crossings per 10,000 cycles
+after settling.
 
 Predictor settings
 ------------------
@@ -225,8 +290,8 @@ below emergency, slots withheld).
      - 47.8, 0, 3,300
      - 52.9, 0, 26,400
    * - THROTTLE 2
-     - 67.1, 2, 16,035
-     - 68.8, 12, 635,734
+     - 67.1, 2, 11,760
+     - 67.4, 2, 94,080
    * - THROTTLE 6
      - 39.8, 0, 5,670
      - 53.1, 0, 45,360
@@ -250,7 +315,7 @@ below emergency, slots withheld).
      - 51.6, 0, 72,480
    * - DWELL 2
      - 58.5, 0, 2,441
-     - 68.5, 10, 635,134
+     - 68.5, 2, 111,739
    * - DWELL 4
      - 47.8, 0, 2,700
      - 54.2, 0, 21,600
