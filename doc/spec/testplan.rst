@@ -171,9 +171,12 @@ The telemetry, thermal and limiter points are listed below.
 The sequencer and droop points are listed below. A voltage or frequency
 change is judged against the last request of the same rail or divider since
 reset, so the first request after reset is not counted. The droop monitor
-decodes the state of a cluster from its throttles, because a cluster in hold
-or release gives all eight cores the emergency throttle. The fallback bin
-therefore assumes a nonzero emergency throttle (DRP_THROTTLE bits [2:0]).
+decodes a droop from equal nonzero throttles on the eight cores of a
+cluster, which a cluster in hold gives unless a warning raises some cores
+above the emergency throttle. The throttle steps of the release lower that
+throttle to zero before the last skip step, so these bins see the release by
+its skip ratio alone. The fallback bin therefore assumes a nonzero emergency
+throttle (DRP_THROTTLE bits [2:0]) and a cluster that is idle or in hold.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +287,82 @@ reports as ``allocation_held_pl1: N regulator requests per tick over M
 ticks``. Ticks from an alert drop until the budget regains its level before
 the drop are left out, and no goal entry may fall during them. No ordinary
 budget decrease may leave a domain at its floor entry.
+
+Droop release
+-------------
+
+The release of the droop response, with its throttle steps, is checked at
+the top level by the tests of ``top_droop_tests.py`` listed below. Every
+test compares ``skip_ratio_o`` and ``throttle_o`` in every cycle with the
+reference model, and every droop test also checks in every cycle that no
+skip ratio or throttle of a cluster falls in the cycle after its same-cycle
+compare was set. ``test_droop_model.py`` checks the model itself against
+the release sequences of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - throttle_release_steps
+     - one droop per setting, from the reset values to DRP_THROTTLE_STEP 2,
+       3 and 7, a throttle that outlasts the level and a LEVEL of 0, with a
+       DRP_STATUS read during the last throttle steps. The throttles must
+       step from the emergency throttle to 0 by DRP_THROTTLE_STEP
+   * - emergency_at_throttle_step
+     - a code at emergency in the input flop in the cycle of throttle steps
+       1 to 4, a flag in that cycle, and a code one cycle after it. The
+       throttle never falls around the blocked step, and the escalation
+       restores the emergency throttle
+   * - warning_during_throttle_release
+     - warnings on three cores over the hold and the throttle steps, with a
+       warning throttle below, above and equal to the emergency throttle.
+       A warned core never falls below the warning throttle
+   * - write_during_release
+     - DRP_THROTTLE_STEP, DRP_DWELL and DRP_THROTTLE written at every cycle
+       from five cycles before the second step to one cycle after it, then
+       lower settings written while a monitor stays at emergency
+   * - reset_in_mid_release
+     - reset while the throttles of every cluster step down, with
+       DRP_THROTTLE_STEP at 0, 1 and 2, then an access set up in cycle 0 (a
+       read of the reset value, a write, a DRP_STATUS read) and a droop
+   * - throttle_step_zero_old_release
+     - DRP_THROTTLE_STEP 0 against the old release, the emergency throttle at
+       every skip level and both to 0 together, and the same droops at 1,
+       which must differ unless the emergency throttle is 0
+
+``droop_storm`` writes DRP_THROTTLE_STEP among the other settings, and its
+model must see a throttle step, a warning in release, a release ended by the
+throttle and a throttle held under the compare. The release points are
+sampled by the test bench from the reference model at the edge of the case
+and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.droop.throttle
+     - step
+     - a release step is taken while the droop throttle is above 0 and
+       DRP_THROTTLE_STEP is not 0
+   * -
+     - step_blocked
+     - such a step is due in a cycle with the same-cycle compare set
+   * -
+     - warning_in_release
+     - a warned core of a cluster in release after its first throttle step
+       gets the warning throttle above the droop throttle
+   * -
+     - idle_from_throttle
+     - the step that ends a release finds the level already at 0 and the
+       droop throttle above 0
+   * -
+     - held
+     - a throttle is held in a cycle with the same-cycle compare set
 
 Di/dt predictor
 ---------------
