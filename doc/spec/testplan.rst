@@ -176,7 +176,8 @@ cluster, which a cluster in hold gives unless a warning raises some cores
 above the emergency throttle. The throttle steps of the release lower that
 throttle to zero before the last skip step, so these bins see the release by
 its skip ratio alone. The fallback bin therefore assumes a nonzero emergency
-throttle (DRP_THROTTLE bits [2:0]) and a cluster that is idle or in hold.
+throttle (DRP_THROTTLE bits [2:0]), and it also counts a skip ratio that
+rises in release after the throttle has reached zero.
 
 .. list-table::
    :header-rows: 1
