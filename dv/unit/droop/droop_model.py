@@ -14,6 +14,7 @@ CORES_PER_CLUSTER = 8
 CODE_MAX = 255
 SKIP_MAX = 15
 STEP_MAX = 15
+EASED_MAX = 7
 DELAY_DEPTH = 8
 COUNT_MAX = (1 << 32) - 1
 
@@ -41,6 +42,7 @@ class DrpConfig:
     emergency_throttle: int = 4
     warning_throttle: int = 2
     fallback: int = 4
+    throttle_step: int = 1
 
 
 @dataclass
@@ -81,6 +83,7 @@ class Cluster:
     peak: int = 0
     timer: int = 0
     skip: int = 0
+    eased: int = 0
 
 
 @dataclass
@@ -248,13 +251,13 @@ class DroopModel:
                                      self.predictors[c].pre_skip, predictors[c].pre_skip)
             leave_idle |= old.state == IDLE and new.state != IDLE
             clusters.append(new)
+            droop = max(0, cfg.emergency_throttle - new.eased) if new.state != IDLE else 0
             for j in range(CORES_PER_CLUSTER):
                 k = c * CORES_PER_CLUSTER + j
-                if new.state != IDLE:
-                    throttle[k] = cfg.emergency_throttle
-                elif self.warning_flag[2 * k] or self.warning_flag[2 * k + 1]:
-                    throttle[k] = cfg.warning_throttle
-                throttle[k] = max(throttle[k], predictors[c].pre_throttle)
+                warned = self.warning_flag[2 * k] or self.warning_flag[2 * k + 1]
+                own = max(droop, cfg.warning_throttle if warned else 0)
+                merged = max(own, predictors[c].pre_throttle)
+                throttle[k] = self.throttle[k] if (now[c] and merged < self.throttle[k]) else merged
 
         # register update
         self.code = list(inp.codes)
@@ -279,12 +282,13 @@ class DroopModel:
     def _cluster_step(old: Cluster, flag: bool, now: int, failed: int, cfg: DrpConfig,
                       in_force: int, pre_skip: int) -> Cluster:
         """in_force is the pre-skip PS of this cycle and pre_skip the next one, PS'."""
-        new = Cluster(old.state, old.level, old.peak, old.timer, old.skip)
+        new = Cluster(old.state, old.level, old.peak, old.timer, old.skip, old.eased)
         expired = old.timer <= 1
         if flag:
             base = min(SKIP_MAX, old.peak + cfg.escalate_step) if old.state == RELEASE else old.level
             new.level = max(base, cfg.emergency_level, in_force)
             new.peak = new.level
+            new.eased = 0
             new.timer = cfg.hold
             new.state = HOLD
         elif old.state == HOLD:
@@ -298,9 +302,11 @@ class DroopModel:
                 new.timer = old.timer - 1
             elif not now:
                 new.level = max(0, old.level - cfg.release_step)
-                if new.level == 0:
+                new.eased = min(EASED_MAX, old.eased + cfg.throttle_step)
+                if new.level == 0 and (cfg.throttle_step == 0 or new.eased >= cfg.emergency_throttle):
                     new.state = IDLE
                     new.peak = 0
+                    new.eased = 0
                     new.timer = 0
                 else:
                     new.timer = cfg.dwell

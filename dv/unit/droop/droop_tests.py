@@ -78,6 +78,7 @@ class Bench:
         self.checks = 0
         # target 1 bookkeeping
         self.pending: list[tuple[int, int, int]] = []
+        self.crossed: list[tuple[int, int]] = []
         self.latencies: list[int] = []
 
     # ---- Clock and reset ----------------------------------------------------------
@@ -91,6 +92,7 @@ class Bench:
         self.dut.rst_ni.value = 0
         self.in_reset = True
         self.pending.clear()
+        self.crossed.clear()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk_i)
             self.expect_reset_outputs()
@@ -143,6 +145,7 @@ class Bench:
         dut.emergency_throttle_i.value = self.drp.emergency_throttle
         dut.warning_throttle_i.value = self.drp.warning_throttle
         dut.fallback_i.value = self.drp.fallback
+        dut.throttle_step_i.value = self.drp.throttle_step
         dut.table_valid_i.value = self.table["valid"]
         dut.table_write_i.value = self.table["write"]
         dut.table_address_i.value = self.table["address"]
@@ -165,6 +168,7 @@ class Bench:
         for _ in range(cycles):
             self.drive()
             snapshot = self.inputs()
+            self.start_latency(snapshot.drp.emergency_level)
             await RisingEdge(self.dut.clk_i)
             await FallingEdge(self.dut.clk_i)
             self.model.step(snapshot)
@@ -216,12 +220,23 @@ class Bench:
 
     # ---- Target 1 ---------------------------------------------------------------------------
 
+    def start_latency(self, level: int) -> None:
+        """Give the crossings of the last cycle the level presented in this one."""
+        skip = unpack(int(self.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)
+        for start, cluster in self.crossed:
+            if skip[cluster] >= level:
+                self.latencies.append(0)
+            else:
+                self.pending.append((start, cluster, level))
+        self.crossed = []
+
     def track_latency(self, skip: list[int], now: list[int]) -> None:
         """Cycles from a crossing at the input flop to the skip ratio at its output flop.
 
         The crossing comes from the model's own compare, and the skip ratio is
         read from the design.  The level to reach is the one presented in the
-        next cycle, which the storms keep constant.
+        next cycle, which differs from that of the crossing's cycle where a
+        storm segment writes new settings.
         """
         still = []
         for start, cluster, level in self.pending:
@@ -237,11 +252,7 @@ class Bench:
         self.pending = still
         for cluster in range(NUM_CLUSTERS):
             if now[cluster]:
-                level = self.drp.emergency_level
-                if skip[cluster] >= level:
-                    self.latencies.append(0)
-                else:
-                    self.pending.append((self.cycle, cluster, level))
+                self.crossed.append((self.cycle, cluster))
 
     # ---- Helpers --------------------------------------------------------------------------
 
@@ -403,14 +414,18 @@ async def emergency_on_dwell_expiry(dut):
         state = bench.model.clusters[cluster]
         assert state.state == RELEASE and state.timer <= 1, "not at the dwell expiry"
         assert (int(bench.dut.emergency_now_o.value) >> cluster) & 1, "code not at emergency"
+        throttles_before = cluster_throttles(bench, cluster)
         for _ in range(2):
             await bench.tick()
             skip = unpack(int(bench.dut.skip_ratio_o.value), 4, NUM_CLUSTERS)[cluster]
             assert skip >= before, f"skip fell from {before} to {skip} during an emergency"
             assert (int(bench.dut.busy_o.value) >> cluster) & 1, "cluster went idle during an emergency"
-            throttle = unpack(int(bench.dut.throttle_o.value), 3, NUM_CORES)[cluster * CORES_PER_CLUSTER]
-            assert throttle == bench.drp.emergency_throttle
+            throttles = cluster_throttles(bench, cluster)
+            assert all(a >= b for a, b in zip(throttles, throttles_before)), (
+                f"throttles fell from {throttles_before} to {throttles} during an emergency"
+            )
         assert skip == expected_peak + 3, f"escalation from the peak gave {skip}"
+        assert throttles == [bench.drp.emergency_throttle] * CORES_PER_CLUSTER, "escalation kept an eased throttle"
 
     bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster] - 3)
     await bench.tick()
@@ -533,6 +548,7 @@ def random_config(rng: random.Random) -> DrpConfig:
         emergency_throttle=rng.randrange(8),
         warning_throttle=rng.randrange(8),
         fallback=rng.randrange(16),
+        throttle_step=rng.choice([0, 1, 1, 2, 3, 7]),
     )
 
 
@@ -608,7 +624,7 @@ async def droop_storms(dut):
             # reset in the middle of traffic, with droops in flight
             await bench.reset(3)
 
-    crossings = len(bench.latencies) + len(bench.pending)
+    crossings = len(bench.latencies) + len(bench.pending) + len(bench.crossed)
     fresh = [lat for lat in bench.latencies if lat > 0]
     worst = max(bench.latencies, default=-1)
     dut._log.info(
@@ -912,3 +928,307 @@ async def predictor_storms(dut):
             await bench.reset(3)
     dut._log.info("predictor: %d events in force answered on the outputs one edge later", bench.predictor_answers)
     assert bench.predictor_answers > 500, "too few predictor events to check the merge"
+
+
+# ---- Throttle release ------------------------------------------------------------------
+
+
+async def pulse_droop(bench: Bench, monitor: int) -> None:
+    """One cycle of a code at emergency on a monitor."""
+    cluster = monitor // MONITORS_PER_CLUSTER
+    bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster])
+    await bench.tick()
+    bench.quiet()
+
+
+async def wait_for(bench: Bench, condition, limit: int, what: str) -> None:
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.tick()
+    raise AssertionError(f"cycle {bench.cycle}: {what} not reached within {limit} cycles")
+
+
+def cluster_busy(bench: Bench, cluster: int) -> int:
+    return (int(bench.dut.busy_o.value) >> cluster) & 1
+
+
+async def release_trajectory(bench: Bench, cluster: int, limit: int = 2000) -> list[tuple[int, int, int, int]]:
+    """Cycle, skip ratio, throttle and busy of a cluster at every change until it is idle.
+
+    Every core of the cluster must carry the same throttle, so no monitor of
+    the cluster may be at the warning level.
+    """
+    changes: list[tuple[int, int, int, int]] = []
+    last = None
+    for _ in range(limit):
+        await bench.tick()
+        throttles = cluster_throttles(bench, cluster)
+        assert len(set(throttles)) == 1, f"cycle {bench.cycle}: unequal throttles {throttles}"
+        sample = (cluster_skip(bench, cluster), throttles[0], cluster_busy(bench, cluster))
+        if not changes and not sample[2]:
+            continue
+        if sample != last:
+            changes.append((bench.cycle, *sample))
+            last = sample
+        if not sample[2]:
+            return changes
+    raise AssertionError(f"cluster {cluster} still busy after {limit} cycles")
+
+
+def check_staircase(changes, expected: list[tuple[int, int]], hold: int, dwell: int) -> None:
+    """Skip and throttle pairs of a release, one step every DWELL cycles after the hold."""
+    pairs = [(skip, throttle) for _, skip, throttle, _ in changes]
+    assert pairs == expected, f"staircase {pairs}, expected {expected}"
+    assert [busy for *_, busy in changes] == [1] * (len(expected) - 1) + [0], f"busy {changes}"
+    gaps = [b[0] - a[0] for a, b in zip(changes, changes[1:])]
+    want = [max(hold, 1) + max(dwell, 1)] + [max(dwell, 1)] * (len(expected) - 2)
+    assert gaps == want, f"steps {gaps} cycles apart, expected {want}"
+
+
+@cocotb.test()
+async def throttle_release_steps(dut):
+    """The throttle eases by TSTEP at every step of the staircase, saturating, until both reach zero."""
+    bench = await setup(dut, 13)
+    cluster = 3
+    monitor = cluster * MONITORS_PER_CLUSTER + 9
+
+    # reset settings: the throttle eases 4 to 0 while the skip ratio falls 8 to 4
+    bench.drp = DrpConfig()
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(8, 4), (7, 3), (6, 2), (5, 1), (4, 0), (3, 0), (2, 0), (1, 0), (0, 0)],
+                    bench.drp.hold, bench.drp.dwell)
+
+    # the level reaches zero first and the cluster stays in release for the throttle
+    bench.drp = DrpConfig(emergency_level=2, hold=6, dwell=5, emergency_throttle=6, throttle_step=1)
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(2, 6), (1, 5), (0, 4), (0, 3), (0, 2), (0, 1), (0, 0)], 6, 5)
+
+    # the eased count saturates at 7
+    bench.drp = DrpConfig(emergency_level=3, hold=3, dwell=4, emergency_throttle=7, throttle_step=5)
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(3, 7), (2, 2), (1, 0), (0, 0)], 3, 4)
+
+    bench.drp = DrpConfig(emergency_level=2, release_step=2, hold=1, dwell=1, emergency_throttle=7,
+                          throttle_step=7)
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(2, 7), (0, 0)], 1, 1)
+
+    # a STEP of 0 keeps the level while the throttle eases, until the next droop
+    bench.drp = DrpConfig(emergency_level=5, release_step=0, hold=2, dwell=3, emergency_throttle=3)
+    await pulse_droop(bench, monitor)
+    await bench.tick(2 + 2 + 4 * 3 + 4)
+    assert cluster_busy(bench, cluster), "a STEP of 0 left release"
+    assert cluster_skip(bench, cluster) == 5
+    assert cluster_throttles(bench, cluster) == [0] * CORES_PER_CLUSTER
+    bench.drp.release_step = 1
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == IDLE, 100, "idle")
+
+
+@cocotb.test()
+async def emergency_on_throttle_step(dut):
+    """A code at emergency on the cycle of a throttle step blocks it, and the escalation restores the throttle."""
+    bench = await setup(dut, 14)
+    bench.drp = DrpConfig(emergency_level=6, hold=5, release_step=1, dwell=4, escalate_step=2,
+                          emergency_throttle=5, throttle_step=2)
+    cluster = 6
+    monitor = cluster * MONITORS_PER_CLUSTER + 2
+    await pulse_droop(bench, monitor)
+
+    # after the first step the throttle is 3; present the code one cycle
+    # ahead so that it is at emergency in the cycle the next dwell expires
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == RELEASE
+                   and bench.model.clusters[cluster].eased == 2 and bench.model.clusters[cluster].timer == 2,
+                   200, "second dwell")
+    assert cluster_throttles(bench, cluster) == [3] * CORES_PER_CLUSTER
+    assert cluster_skip(bench, cluster) == 5
+    await pulse_droop(bench, monitor)
+    model = bench.model.clusters[cluster]
+    assert model.state == RELEASE and model.timer <= 1 and bench.model.emergency_now()[cluster]
+
+    # the blocked step leaves skip and throttle as they were
+    await bench.tick()
+    assert cluster_skip(bench, cluster) == 5, "the skip step was taken during an emergency"
+    assert cluster_throttles(bench, cluster) == [3] * CORES_PER_CLUSTER, "the throttle step was taken"
+    assert bench.model.clusters[cluster].eased == 2
+
+    # then the flag escalates from the peak of 6 and loads the eased count with zero
+    await bench.tick()
+    assert cluster_skip(bench, cluster) == 8
+    assert cluster_throttles(bench, cluster) == [5] * CORES_PER_CLUSTER
+
+    # a lower emergency throttle and a TSTEP written while the code stays at
+    # emergency lower nothing until the compare clears
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == RELEASE
+                   and bench.model.clusters[cluster].eased == 2, 200, "first step after escalation")
+    assert cluster_throttles(bench, cluster) == [3] * CORES_PER_CLUSTER
+    bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster])
+    await bench.tick()
+    bench.drp.emergency_throttle = 1
+    bench.drp.throttle_step = 7
+    for _ in range(6):
+        await bench.tick()
+        assert cluster_throttles(bench, cluster) == [3] * CORES_PER_CLUSTER, (
+            f"cycle {bench.cycle}: throttle fell while the code was at emergency"
+        )
+    bench.quiet()
+    await bench.tick(3)
+    assert cluster_throttles(bench, cluster) == [1] * CORES_PER_CLUSTER, "held throttle not released"
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == IDLE, 300, "idle")
+    assert cluster_throttles(bench, cluster) == [0] * CORES_PER_CLUSTER
+
+
+@cocotb.test()
+async def warning_during_throttle_steps(dut):
+    """A warned core keeps at least the warning throttle through hold and release, and while the compare is set."""
+    bench = await setup(dut, 15)
+    bench.drp = DrpConfig(emergency_level=4, hold=6, release_step=1, dwell=5, emergency_throttle=6,
+                          warning_throttle=3, throttle_step=1)
+    cluster = 2
+    base = cluster * CORES_PER_CLUSTER
+    monitor = cluster * MONITORS_PER_CLUSTER + 1
+    warned = cluster * MONITORS_PER_CLUSTER + 10  # core 5 of the cluster
+    at_warning = (bench.emergency[cluster] + bench.warning[cluster]) // 2
+
+    await pulse_droop(bench, monitor)
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == RELEASE, 100, "release")
+    bench.codes[warned] = bench.code_at(warned, at_warning)
+    seen = set()
+    for _ in range(200):
+        flagged = bench.model.warning_flag[warned]
+        await bench.tick()
+        throttles = cluster_throttles(bench, cluster)
+        eased = bench.model.clusters[cluster].eased
+        droop = max(0, 6 - eased) if cluster_busy(bench, cluster) else 0
+        if flagged and bench.model.clusters[cluster].state == RELEASE:
+            assert throttles[5] == max(droop, 3), f"warned core at {throttles[5]} with eased {eased}"
+            assert throttles[:5] + throttles[6:] == [droop] * 7, f"unwarned cores {throttles}"
+            seen.add(throttles[5])
+        if not cluster_busy(bench, cluster):
+            break
+    assert seen == {6, 5, 4, 3}, f"warned throttles seen {sorted(seen)}"
+    assert cluster_throttles(bench, cluster)[5] == 3, "idle warned core lost the warning throttle"
+    bench.quiet()
+    await bench.tick(3)
+    assert cluster_throttles(bench, cluster) == [0] * CORES_PER_CLUSTER
+
+    # a warning throttle above the emergency throttle applies in hold
+    bench.drp.emergency_throttle = 2
+    bench.drp.warning_throttle = 5
+    bench.codes[warned] = bench.code_at(warned, at_warning)
+    await bench.tick()
+    await pulse_droop(bench, monitor)
+    bench.codes[warned] = bench.code_at(warned, at_warning)
+    await bench.tick(2)
+    assert bench.model.clusters[cluster].state == HOLD
+    # core 0 is warned too, by the code at emergency
+    throttles = cluster_throttles(bench, cluster)
+    assert throttles == [5, 2, 2, 2, 2, 5, 2, 2], f"hold throttles {throttles}"
+
+    # the warning ends in a cycle with the compare set: the core is held at 5
+    # until the compare clears, then falls to the droop throttle
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == RELEASE, 100, "release")
+    bench.codes[warned] = 255
+    bench.codes[monitor] = bench.code_at(monitor, bench.emergency[cluster])
+    await bench.tick()
+    for _ in range(4):
+        await bench.tick()
+        assert not bench.model.warning_flag[warned]
+        assert cluster_throttles(bench, cluster)[5] == 5, "warned core fell while the compare was set"
+    bench.quiet()
+    await bench.tick(3)
+    assert cluster_throttles(bench, cluster) == [2] * CORES_PER_CLUSTER
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == IDLE, 200, "idle")
+
+
+@cocotb.test()
+async def writes_during_release(dut):
+    """TSTEP, DWELL and the emergency throttle written in the middle of a release."""
+    bench = await setup(dut, 16)
+    cluster = 5
+    monitor = cluster * MONITORS_PER_CLUSTER + 12
+
+    # TSTEP from 1 to 3 after the first step: 7, 6, then 3 and 0
+    bench.drp = DrpConfig(emergency_level=8, hold=4, dwell=6, emergency_throttle=7, throttle_step=1)
+    await pulse_droop(bench, monitor)
+    await wait_for(bench, lambda: bench.model.clusters[cluster].eased == 1, 100, "first step")
+    assert cluster_throttles(bench, cluster) == [6] * CORES_PER_CLUSTER
+    bench.drp.throttle_step = 3
+    changes = await release_trajectory(bench, cluster)
+    pairs = [(skip, throttle) for _, skip, throttle, _ in changes]
+    assert pairs == [(7, 6), (6, 3), (5, 0), (4, 0), (3, 0), (2, 0), (1, 0), (0, 0)], f"staircase {pairs}"
+
+    # TSTEP to 0 after two steps: the throttle stays at 5 until the last skip step
+    bench.drp = DrpConfig(emergency_level=4, hold=4, dwell=6, emergency_throttle=7, throttle_step=1)
+    await pulse_droop(bench, monitor)
+    await wait_for(bench, lambda: bench.model.clusters[cluster].eased == 2, 100, "second step")
+    bench.drp.throttle_step = 0
+    changes = await release_trajectory(bench, cluster)
+    pairs = [(skip, throttle) for _, skip, throttle, _ in changes]
+    assert pairs == [(2, 5), (1, 5), (0, 0)], f"staircase {pairs}"
+
+    # DWELL from 6 to 3 in the middle of a dwell: the running count is kept
+    # and the new DWELL applies from the next reload
+    bench.drp = DrpConfig(emergency_level=3, hold=4, dwell=6, emergency_throttle=3, throttle_step=1)
+    await pulse_droop(bench, monitor)
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == RELEASE
+                   and bench.model.clusters[cluster].timer == 4, 100, "dwell count 4")
+    bench.drp.dwell = 3
+    start = bench.cycle
+    changes = await release_trajectory(bench, cluster)
+    cycles = [cycle - start for cycle, *_ in changes]
+    pairs = [(skip, throttle) for _, skip, throttle, _ in changes]
+    assert pairs == [(3, 3), (2, 2), (1, 1), (0, 0)], f"staircase {pairs}"
+    assert cycles == [1, 4, 7, 10], f"steps at {cycles} cycles after the write"
+
+    # a lower emergency throttle without an emergency lowers the throttle at
+    # once and ends the release earlier
+    bench.drp = DrpConfig(emergency_level=1, hold=3, dwell=4, emergency_throttle=6, throttle_step=1)
+    await pulse_droop(bench, monitor)
+    await wait_for(bench, lambda: bench.model.clusters[cluster].eased == 2, 100, "second step")
+    assert cluster_throttles(bench, cluster) == [4] * CORES_PER_CLUSTER
+    bench.drp.emergency_throttle = 3
+    await bench.tick()
+    assert cluster_throttles(bench, cluster) == [1] * CORES_PER_CLUSTER
+    changes = await release_trajectory(bench, cluster)
+    pairs = [(skip, throttle) for _, skip, throttle, _ in changes]
+    assert pairs == [(0, 1), (0, 0)], f"staircase {pairs}"
+
+
+@cocotb.test()
+async def throttle_step_zero(dut):
+    """TSTEP 0 keeps the emergency throttle through the staircase and drops it with the last skip step."""
+    bench = await setup(dut, 17)
+    bench.drp = DrpConfig(emergency_level=5, hold=6, release_step=1, dwell=4, emergency_throttle=4,
+                          warning_throttle=2, throttle_step=0)
+    cluster = 1
+    monitor = cluster * MONITORS_PER_CLUSTER + 4
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(5, 4), (4, 4), (3, 4), (2, 4), (1, 4), (0, 0)], 6, 4)
+
+    # the same with a larger emergency throttle and a STEP that ends in one step
+    bench.drp.emergency_throttle = 7
+    bench.drp.release_step = 15
+    await pulse_droop(bench, monitor)
+    changes = await release_trajectory(bench, cluster)
+    check_staircase(changes, [(5, 7), (0, 0)], 6, 4)
+
+    # a warned core keeps the emergency throttle while it is the larger
+    warned = cluster * MONITORS_PER_CLUSTER + 15  # core 7 of the cluster
+    at_warning = (bench.emergency[cluster] + bench.warning[cluster]) // 2
+    bench.drp.release_step = 1
+    bench.codes[warned] = bench.code_at(warned, at_warning)
+    await bench.tick()
+    await pulse_droop(bench, monitor)
+    bench.codes[warned] = bench.code_at(warned, at_warning)
+    await bench.tick(3)
+    assert cluster_throttles(bench, cluster) == [7] * CORES_PER_CLUSTER
+    await wait_for(bench, lambda: bench.model.clusters[cluster].state == IDLE, 200, "idle")
+    assert cluster_throttles(bench, cluster)[7] == 2 and cluster_throttles(bench, cluster)[:7] == [0] * 7
+    bench.quiet()
+    await bench.tick(3)

@@ -20,6 +20,7 @@ module pmc_droop_tb
     input logic [ThrottleW-1:0] emergency_throttle_i,
     input logic [ThrottleW-1:0] warning_throttle_i,
     input logic [    SkipW-1:0] fallback_i,
+    input logic [ThrottleW-1:0] throttle_step_i,
 
     input  logic                  table_valid_i,
     input  logic                  table_write_i,
@@ -99,6 +100,7 @@ module pmc_droop_tb
   assign cfg_drp.emergency_throttle = emergency_throttle_i;
   assign cfg_drp.warning_throttle   = warning_throttle_i;
   assign cfg_drp.fallback           = fallback_i;
+  assign cfg_drp.throttle_step      = throttle_step_i;
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_ddt
     assign cfg_ddt[c].enable   = ddt_enable_i[c];

@@ -31,6 +31,11 @@ TESTS = [
     "predictor_merge_cases",
     "emergency_load",
     "predictor_storms",
+    "throttle_release_steps",
+    "emergency_on_throttle_step",
+    "warning_during_throttle_steps",
+    "writes_during_release",
+    "throttle_step_zero",
 ]
 
 
