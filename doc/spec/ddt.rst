@@ -332,6 +332,14 @@ refuses other values. The assertions are listed below.
      - single
      - in pmc_drp, an emergency flag loads a level of at least the pre-skip
        PS in force
+   * - ``ThrottleHoldsOnCompare``, ``ThrottleHoldsInEmergency``
+     - single, concurrent
+     - in pmc_drp, with EM set no core's throttle falls, whatever PT' and
+       the droop settings do
+   * - ``EasedOnlyOnStep``, ``EasedRisesOnStep``
+     - single
+     - in pmc_drp, the eased count rises only at a dwell expiry in release
+       with EM and the droop emergency flag low
    * - ``IdleQuiet``, ``HoldStepZero``, ``QuietWhenDisabled``
      - single
      - in idle the timer and n are zero, in hold n is zero, and with ENABLE
@@ -346,3 +354,10 @@ refuses other values. The assertions are listed below.
    * - ``WindowInRange``
      - single
      - WINDOW is 1 to 8 and RISE is 1 to 120 in every cycle
+
+The rows of pmc_drp are proved unbounded (``abc pdr``) by the path job of
+the predictor proof, which joins pmc_cpm, pmc_ddt and pmc_drp at one cluster
+with free hints, codes and settings. Its disabled and tied jobs compare the
+skip ratio, throttles and busy with a separate droop state machine, written
+from sections `Release staircase`_ and `Throttle`_ with the eased count and
+the held throttle, while every ENABLE or every hint is zero.

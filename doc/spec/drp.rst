@@ -178,8 +178,10 @@ DRP_THROTTLE_STEP), saturating at 7. Both steps are blocked in any cycle in
 which N is high. A blocked step leaves every register unchanged and is taken
 in the first cycle in which N is low (by then E is high, because N leads E by
 one cycle, so the cluster escalates instead). The cluster returns to idle at
-the step that leaves both the level at 0 and the droop throttle of section
-`Throttle`_ at 0.
+the step that leaves the level at 0 and the eased count at or above the
+emergency throttle, which is the droop throttle of section `Throttle`_ at 0.
+With TSTEP at 0 in the cycle of the step it returns to idle at the step that
+leaves the level at 0, whatever the eased count.
 
 .. code-block:: text
 
@@ -279,13 +281,13 @@ itself a current step, and every cluster crossed emergency again about every
 200 cycles under steady full load. The release of the droop response
 therefore eases the throttle down the staircase as well, and the reset value
 of DRP_THROTTLE_STEP is 1. The old release is kept as DRP_THROTTLE_STEP = 0.
-Three rules changed with it, and apply for every TSTEP, 0 included: the
-cluster stays in release until its droop throttle has reached zero, a warned
-core keeps at least the warning throttle in hold and release (before, the
-emergency throttle applied even where it was the lower of the two), and a
-core's throttle is held in a cycle in which N is high (before, a write of a
-lower emergency throttle or a warning flag that fell in such a cycle lowered
-it).
+With TSTEP above 0 the cluster stays in release until its droop throttle has
+reached zero. Two further rules changed with it, and apply for every TSTEP, 0
+included: a warned core keeps at least the warning throttle in hold and
+release (before, the emergency throttle applied even where it was the lower
+of the two), and a core's throttle is held in a cycle in which N is high
+(before, a write of a lower emergency throttle or a warning flag that fell in
+such a cycle lowered it).
 
 Busy and status
 ---------------
@@ -346,7 +348,17 @@ free and independent inputs of this harness, so the rules are proved for
 every pre-skip and pre-throttle. The full-size response job ties them to
 zero, because free levels make its 40 cycles take about three times as long.
 The proof is unbounded (``abc pdr``) and ends in about two to three minutes.
-The four jobs are listed below.
+
+The throttle rule of section `Throttle`_ is proved by the same two jobs.
+Across a cycle in which the crossing of a cluster is set, the throttle of
+each of its cores does not fall (``ThrottleNeverFalls``). The eased count of
+the cluster rises only across a cycle in release in which the dwell expires
+with neither the crossing nor the flag E set (``EasedOnlyOnStep``). The path
+harness takes E as its own crossing of the cycle before, and reads the eased
+count, state and timer from the cluster instance, because they have no port.
+The response job checks the same two properties against ``emergency_now_i``
+and the flags (``throttle_never_falls`` and ``eased_only_on_step``). The four
+jobs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +371,8 @@ The four jobs are listed below.
    * - path
      - pmc_cpm and pmc_drp, one cluster of two monitors
      - unbounded, property-directed reachability
-     - the two rules, with the crossing formed from the ports
+     - the two rules and the throttle rule, with the crossing formed from
+       the ports
    * - compare
      - raw threshold helpers
      - exhaustive, every code, offset and threshold
@@ -372,7 +385,8 @@ The four jobs are listed below.
    * - response
      - pmc_drp at full size, predictor levels at zero
      - bounded, 40 cycles from reset
-     - the two rules, with ``emergency_now_i`` standing for the crossing
+     - the two rules and the throttle rule, with ``emergency_now_i``
+       standing for the crossing
 
 The path job replaces the argument that joined the other three. Every
 cluster is its own copy of the same logic, and every monitor of a cluster
@@ -381,4 +395,26 @@ the full one per cluster and per monitor. The step from one cluster of two
 monitors to the full size rests on that replication and is not itself
 proved, so the three full-size jobs are kept. The same rules run as
 concurrent assertions (``DroopPathTwoEdges``, ``SkipHoldsInEmergency``,
-``NowLeadsFlags`` and ``FastCompareExact``) in every simulation.
+``NowLeadsFlags``, ``FastCompareExact`` and ``ThrottleHoldsInEmergency``) in
+every simulation.
+
+Each cluster also states the throttle rule on its next values, in the
+single-expression form that the formal builds keep, so every job that
+contains pmc_drp proves it. The assertions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``ThrottleHoldsOnCompare``
+     - while N is set, the next throttle of no core is below its current one
+   * - ``EasedRisesOnStep``
+     - the next eased count is above the current one only in release, at a
+       dwell expiry with N and E low
+   * - ``IdleEasedZero``, ``HoldEasedZero``
+     - the eased count is zero in idle and in hold
+   * - ``MergeCoversOwnThrottle``
+     - the next throttle of a core is at least the droop throttle, and at
+       least WTHROTTLE when the core is warned
