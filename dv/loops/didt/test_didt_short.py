@@ -1,5 +1,5 @@
 # =============================================================================
-# test_didt_short.py : one cluster step and the limit cycle check, short runs
+# test_didt_short.py : short one cluster step and limit cycle check
 # =============================================================================
 
 from __future__ import annotations
