@@ -8,7 +8,8 @@ A later change to the allocator's drop rule and to the limit loops' approach
 to a limit was reviewed in the same way and added cases R7 to R12. Cases R14
 to R16 come from the release closure of the estimator and the P-state
 selection, and the di/dt predictor was reviewed in the same way and added
-cases R17 to R21.
+cases R17 to R21. Case R22 is a defect of the released droop response found
+on the di/dt rail plant.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -315,3 +316,24 @@ known-issues list of the README says otherwise.
      - ``test_top_droop_ddt`` ``divider_failure_fallback`` in both modes,
        droop unit test ``emergency_load``, proof ``dv/formal/ddt`` tasks
        ``disabled`` and ``tied`` with the divider handshake free.
+   * - R22
+     - With all eight clusters stepped to full issue and prediction off, the
+       droop response holds the emergency throttle through the whole skip
+       staircase and drops it to zero with the last skip step. Issue then
+       rises from 56 to 120 slots per cluster in one cycle, and every
+       cluster crosses emergency again about every 200 cycles under steady
+       load.
+     - high
+     - The throttle eases by DRP_THROTTLE_STEP (reset 1) at each release
+       step, blocked by the same-cycle compare like the skip step, and the
+       cluster goes idle only when both have reached zero. A warned core
+       keeps the warning throttle in every state, and each core's throttle
+       is held while the compare is set. DRP_THROTTLE_STEP = 0 keeps the old
+       release.
+     - Droop top tests ``throttle_release_steps``,
+       ``emergency_at_throttle_step``, ``warning_during_throttle_release``,
+       ``write_during_release``, ``reset_in_mid_release`` and
+       ``throttle_step_zero_old_release``, droop unit bench, rail plant
+       ``test_didt_short`` and ``didt_full.py::test_didt_limit_cycle``
+       (0.0 crossings per 10,000 cycles at the reset value, 49.6 with the
+       old release), proofs ``dv/formal/droop`` and ``dv/formal/ddt``.
