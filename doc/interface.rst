@@ -18,9 +18,10 @@ cycles, and a predictor raises the skip ratio and issue throttle of a cluster
 ahead of a rise in issue rate that the cores announce. The capping path estimates power from core telemetry every interval,
 runs the limit loops, splits the package budget over the nine domains and
 moves each domain's voltage and frequency through the regulator and clock
-generator handshakes.
+generator handshakes. Voltage trimming lowers the rail of each cluster below
+its table VID while the cluster's monitors show spare timing margin.
 
-The block is built from eleven units under ``pmc_top``.
+The block is built from twelve units under ``pmc_top``.
 
 .. code-block:: text
 
@@ -39,13 +40,17 @@ The block is built from eleven units under ``pmc_top``.
    AXI-S ---->|pmc_tsn|-------+--+--------hot set--+     |pmc_acc|
               +---+---+ temperatures                     +-------+
                   +--> critical trip
-   monitor    +-------+  flags   +-------+
-   codes ---->|pmc_cpm|-------->|pmc_drp|---> skip ratios, throttles
-              +-------+         +-^-+---+
-                                  | +----> droop busy to pmc_seq
-   issue      +-------+  levels   |
+   issue      +-------+  levels
    hints ---->|pmc_ddt|-----------+
-              +-------+
+              +-------+           |
+   monitor    +-------+  flags   +v------+
+   codes ---->|pmc_cpm|---+---->|pmc_drp|---> skip ratios, throttles
+              +-------+   |     +---+---+
+                          |         +----> droop busy to pmc_seq, pmc_vtr
+                          |  flags, minima
+                          |     +-------+  trim commands
+                          +---->|pmc_vtr|<--------------> pmc_seq
+                                +-------+  trim state
 
 The following table gives every unit and its job.
 
@@ -84,6 +89,9 @@ The following table gives every unit and its job.
    * - pmc_ddt
      - issue-rate hint sums, rise detection, pre-skip and pre-throttle per
        cluster, event counts
+   * - pmc_vtr
+     - observation windows of the cluster minima, trim decisions, back-off
+       and hold-off, trim counts
 
 Index rules
 -----------
@@ -546,6 +554,8 @@ The exact latency of each step is given in the unit's section.
 .. include:: spec/drp.rst
 
 .. include:: spec/ddt.rst
+
+.. include:: spec/vtr.rst
 
 .. include:: spec/errors.rst
 

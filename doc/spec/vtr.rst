@@ -1,0 +1,556 @@
+Voltage trimming (pmc_vtr)
+==========================
+
+The trimming unit lowers the rail of a cluster by whole VID steps while its
+monitors show more timing margin than a target, and raises it again when they
+show less. Each cluster keeps its minimum calibrated monitor code over an
+observation window of interval strobes, and at the end of a window in which
+the cluster was settled, quiet and free of warnings it compares that minimum
+with a band of two target codes. A warning edge backs the rail off at once and
+an emergency removes the trim. The unit decides each change of the trim t and
+sends it to the sequencer as a command. The sequencer keeps t per domain,
+because it alone knows the entry in force and the rail range (section
+`Sequencer (pmc_seq)`_). Each cluster has its own window, hold-off and counts,
+and no logic is shared between clusters. The uncore has no monitors and is
+never trimmed.
+
+Ports
+-----
+
+The unit's ports are listed below. The settings come from VTR_CTRL,
+VTR_LIMIT, VTR_TARGET and VTR_WINDOW through ``cfg_i``, and section
+`Trim settings`_ gives the cycle in which each one applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - 8 x ``vtr_cluster_t``
+     - ENABLE, LIMIT, LOWER, UPPER, WINDOW, BACKOFF and HOLDOFF per cluster
+   * - ``strobe_i``
+     - in
+     - 1
+     - interval boundary strobe from pmc_pwe, one cycle per interval
+   * - ``cluster_min_i``
+     - in
+     - 8 x U8
+     - live minimum calibrated code per cluster from the minimum pipeline of
+       pmc_cpm (``cluster_live``)
+   * - ``warning_i``, ``emergency_i``
+     - in
+     - 128 each
+     - registered warning and emergency flag per monitor from pmc_cpm, the
+       same flags that pmc_drp takes
+   * - ``droop_busy_i``
+     - in
+     - 8
+     - droop state machine of the cluster is not idle (``busy_o`` of pmc_drp)
+   * - ``seq_i``
+     - in
+     - 8 x ``seq_trim_t``
+     - trim state of domains 0 to 7 from pmc_seq
+   * - ``clear_i``
+     - in
+     - 8
+     - count clear per cluster, a one-cycle pulse from VTR_CLEAR
+   * - ``cmd_o``
+     - out
+     - 8 x ``trim_cmd_e``
+     - trim command per cluster, to pmc_seq
+   * - ``status_o``
+     - out
+     - 768
+     - lowered, raised and back-off counts per cluster, in the layout of
+       ``vtr_status_t``
+
+``cmd_o`` is combinational from the unit's own registers, the registered
+flags and the inputs from pmc_seq and pmc_pwe, and pmc_seq applies it on the
+edge that ends the same cycle. The unit reads the fields ``settled``,
+``backoff_ack`` and ``trim`` of ``seq_i``. ``implied`` and ``untrimmed`` go to
+the register block only.
+
+The sequencer's trim state of one domain is listed below. It is defined by
+pmc_seq and repeated here because every decision of the unit depends on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``settled``
+     - 1
+     - the domain is idle at its goal entry with the trimmed VID reached,
+       with trimming of the domain enabled and no commit, transition or error
+       under way
+   * - ``backoff_ack``
+     - 1
+     - one-cycle pulse in the cycle in which the acknowledge of a rail
+       request raised for a back-off arrives
+   * - ``trim``
+     - 5
+     - trim t that pmc_seq holds for the goal entry (VTR_STATUS.TRIM)
+   * - ``implied``
+     - 8
+     - trim implied by the rail range, max(0, VID_e - vid_low), zero while
+       the point is not known (VTR_STATUS.IMPLIED)
+   * - ``untrimmed``
+     - 1
+     - the rail range meets the untrimmed table minimum, so a VTR_LIMIT write
+       is accepted
+
+Trimming parameters
+-------------------
+
+The unit is sized by the two parameters below. The widths above are those of
+the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NumClusters``
+     - 8
+     - clusters, each with its own window, settings and counts
+   * - ``MonitorsPerCluster``
+     - 16
+     - monitors per cluster, monitors 16c to 16c+15 belong to cluster c
+
+Trim settings
+-------------
+
+The settings of cluster c are listed below with their register, range and
+reset value. The register block refuses a VTR_WINDOW write with WINDOW or
+BACKOFF out of range and a VTR_TARGET write with LOWER above UPPER, so the unit
+only ever sees settings inside these ranges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 10 44
+
+   * - Setting
+     - Register
+     - Range
+     - Reset
+     - Applies
+   * - ENABLE
+     - VTR_CTRL[c] [0]
+     - 0, 1
+     - 0
+     - in the cycle in which it is presented
+   * - L (LIMIT)
+     - VTR_LIMIT[c] [4:0]
+     - 0 to 31
+     - 0
+     - in the cycle in which it is presented
+   * - LOWER
+     - VTR_TARGET[c] [7:0]
+     - 0 to UPPER
+     - 0
+     - from the next window
+   * - UPPER
+     - VTR_TARGET[c] [15:8]
+     - LOWER to 255
+     - 255
+     - from the next window
+   * - K (WINDOW)
+     - VTR_WINDOW[c] [8:0]
+     - 1 to 256
+     - 4
+     - from the next window
+   * - B (BACKOFF)
+     - VTR_WINDOW[c] [20:16]
+     - 1 to 31
+     - 2
+     - read by pmc_seq at each back-off command
+   * - H (HOLDOFF)
+     - VTR_WINDOW[c] [31:24]
+     - 0 to 255
+     - 4
+     - loaded at each back-off and emergency
+
+LOWER, UPPER and K are copied into the window registers in every cycle in
+which the window restarts (section `Observation window`_), so a write during a
+window takes effect from the next one. L can change only while ENABLE is 0,
+because the register block refuses any other VTR_LIMIT write. The reset
+targets (LOWER 0, UPPER 255) never move the trim, because no minimum is above
+255 or below 0.
+
+Cluster state
+-------------
+
+Each cluster keeps the registers below, with their reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 64
+
+   * - Register
+     - Width
+     - Reset
+     - Meaning
+   * - ``count``
+     - 9
+     - 0
+     - strobes seen in the current window
+   * - ``minimum``
+     - 8
+     - 255
+     - minimum of ``cluster_min_i`` over the current window before this
+       cycle
+   * - ``lower``, ``upper``
+     - 8 each
+     - 0, 255
+     - target codes of the current window
+   * - ``window``
+     - 9
+     - 4
+     - K of the current window
+   * - ``holdoff``
+     - 8
+     - 0
+     - window ends left before t may rise again
+   * - ``warned``
+     - 1
+     - 0
+     - cluster warning W of the cycle before
+   * - ``lowered``, ``raised``, ``backoffs``
+     - 32 each
+     - 0
+     - counts of TrimLower, TrimRaise and TrimBackoff commands
+
+In cycle t the unit forms the inputs below for cluster c. Every register is
+updated on the edge that ends cycle t from the values of cycle t, so its new
+value is seen in cycle t+1.
+
+.. code-block:: text
+
+   W     = OR of warning_i[16c .. 16c+15]           cluster warning
+   E     = OR of emergency_i[16c .. 16c+15]         cluster emergency
+   edge  = W and not warned                         rising edge of the warning
+   m     = min(minimum, cluster_min_i[c])           window minimum up to cycle t
+   quiet = ENABLE and settled and not droop_busy_i[c] and not W and not E
+   end   = quiet and strobe_i and (count == window - 1)
+
+W and E are the flags of the calibrated codes of cycle t-1 (section `Input
+flops and calibration`_). ``warned`` is updated in every cycle, whether or not
+ENABLE is set, so a warning that is already high when trimming is enabled
+gives no edge.
+
+Observation window
+------------------
+
+A window collects the minimum code of a cluster over K interval strobes in
+which the cluster stayed settled, idle and without warning. It restarts in
+every cycle in which the cluster is not quiet and in the cycle in which it
+ends. A restart in cycle t clears the count, sets the minimum to 255 and
+copies LOWER, UPPER and K of cycle t into the window registers, so the window
+that follows starts in cycle t+1.
+
+.. code-block:: text
+
+   restart = not quiet or end
+
+   if restart:   count = 0, minimum = 255
+                 lower = LOWER, upper = UPPER, window = K
+   else:         count = count + strobe_i, minimum = m
+
+A window therefore restarts in any cycle in which trimming is disabled,
+``settled`` is low, the droop state machine is busy, or the warning or
+emergency of the cluster is high. Every command other than TrimKeep is issued
+in such a cycle or at a window end, so every command restarts the window. A
+strobe in the cycle of a restart is not counted. The window ends in the cycle
+of its K-th strobe, provided the cluster is still quiet in that cycle, and
+every window that ends is a counted window. Its minimum is m of that cycle,
+the smallest ``cluster_min_i`` over all cycles from its first to the cycle of
+its end. ``count`` never exceeds K - 1.
+
+A window is at least one interval long. With K = 1 it ends at the first strobe
+after its restart, which may come in the cycle after the restart. A cluster
+that stays quiet has one window end every K intervals.
+
+Minimum lag
+-----------
+
+The minimum pipeline runs two cycles behind the flags. ``cluster_min_i`` in
+cycle t holds the minimum of the calibrated codes of cycle t-3, while W and E
+in cycle t are the flags of the calibrated codes of cycle t-1 (section
+`Minima`_). A window whose cycles run from r+1 to its end e therefore holds
+the minimum of the codes of cycles r-2 to e-3. The codes of cycles r-2 and
+r-1 were not checked by the window's own quiet test, and the codes of cycles
+e-2 and e-1 fall into the next window.
+
+Note that the window that starts when a warning ends holds at least one code
+at or below the warning threshold, because that code reaches the minimum two
+cycles after its flag. With LOWER at or above the warning threshold, the
+usual setting, that window ends with TrimRaise if t is above zero, so a
+back-off is normally followed by one step up at the next window end, which
+errs on the safe side. The window after a droop or a rail move likewise takes
+its first two samples from the cycles just before it.
+
+Decisions
+---------
+
+In every cycle each cluster issues exactly one command, chosen by the first
+rule that applies. T is ``seq_i[c].trim``, L is the LIMIT setting and H the
+HOLDOFF setting of cycle t.
+
+.. code-block:: text
+
+   if not ENABLE:                cmd = TrimClear
+   else if E:                    cmd = TrimClear
+   else if edge:                 cmd = TrimBackoff
+   else if backoff_ack and W:    cmd = TrimBackoff
+   else if end and m > upper and T < L and holdoff == 0:
+                                 cmd = TrimLower
+   else if end and m < lower and T > 0:
+                                 cmd = TrimRaise
+   else:                         cmd = TrimKeep
+
+   holdoff' = 0                        if not ENABLE
+            = H                        else if E or cmd == TrimBackoff
+            = max(0, holdoff - 1)      else if end
+            = holdoff                  otherwise
+
+The rules are as follows, highest priority first.
+
+1. With ENABLE at 0 the command is TrimClear in every cycle, nothing is
+   counted and the hold-off is zero, so trimming starts afresh when it is
+   enabled again.
+2. An emergency of the cluster gives TrimClear, restarts the window and loads
+   the hold-off with H. It is not counted. An emergency that lasts several
+   cycles reloads the hold-off in each of them.
+3. A rising edge of the cluster warning gives TrimBackoff, restarts the window,
+   loads the hold-off with H and counts one back-off.
+4. A back-off acknowledge from pmc_seq while the cluster warning is still
+   high gives one more TrimBackoff, with the same restart, hold-off and count.
+   A persisting warning thus walks the rail up by one back-off per
+   acknowledged back-off raise, no faster than the regulator answers.
+5. At a window end, a minimum above ``upper`` gives TrimLower if T < L and the
+   hold-off is zero, a minimum below ``lower`` gives TrimRaise if T > 0, and
+   any other case gives TrimKeep. Only TrimLower and TrimRaise are counted.
+   The hold-off counts down by one at every window end, whatever the command.
+
+A minimum exactly at either target keeps t. The hold-off is counted in window
+ends, so after a back-off or an emergency at least H windows end before t can
+rise. H = 0 gives no hold-off. The hold-off never blocks TrimRaise. A back-off
+or an emergency that comes while the cluster is not settled is issued all the
+same, and pmc_seq applies it to the t of the goal entry.
+
+Commands
+--------
+
+pmc_seq applies the command of cluster c to the t of domain c on the edge that
+ends the cycle in which it is issued, as listed below. VID_e is the untrimmed
+VID of the goal entry and R the high end of the rail range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Command
+     - Effect on t in pmc_seq
+   * - TrimKeep
+     - none
+   * - TrimLower
+     - t + 1 if t < L and the domain is settled (rail one step lower)
+   * - TrimRaise
+     - t - 1 if t > 0 (rail one step higher)
+   * - TrimBackoff
+     - max(0, VID_e - R - B), and a trim decrease not yet on the regulator
+       channel is dropped
+   * - TrimClear
+     - 0
+
+A command in a cycle in which the goal entry or the wanted point changes is
+overridden by the transition rules of pmc_seq. The unit issues TrimLower only
+in a cycle with ``settled`` high and T < L, and TrimRaise only with T > 0, so
+pmc_seq never has to ignore them. A warning flag that rises in cycle w (from
+the monitor codes in the input flops in cycle w-1) gives TrimBackoff in cycle
+w, and t has fallen in cycle w+1.
+
+Hunting
+-------
+
+If the target band (UPPER - LOWER) is narrower than the change of the
+cluster's minimum code for one VID step, no trim keeps the minimum inside the
+band. A window that ends above UPPER at t then gives TrimLower, and the window
+after it ends below LOWER at t + 1 and gives TrimRaise, so t alternates
+between two values every window and the lowered and raised counts both grow
+by one every two windows. This is allowed and is not prevented. Each step is a
+rail move, during which ``settled`` is low and the window waits. A band at
+least one step wide settles t at a single value.
+
+Counts and clear
+----------------
+
+Each cluster counts its TrimLower, TrimRaise and TrimBackoff commands in three
+32-bit counts that saturate at 2^32 - 1. They are read as VTR_LOWERED[c],
+VTR_RAISED[c] and VTR_BACKOFFS[c]. A command issued in cycle t is counted at
+the end of cycle t, so the new count is visible from cycle t+1. A pulse on
+``clear_i[c]`` in cycle A (the completion cycle of a VTR_CLEAR write with bit
+c set, which stays writable under the lock) restarts all three counts of the
+cluster, and a command in the same cycle counts after the clear. For each
+count N with its command X:
+
+.. code-block:: text
+
+   N' = (1 if cmd == X else 0)     if clear_i[c]
+      = min(2^32 - 1, N + 1)       else if cmd == X
+      = N                          otherwise
+
+A clear has no effect on the window, the hold-off or the command.
+
+Same-cycle cases
+----------------
+
+The outcome wherever two events meet on one cluster in the same cycle t is
+given below. Every case follows from the priority of section `Decisions`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - the K-th strobe of a window and W high
+     - no window end. A rising W gives TrimBackoff, a W that was already high
+       gives TrimKeep unless a back-off acknowledge comes with it. The window
+       restarts, and the hold-off does not count down.
+   * - the K-th strobe and ``settled`` low or the droop busy
+     - no window end, TrimKeep, the window restarts and the hold-off does not
+       count down
+   * - an emergency and a warning edge
+     - TrimClear, no back-off is counted, and the hold-off is loaded. The edge
+       is taken up by ``warned``, so a warning that outlasts the emergency
+       gives no later back-off except through an acknowledge.
+   * - an emergency and a back-off acknowledge with W high
+     - TrimClear, no back-off is counted
+   * - a warning edge and a back-off acknowledge
+     - one TrimBackoff and one count
+   * - a back-off acknowledge with W low
+     - ignored. The command follows the lower rules, so a window can end in
+       this cycle if the cluster is quiet.
+   * - a clear and a command of the cluster
+     - the count of that command is 1 in cycle t+1 and the other two are 0
+   * - ENABLE written to 0 during a window
+     - from the first cycle with ENABLE at 0 the command is TrimClear and the
+       window restarts in every cycle. The hold-off is zero from the cycle
+       after, and the counts keep their values.
+   * - ENABLE written to 1
+     - the first window starts in the first cycle with ENABLE at 1, with the
+       targets and K of the cycle before
+   * - a write of VTR_TARGET or VTR_WINDOW during a window
+     - the window ends with the LOWER, UPPER and K that it started with. A
+       new H applies at the next back-off or emergency, and a new B at the
+       next TrimBackoff.
+   * - TrimLower issued and t already moved by a transition in pmc_seq
+     - pmc_seq's transition rule wins, and the window restarts because
+       ``settled`` falls
+
+Reset
+-----
+
+While reset is asserted every register of the unit holds the reset value of
+section `Cluster state`_. ENABLE resets to 0 in the register block, so
+``cmd_o`` is TrimClear for every cluster and the counts read 0. With every
+ENABLE at 0 the unit only ever issues TrimClear, and pmc_seq behaves exactly
+as in release 1.0.
+
+A reset of the controller alone leaves each rail where the regulator holds
+it. After the reset the operating point is unknown and the trims are zero,
+and the first transition of each domain sets the lowest frequency before its
+voltage (section `Sequencer (pmc_seq)`_). From the reset until that first
+transition a trimmed rail is supervised by the droop response only. Before a
+planned reset, software must therefore clear VTR_CTRL[c].ENABLE of every
+cluster and wait until VTR_STATUS[c] reads TRIM = 0 and IMPLIED = 0 for every
+cluster. TRIM reads 0 from the cycle after the disable, and IMPLIED reads 0
+once the rail has been raised back to the table VID and acknowledged.
+
+Trimming checks
+---------------
+
+The rules above run as assertions in every simulation. Each rule that a proof
+needs is also written as a single-expression assertion, which the formal build
+keeps, and the concurrent forms are left out of it. The assertions of the unit
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Assertion
+     - Form
+     - Rule
+   * - ``SettingsInRange``
+     - single
+     - K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER
+   * - ``CommandLegal``
+     - single
+     - the command is one of the five values of ``trim_cmd_e``
+   * - ``ClearWhenOffOrEmergency``
+     - single
+     - TrimClear exactly when ENABLE is 0 or E is high
+   * - ``BackoffOnWarning``
+     - single
+     - TrimBackoff exactly when ENABLE is set, E is low, W is high and either
+       ``warned`` is low or a back-off acknowledge arrives
+   * - ``LowerAtWindowEnd``
+     - single
+     - TrimLower only at a window end with the hold-off zero, T < L and
+       m > ``upper``
+   * - ``RaiseAtWindowEnd``
+     - single
+     - TrimRaise only at a window end with T > 0 and m < ``lower``
+   * - ``KeepInWindow``
+     - single
+     - no command other than TrimKeep while the cluster is quiet and no window
+       ends
+   * - ``CountInWindow``, ``TargetsOrdered``
+     - single
+     - ``count`` is below ``window``, ``window`` is 1 to 256 and ``lower`` is
+       at most ``upper``
+   * - ``QuietHoldoffOff``
+     - single
+     - with ENABLE at 0 the next hold-off is zero
+   * - ``WindowRestarts``
+     - concurrent
+     - a restart gives ``count`` 0 and ``minimum`` 255 in the next cycle
+   * - ``HoldoffLoads``, ``HoldoffCountsDown``
+     - concurrent
+     - a back-off or an emergency with ENABLE set loads H, a window end lowers
+       a nonzero hold-off by one
+   * - ``CountsLowered``, ``CountsRaised``, ``CountsBackoffs``, ``ClearCountsAfter``
+     - concurrent
+     - the count rules of section `Counts and clear`_
+
+The trimming proofs run with SymbiYosys on one cluster of two monitors. The
+task ``decisions`` proves the single-expression assertions of the unit with
+every input free, the settings held only to the ranges of section `Trim
+settings`_ and L changed only while ENABLE is 0. The task ``trim`` joins the
+unit to the trim register of one domain of pmc_seq, with every other input of
+that register free, and proves the three properties of the trim below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Rule
+   * - ``TrimWithinLimit``
+     - t is never above L
+   * - ``TrimRisesAtWindowEnd``
+     - t rises only in the cycle after a window end of the cluster
+   * - ``TrimFallsAfterWarning``
+     - after a rising edge of W in cycle w with t above zero in cycle w, t in
+       cycle w+1 is below t in cycle w
