@@ -1,0 +1,136 @@
+// =============================================================================
+// pmc_seq_trim.sv : trim register of one domain
+// =============================================================================
+
+`include "pmc_assert.svh"
+
+module pmc_seq_trim
+  import pmc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration
+    input logic  enable_i,
+    input trim_t limit_i,
+    input trim_t backoff_i,
+
+    // decision of pmc_vtr
+    input trim_cmd_e cmd_i,
+
+    // domain state
+    input logic zero_i,
+    input logic settled_i,
+    input logic move_i,
+    input logic faster_i,
+    input vid_t goal_vid_i,
+    input vid_t move_vid_i,
+    input vid_t high_i,
+
+    output trim_t trim_o,
+    output logic  backoff_o
+);
+
+  localparam int unsigned WideW = VidW + 2;
+
+  typedef logic signed [WideW-1:0] wide_t;
+
+  trim_t trim_q;
+
+  // ===========================================================================
+  // Transition rule
+  // ===========================================================================
+
+  // A move to a slower entry keeps the rail where it is unless the new
+  // entry's untrimmed VID is below it.
+  wide_t drop;
+  wide_t carried;
+  trim_t base;
+  vid_t  base_vid;
+
+  assign drop    = wide_t'(goal_vid_i) - wide_t'(move_vid_i);
+  assign carried = wide_t'(trim_q) - drop;
+
+  always_comb begin
+    base     = trim_q;
+    base_vid = goal_vid_i;
+    if (move_i) begin
+      base_vid = move_vid_i;
+      if (faster_i || carried <= 0) begin
+        base = '0;
+      end else begin
+        base = trim_t'(carried);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  // The back-off puts the rail B steps above the high end of its range, and
+  // never lowers it.
+  wide_t backoff_level;
+  trim_t backoff_trim;
+
+  assign backoff_level = wide_t'(base_vid) - wide_t'(high_i) - wide_t'(backoff_i);
+
+  always_comb begin
+    backoff_trim = base;
+    if (backoff_level <= 0) begin
+      backoff_trim = '0;
+    end else if (backoff_level < wide_t'(base)) begin
+      backoff_trim = trim_t'(backoff_level);
+    end
+  end
+
+  trim_t trim_d;
+  logic  lower_ok;
+
+  assign lower_ok = settled_i && !move_i && trim_q < limit_i && vid_t'(trim_q) < goal_vid_i;
+
+  always_comb begin
+    trim_d = base;
+    unique case (cmd_i)
+      TrimLower: begin
+        if (lower_ok) begin
+          trim_d = trim_q + trim_t'(1);
+        end
+      end
+      TrimRaise: begin
+        if (base != '0) begin
+          trim_d = base - trim_t'(1);
+        end
+      end
+      TrimBackoff: trim_d = backoff_trim;
+      TrimClear:   trim_d = '0;
+      default:     ;
+    endcase
+    if (!enable_i || zero_i) begin
+      trim_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_q <= '0;
+    end else begin
+      trim_q <= trim_d;
+    end
+  end
+
+  assign trim_o    = trim_q;
+  assign backoff_o = enable_i && !zero_i && cmd_i == TrimBackoff;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `PMC_ASSERT(TrimOffIsZero, enable_i || trim_d == '0)
+  `PMC_ASSERT(LowerOneStep, !(cmd_i == TrimLower && !move_i) || trim_d <= trim_q + trim_t'(1))
+  `PMC_ASSERT(LowerNeedsSettled, trim_d <= trim_q || (settled_i && !move_i && cmd_i == TrimLower))
+  `PMC_ASSERT(TrimWithinLimit, trim_q <= limit_i)
+  `PMC_ASSERT(MoveNeverLowersRail, !move_i || trim_d <= base)
+  `PMC_ASSERT(BackoffNeverLowersRail, !(cmd_i == TrimBackoff) || trim_d <= base)
+
+endmodule
