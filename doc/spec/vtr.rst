@@ -534,12 +534,47 @@ are listed below.
      - concurrent
      - the count rules of section `Counts and clear`_
 
-The trimming proofs run with SymbiYosys on one cluster of two monitors. The
-task ``decisions`` proves the single-expression assertions of the unit with
-every input free, the settings held only to the ranges of section `Trim
-settings`_ and L changed only while ENABLE is 0. The task ``trim`` joins the
-unit to the trim register of one domain of pmc_seq, with every other input of
-that register free, and proves the three properties of the trim below.
+The trimming proofs run with SymbiYosys (``dv/formal/vtr``) on one cluster of
+two monitors, with every input free except for the rules below, which the
+register block and pmc_seq guarantee:
+
+* K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER,
+* L changes only while ENABLE is 0, in the cycle of the change and the cycle
+  before,
+* a transition that pmc_seq does not mark as one to a faster entry goes to an
+  entry whose VID is not above that of the goal entry.
+
+The proof tasks are listed below. Every task is unbounded (``abc pdr``)
+except ``reach``, and each ends within a few minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Task
+     - Scope and properties
+   * - ``decisions``
+     - pmc_vtr alone. Every single-expression assertion of the unit, a
+       restart or a command other than TrimKeep giving ``count`` 0 and
+       ``minimum`` 255 in the next cycle (``RestartClearsWindow``,
+       ``CommandRestartsWindow``), and the count rules of section `Counts and
+       clear`_ (``LoweredCounted``, ``RaisedCounted``, ``BackoffsCounted``).
+   * - ``trim``
+     - pmc_vtr driving the trim register of one domain of pmc_seq
+       (``pmc_seq_trim``), with the register's other inputs free.
+       ``TrimWithinLimit``, ``TrimRisesAtWindowEnd`` and ``TrimHoldsOnWarning``
+       below, and the register's own assertions.
+   * - ``backoff``
+     - as ``trim``, with the high end R of the rail range at or above the VID
+       wanted for the goal entry (R >= VID_e - t). ``TrimFallsAfterWarning``
+       below.
+   * - ``reach``
+     - cover of a rise of t from above zero, a fall of t after a warning edge
+       to a value above zero, t at L, a TrimRaise at a window end, a back-off
+       on an acknowledge and a window end at which the hold-off blocks
+       TrimLower, each within 24 cycles.
+
+The properties of the trim t are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -548,9 +583,21 @@ that register free, and proves the three properties of the trim below.
    * - Property
      - Rule
    * - ``TrimWithinLimit``
-     - t is never above L
+     - t is never above L (and never below 0, as it is unsigned)
    * - ``TrimRisesAtWindowEnd``
-     - t rises only in the cycle after a window end of the cluster
+     - t rises only in the cycle after a window end of the cluster at which
+       TrimLower was issued
+   * - ``TrimHoldsOnWarning``
+     - t in the cycle after a rising edge of W is not above t in the cycle of
+       the edge
    * - ``TrimFallsAfterWarning``
      - after a rising edge of W in cycle w with t above zero in cycle w, t in
        cycle w+1 is below t in cycle w
+
+``TrimFallsAfterWarning`` needs the rail assumption of task ``backoff``. When
+the high end of the rail range is B or more steps below the wanted VID
+VID_e - t, for example with B = 1 while the raise of a TrimRaise is still
+waiting for the regulator channel, the back-off target max(0, VID_e - R - B)
+is not below t. pmc_seq then keeps t, and the raise already wanted lifts the
+rail by at least B steps. Without the assumption the property fails in that
+case, and ``TrimHoldsOnWarning`` still holds.

@@ -1,0 +1,1 @@
+-f rtl/vtr/pmc_vtr.f
