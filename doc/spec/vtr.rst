@@ -383,13 +383,14 @@ Hunting
 -------
 
 If the target band (UPPER - LOWER) is narrower than the change of the
-cluster's minimum code for one VID step, no trim keeps the minimum inside the
-band. A window that ends above UPPER at t then gives TrimLower, and the window
+cluster's minimum code for one VID step, the minimum can step over the band.
+A window that ends above UPPER at t then gives TrimLower, and the window
 after it ends below LOWER at t + 1 and gives TrimRaise, so t alternates
 between two values every window and the lowered and raised counts both grow
 by one every two windows. This is allowed and is not prevented. Each step is a
-rail move, during which ``settled`` is low and the window waits. A band at
-least one step wide settles t at a single value.
+rail move, during which ``settled`` is low and the window waits. With steady
+codes, a band at least as wide as one step's code change lets t settle at a
+single value.
 
 Counts and clear
 ----------------
