@@ -72,8 +72,9 @@ VTR_LIMIT, VTR_TARGET and VTR_WINDOW through ``cfg_i``, and section
 ``cmd_o`` is combinational from the unit's own registers, the registered
 flags and the inputs from pmc_seq and pmc_pwe, and pmc_seq applies it on the
 edge that ends the same cycle. The unit reads the fields ``settled``,
-``backoff_ack`` and ``trim`` of ``seq_i``. ``implied`` and ``untrimmed`` go to
-the register block only.
+``backoff_ack`` and ``trim`` of ``seq_i``, and pmc_seq must drive them without
+a combinational path from ``cmd_o`` to avoid a loop. ``implied`` and
+``untrimmed`` go to the register block only.
 
 The sequencer's trim state of one domain is listed below. It is defined by
 pmc_seq and repeated here because every decision of the unit depends on it.
