@@ -52,10 +52,10 @@ module pmc_vtr_cluster
   typedef logic [HoldoffW-1:0]    holdoff_t;
   typedef logic [CountW-1:0]      count_t;
 
-  localparam mon_code_t CodeMax      = '1;
-  localparam mon_code_t LowerReset   = VtrTargetReset[VtrLowerLsb+:MonCodeW];
-  localparam mon_code_t UpperReset   = VtrTargetReset[VtrUpperLsb+:MonCodeW];
-  localparam window_t   WindowReset  = VtrWindowReset[VtrWindowLsb+:TrimWindowW];
+  localparam mon_code_t CodeMax     = '1;
+  localparam mon_code_t LowerReset  = VtrTargetReset[VtrLowerLsb+:MonCodeW];
+  localparam mon_code_t UpperReset  = VtrTargetReset[VtrUpperLsb+:MonCodeW];
+  localparam window_t   WindowReset = VtrWindowReset[VtrWindowLsb+:TrimWindowW];
 
   // ===========================================================================
   // Cluster flags
