@@ -14,6 +14,11 @@ the possible rail voltage fall below what the possible divider value needs,
 so a new selection, a commit or an error can change the wanted point at any
 time without a special abort path.
 
+Each cluster domain can run its rail a number of VID steps below the table
+VID of its entry, the trim t that pmc_vtr adjusts from the cluster's monitor
+margin (section `Trim of a domain`_). With trimming disabled, the reset
+state, t is zero and the unit behaves as described without it.
+
 Ports
 -----
 
@@ -129,6 +134,26 @@ indexed by domain.
      - out
      - N each
      - SEQ_ERROR bits
+   * - ``trim_cmd_i``
+     - in
+     - N x ``trim_cmd_e``
+     - trim command per domain from pmc_vtr, applied at the end of the cycle
+   * - ``trim_enable_i``
+     - in
+     - N
+     - VTR_CTRL.ENABLE per domain (the uncore bit is tied low)
+   * - ``trim_limit_i``
+     - in
+     - N x U5
+     - VTR_LIMIT, trim limit L
+   * - ``trim_backoff_i``
+     - in
+     - N x U5
+     - VTR_WINDOW.BACKOFF, back-off step B (1 to 31)
+   * - ``trim_o``
+     - out
+     - N x ``seq_trim_t``
+     - trim state per domain, to pmc_vtr and VTR_STATUS
    * - ``bad_ack_o``
      - out
      - U32
@@ -174,9 +199,13 @@ RAM while it writes the other. The RAMs are not reset, and no row is used
 before the first commit of its domain has been checked.
 
 The nominal-power column of the active bank is mirrored in flops, together
-with the divider of entry 0 (the lowest table frequency). The mirror resets to
-zero. The sequencer reads the RAM only to fetch the row of a domain's goal
-entry.
+with the divider of entry 0 (the lowest table frequency). For the clusters,
+domains 0 to 7, the VID column of the active bank is mirrored as well (8 x 32
+x 8 bits). Both columns are staged while the commit check reads the shadow and
+loaded in the cycle of the bank flip. The mirror resets to zero. The sequencer
+reads the RAM only to fetch the row of a domain's goal entry, and while a
+trimmed rail is blocked by a timeout, the row of its floor entry (section
+`Timeouts and errors`_).
 
 P-state table bus
 -----------------
@@ -385,10 +414,16 @@ The wanted point of a domain is given below. While the point is not known
      - VID of the goal row
    * - known, no checked commit waiting
      - divider of the goal row
-     - VID of the goal row
+     - VID of the goal row less t, not below 0
    * - known, checked commit waiting for its flip
      - lower of the two rows' dividers
      - higher of the two rows' VIDs
+
+The VID of the table without the trim is the untrimmed wanted VID. It is
+the wanted VID whenever t is zero, which holds while the point is not known
+and while a checked commit waits. While the floor rule of section `Timeouts
+and errors`_ applies, the wanted divider is the lower of the value above and
+the divider of the floor row.
 
 Rail range and divider bound
 ----------------------------
@@ -410,8 +445,8 @@ highest divider value that may be applied. They change as follows.
        0x8E39 (0.45 V), ``div_high`` = 255, point not known
    * - rail request raised for VID v
      - ``vid_low`` = min(``vid_low``, v), ``vid_high`` = max(``vid_high``,
-       v), an end that moves taking the V squared and 1/V of the row that
-       gave v, an end equal to v keeping its own
+       v), an end that moves taking the V squared and 1/V of the request, an
+       end equal to v keeping its own
    * - matching acknowledge of the newest rail request
      - range collapses to the VID, V squared and 1/V of that request
    * - divider request for value x
@@ -423,8 +458,10 @@ highest divider value that may be applied. They change as follows.
    * - bank flip while the point is not known
      - ``div_high`` = 255
 
-A timeout leaves the range and ``div_high`` as they are, so they still cover
-the request that timed out. ``oppoint_o[d]`` carries the known flag and the
+A request with t at zero takes V squared and 1/V from the row that gave its
+VID. A trimmed request (t above zero) takes them from the VID table of section
+`Trimmed VID table`_. A timeout leaves the range and ``div_high`` as they are,
+so they still cover the request that timed out. ``oppoint_o[d]`` carries the known flag and the
 six values of the two ends, and SEQ_STATE shows the VIDs of both ends. Only
 the low end sets the frequency bounds of the step rules, and the voltage
 safety checker of section `Assertions`_ uses the VIDs alone. While the point
@@ -485,7 +522,7 @@ Handshakes already started always complete.
        settled at it, no divider request is waiting and the divider timeout
        bit is clear. If the wanted divider is above ``div_high`` this is a
        raise, which further needs ``droop_busy_i`` low, the point known and
-       ``vid_low`` at or above the wanted VID.
+       ``vid_low`` at or above the untrimmed wanted VID.
    * - rail
      - The rail is not settled at the wanted VID, no rail request is queued,
        no accepted request for the wanted VID is waiting for its
@@ -517,7 +554,11 @@ Regulator channel
 
 A rail request is queued in its domain and enters the channel through a
 round-robin arbiter over the domains, starting after the domain last put on
-the channel. The channel register loads a queued request when it is empty or
+the channel. Back-off raises go ahead of trim decreases (section `Back-off
+raises`_): while any domain has a back-off raise queued and not yet on the
+channel, the arbiter passes over every queued trim decrease. The order of all
+other requests is unchanged, and without trimming the arbiter is the plain
+round robin. The channel register loads a queued request when it is empty or
 in the cycle its request is accepted, so ``vr_req_valid_o`` can stay high
 across back-to-back requests. Rail, VID and tag are held while
 ``vr_req_valid_o`` is high. The tag of rail d starts at 0 after reset and
@@ -589,7 +630,9 @@ following:
 * A divider timeout leaves ``div_high`` covering the requested value and
   stops divider raises and retries until the bit is clear. Divider decreases
   still run. ``div_failed_o[d]`` is the bit, so pmc_drp holds the cluster at
-  its fallback skip ratio.
+  its fallback skip ratio. A divider timeout also clears t, so the rail goes
+  back to the untrimmed VID by an ordinary raise once the rail rules allow
+  it.
 * A divider request whose timer has fired no longer waits, as for the rail,
   and its acknowledge is still taken while no newer divider request has been
   made. Unless that acknowledge has arrived, the divider is not settled, so
@@ -597,6 +640,26 @@ following:
   raise and a decrease alike. For a SEQ_ERROR clear in cycle A, with the
   wanted divider unchanged and no newer request made, ``div_req_o[d]`` is
   high in cycle A+2 with the value that timed out.
+
+A rail timeout can leave a trimmed rail below what the divider in force
+needs untrimmed. The floor rule then lowers the divider, which is allowed
+while voltage changes are blocked, so that a blocked domain does not stay at
+a frequency that only the trim supported. The rule applies to a domain in
+every cycle in which either rail timeout bit is set, the point is known and
+the trim in force (section `Trim status`_) is above zero. The floor entry m is
+the highest entry whose untrimmed VID, read from the VID mirror, is at or
+below ``vid_low``, or entry 0 if there is none. The domain fetches row m of
+the active bank through the goal row port, after its goal rows, and fetches it
+again whenever m changes. While the fetched floor row's divider is below
+``div_high``, the wanted divider is the lower of the usual wanted divider and
+that divider, and the divider down rule lowers it at once. This happens
+exactly when ``vid_low`` is below the table minimum for ``div_high``. For a
+timeout that fires at the end of cycle s, with the fetch port free,
+``div_req_o[d]`` is high in cycle s+5. Once the acknowledge has set
+``div_high`` to the floor row's divider, the goal row's divider is above
+``div_high``, so t is cleared (section `Trim rules`_) and, after the error
+clear, the rail rises to the untrimmed VID before the divider. SEQ_STATE and
+VTR_STATUS.IMPLIED show the range in the meantime.
 
 ``bad_ack_o`` counts dropped regulator and divider acknowledges, up to
 2^32-1. An acknowledge dropped at the ports in cycle a is included in
@@ -648,6 +711,274 @@ the staged values are dropped and the shadow can be written again. A timeout
 after the flip leaves the commit done and only sets the error. A commit's
 first done sets the domain's table-valid flag, which only reset clears.
 
+Trim of a domain
+----------------
+
+The trim t of a domain is the number of VID steps (5 mV each) by which its
+rail is wanted below the untrimmed VID of the goal entry, from 0 to the limit
+L of ``trim_limit_i``. pmc_vtr decides every change of t and presents it as a
+command on ``trim_cmd_i``, and the unit applies it on the edge that ends the
+same cycle. For a domain settled at entry e the wanted point is the divider
+of row e and the VID max(0, VID_e - t). A rise of t is a rail decrease, so it
+waits while ``droop_busy_i`` is high, as any decrease does. A fall of t is a
+raise and goes out at once.
+
+Only the clusters are trimmed. The unit ties the trim enable of every domain
+from 8 upwards low and keeps no VID column for it, so the uncore of
+``pmc_top`` behaves as without trimming whatever its inputs carry.
+
+A domain is settled (``trim_o[d].settled``) in a cycle in which all of the
+following hold:
+
+* ``enable_i`` and ``trim_enable_i[d]`` are high, the table is valid and the
+  point is known,
+* no commit is pending (``commit_i[d]`` low) and none is checked,
+* the goal entry does not change in the cycle and its row has been fetched,
+* the divider is settled at the wanted divider and the rail is settled at
+  the wanted VID, both as defined in section `Step rules`_,
+* none of the three error bits of the domain is set.
+
+pmc_vtr counts an observation window only while the domain stays settled, so
+every transition, commit or error restarts its window.
+
+Trim rules
+----------
+
+The value of t at the end of cycle c follows from the rules below, the first
+that applies winning. VID_e is the untrimmed VID of the goal entry in cycle
+c, read from the VID mirror, and R is ``vid_high`` at the start of cycle c,
+which includes every rail request raised before cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - Order
+     - Condition in cycle c
+     - t at the end of cycle c
+   * - 1
+     - ``trim_enable_i[d]`` low, the point not known, a checked commit
+       waiting for its flip, the divider timeout bit set or firing, or the
+       goal row fetched with a divider above ``div_high``
+     - 0
+   * - 2
+     - the goal entry changes to a higher entry, or takes its first value
+       after reset
+     - 0, then the command as in row 4 with base 0
+   * - 3
+     - the goal entry changes from e to a lower entry n
+     - base max(0, t - (VID_e - VID_n)), then the command as in row 4 with
+       VID_n in place of VID_e
+   * - 4
+     - otherwise, base t
+     - the command applied to the base, as in the next table
+
+The commands act on the base b as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Command
+     - t at the end of cycle c
+   * - TrimKeep
+     - b
+   * - TrimLower
+     - t + 1 if the domain is settled in cycle c, t < L and t < VID_e,
+       otherwise b
+   * - TrimRaise
+     - b - 1 if b > 0, otherwise 0
+   * - TrimBackoff
+     - min(b - 1, max(0, VID_e - R - B)) if b > 0, otherwise 0, with B from
+       ``trim_backoff_i[d]`` (section `Back-off raises`_)
+   * - TrimClear
+     - 0
+
+A transition to a slower entry therefore never raises the rail. It keeps the
+rail where it is unless the untrimmed VID of the new entry is below it. A
+transition to a faster entry, a commit and the first transition after reset
+target the untrimmed VID. A faster entry's divider is raised only once
+``vid_low`` meets its untrimmed VID, by the divider rule of section `Step
+rules`_, so a trim never lets a divider rise ahead of the rail. Rule 1 also
+covers the divider lowered by the floor rule of section `Timeouts and
+errors`_, after which the rail goes back to the untrimmed VID before the
+divider rises again.
+
+Each value of t is combined with the goal entry for which it was computed and
+with no other. When the goal entry changes in cycle c, t is recomputed for the
+new entry at the end of cycle c, and the domain raises no request until the
+new goal row has been fetched. t never exceeds L, because TrimLower stops at
+L and the register block accepts a VTR_LIMIT write only while trimming of the
+cluster is disabled, when t is 0.
+
+The cases in which a command meets another event in the same cycle are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - command and a goal change
+     - The transition rule gives the base, and TrimRaise, TrimBackoff and
+       TrimClear act on it with the new entry's VID. TrimLower is ignored,
+       because the domain is not settled in a cycle with a goal change.
+   * - TrimBackoff and a goal change
+     - As above. A move to a faster entry gives 0 whatever the command. A
+       queued trim decrease is dropped as for any back-off.
+   * - command and a commit
+     - From the cycle in which the check has passed until the flip, t is 0
+       and the command has no effect. A pending commit that is not yet
+       checked leaves the domain not settled, so TrimLower is ignored and
+       the other commands apply.
+   * - command and a divider timeout
+     - t is 0 from the cycle after the timeout fires until the bit is clear.
+   * - command and a rail timeout
+     - The command applies. No rail request is raised until both rail bits
+       are clear, and the floor rule applies while the trim in force is
+       above zero.
+   * - trimming disabled during a trim move
+     - t is 0 from the cycle after ``trim_enable_i[d]`` falls. A request
+       already queued or accepted completes, including a queued trim
+       decrease, and the raise to the untrimmed VID follows it.
+   * - VTR_LIMIT written in the cycle of a command
+     - Cannot happen. The register block accepts the write only while
+       trimming of the cluster is disabled and ``trim_o[d].untrimmed`` is
+       high, and pmc_vtr issues only TrimClear while it is disabled.
+   * - window end in the cycle of a warning edge
+     - Decided by pmc_vtr, which presents one command per cycle.
+   * - ``enable_i`` low or the table not valid
+     - Commands other than TrimLower apply. No rail request is raised until
+       the domain may issue again.
+
+Back-off raises
+---------------
+
+A back-off is measured from the rail and not from t. TrimBackoff wants the
+rail at least B steps above R, the high end of the range, and lowers t by at
+least one step, so a persisting warning walks the rail up to the untrimmed
+VID in at most t back-offs whatever the range. In the usual case, a domain
+settled at VID_e - t, the rule gives max(0, t - B).
+
+A rail request raised with t above zero whose VID is below ``vid_high`` is a
+trim decrease, by the same test that raises ``vid_falling_o``. In a cycle in
+which TrimBackoff applies (rules 2 to 4 above), a trim decrease of the
+domain that is queued but not yet on the channel is dropped at the end of the
+cycle. The range keeps the dropped VID, so the rail is not settled and the
+step rules raise the back-off request in the next cycle. ``vid_falling_o``
+stays high after a drop only while an accepted request of the domain is
+still waiting for its acknowledge. A request that is already on the channel
+is never withdrawn.
+
+A back-off is outstanding from the cycle after TrimBackoff applies until the
+domain raises a rail request, its rail is settled at the wanted VID, its goal
+entry changes or t is forced to 0. A rail request raised while a back-off is
+outstanding, with a VID above ``vid_high``, is a back-off raise.
+``trim_o[d].backoff_ack`` is high for one cycle, combinationally, in the cycle
+in which a matching acknowledge of a back-off raise arrives (the newest
+accepted request of the rail). pmc_vtr answers it with the next step of the
+walk while the warning persists.
+
+Let w be the cycle in which ``trim_cmd_i[d]`` is TrimBackoff, which pmc_vtr
+presents in the cycle of the rising edge of the registered warning flag. t
+holds its new value from cycle w+1, the domain raises the back-off request in
+cycle w+1, and it is queued from cycle w+2. If the channel is free,
+``vr_req_valid_o`` carries the request from cycle w+3. The channel is free
+when all of the following hold:
+
+* in cycle w+1 no request of the domain is queued (a trim decrease that is
+  not on the channel in cycle w has been dropped), both rail timeout bits are
+  clear, ``enable_i`` is high and the goal row has been fetched,
+* in cycle w+2 the channel register is empty or its request is accepted, and
+  no other domain ahead in round-robin order has a queued request other than
+  a trim decrease.
+
+The bound is extended by the following:
+
+* a request of the domain that is on the channel in cycle w, or a queued
+  request of the domain that is not a trim decrease. If it is accepted in
+  cycle a, the back-off request is queued from cycle a+2 and is on the
+  channel from cycle a+3 at the earliest,
+* a request of another domain in the channel register, until
+  ``vr_req_ready_i`` accepts it,
+* each queued request of another domain that the round robin takes first,
+  back-off raises and requests other than trim decreases,
+* a rail timeout bit, until the clear (section `Timeouts and errors`_),
+* a goal change whose row has not yet been fetched, or ``enable_i`` low.
+
+``droop_busy_i`` never delays a back-off raise, because it is a raise.
+
+Trim status
+-----------
+
+The trim in force of a domain is the trim that the rail range may still
+carry. It rises to t whenever a rail request is raised with that t, and it
+stays until an untrimmed request (t = 0) is acknowledged, when it becomes the
+t of the request still queued, or 0 if none is. It is therefore the largest t
+combined with a request since the range last collapsed onto an untrimmed
+VID, and never exceeds L. A request dropped by a back-off keeps its t in
+force, because the range keeps its VID.
+
+The trim state of a domain, ``trim_o[d]``, is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - Field
+     - Width
+     - Value
+   * - ``settled``
+     - 1
+     - the domain is settled (section `Trim of a domain`_)
+   * - ``backoff_ack``
+     - 1
+     - acknowledge of a back-off raise in this cycle
+   * - ``trim``
+     - 5
+     - t for the goal entry (VTR_STATUS.TRIM)
+   * - ``implied``
+     - 8
+     - max(0, VID_e - ``vid_low``) with VID_e the untrimmed VID of the goal
+       entry, 0 while the point is not known (VTR_STATUS.IMPLIED)
+   * - ``untrimmed``
+     - 1
+     - the trim in force is 0, so the range meets the untrimmed table
+       minimum
+
+Every field is taken from the domain's registers in the cycle it is shown,
+except ``backoff_ack``, which follows the acknowledge at the ports in the
+same cycle, and ``settled``, which is low in the cycle of a goal change.
+
+A reset of the controller alone clears t and the trim in force and leaves
+the rail where the regulator holds it. The point is then not known, and the
+first transition after reset sets the lowest frequency first, as it does
+without trimming. Until that transition a trimmed rail is supervised only by
+the droop path. Before a planned reset of the controller, software should
+therefore disable trimming of every cluster and wait until VTR_STATUS reads 0
+in both TRIM and IMPLIED.
+
+Trimmed VID table
+-----------------
+
+A trimmed VID has no table row, so a trimmed request takes V squared and 1/V
+from a constant table over the 151 valid VIDs, with V = 0.45 V + 5 mV x VID.
+For VID v the entries are
+
+.. code-block:: text
+
+   vsq(v)  = round(V^2 x 2^15)        U1.15
+   vinv(v) = round(2^14 / V)          U2.14
+
+rounded to the nearest integer from the exact decimal value of V. No VID
+falls on a tie, and no value exceeds 16 bits (V squared 0x19EC to 0xB852,
+1/V 0x3555 to 0x8E39). A row written with the same rule gives the same
+values, so an untrimmed request for such a row and the table agree. The
+table is the package ``pmc_seq_vid_pkg``, written by
+``scripts/gen_vid_table.py``. An untrimmed request keeps taking V squared and
+1/V from its row.
+
 Assertions
 ----------
 
@@ -655,30 +986,52 @@ The unit checks the handshake rules of sections `Regulator`_ and `Clock
 divider`_ on its own outputs, the one-hot commit answer, the table bus bound
 of section `P-state table bus`_ and the voltage safety property below.
 
-For every domain whose point is known, the lowest VID that the rail may be at
-is never below the table minimum for the highest divider that may be applied.
 The table minimum for divider x is the VID of the lowest entry of the active
-table whose divider is at least x, or no VID at all if no entry reaches x. A
-checker inside the unit, left out of synthesis, keeps its own range of the
-rail and bound of the divider from the requests, acceptances and
-acknowledges at the ports, as the interface rules allow them. It takes the
-VID and divider columns of each table from the rows that the commit check
-reads, because the shadow cannot change while its commit is pending, and
-makes them active on the done answer. The property runs in every simulation.
+table whose divider is at least x, or no VID at all if no entry reaches x.
+The voltage safety property has two parts, both for every domain whose point
+is known.
+
+* Every divider raise, a request for a value above the highest divider that
+  may be applied, is made only while the lowest VID that the rail may be at
+  meets the untrimmed table minimum for the new value.
+* At all times the lowest VID that the rail may be at is at or above the
+  table minimum for the highest divider that may be applied, less the trim in
+  force, and the trim in force never exceeds L.
+
+Without trimming the trim in force is 0, and the second part is the property
+of release 1.0. A checker inside the unit, left out of synthesis, keeps its
+own range of the rail and bound of the divider from the requests,
+acceptances and acknowledges at the ports, as the interface rules allow them.
+It keeps its own trim in force by the rule of section `Trim status`_ from the
+t that each accepted request carries, which the unit hands to it with the
+request on the channel. It takes the VID and divider columns of each table
+from the rows that the commit check reads, because the shadow cannot change
+while its commit is pending, and makes them active on the done answer. The
+property runs in every simulation.
+
+The domains also assert the trim rules on their own state: t never exceeds
+L, t rises only by TrimLower on a settled domain and by one step, a goal
+change and a back-off never lower the rail, t is 0 while trimming is
+disabled, the point is not known or a commit is checked, the trim in force
+never exceeds L and covers t once a request is raised, and every divider
+raise meets the untrimmed wanted VID.
 
 The same checker is the subject of the formal proof, job
 ``dv/formal/seq_vsafe``, which ``make formal`` runs. The unit is built for two
 domains and a second parameter, ``Entries``, set to 4 (32 in ``pmc_top``, so
 the check and copy jobs last ``Entries`` + 3 cycles). The harness starts in
 reset and then drives reset freely. It leaves enable, requests, grants, droop
-flags, error clears, commits and table accesses free within these rules:
+flags, error clears, commits, table accesses and the trim inputs free within
+these rules:
 
 * a table request is held until ``ready`` and addresses entries 0 to 3 of
   domain 0 or 1,
 * no table write goes to a domain whose commit is pending,
 * a commit stays high until its answer and is low in the cycle after it,
 * no commit or table request is made while reset is asserted,
-* every timeout is at most 6 cycles.
+* every timeout is at most 6 cycles,
+* L of a domain changes only in a cycle in which its trim enable is low and
+  its ``untrimmed`` flag is high, and B is from 1 to 31.
 
 Its regulator moves each rail towards the newest accepted VID at any pace and
 acknowledges only the newest request of a rail, once the rail has reached it.
