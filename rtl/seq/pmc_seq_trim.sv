@@ -68,19 +68,23 @@ module pmc_seq_trim
   // Commands
   // ===========================================================================
 
-  // The back-off puts the rail B steps above the high end of its range, and
-  // never lowers it.
+  // The back-off puts the rail B steps above the high end of its range and
+  // takes at least one step, so that a persisting warning reaches the
+  // untrimmed VID whatever the range holds.
   wide_t backoff_level;
   trim_t backoff_trim;
 
   assign backoff_level = wide_t'(base_vid) - wide_t'(high_i) - wide_t'(backoff_i);
 
   always_comb begin
-    backoff_trim = base;
-    if (backoff_level <= 0) begin
-      backoff_trim = '0;
-    end else if (backoff_level < wide_t'(base)) begin
-      backoff_trim = trim_t'(backoff_level);
+    backoff_trim = '0;
+    if (base != '0) begin
+      backoff_trim = base - trim_t'(1);
+      if (backoff_level <= 0) begin
+        backoff_trim = '0;
+      end else if (backoff_level < wide_t'(backoff_trim)) begin
+        backoff_trim = trim_t'(backoff_level);
+      end
     end
   end
 
@@ -131,6 +135,6 @@ module pmc_seq_trim
   `PMC_ASSERT(LowerNeedsSettled, trim_d <= trim_q || (settled_i && !move_i && cmd_i == TrimLower))
   `PMC_ASSERT(TrimWithinLimit, trim_q <= limit_i)
   `PMC_ASSERT(MoveNeverLowersRail, !move_i || trim_d <= base)
-  `PMC_ASSERT(BackoffNeverLowersRail, !(cmd_i == TrimBackoff) || trim_d <= base)
+  `PMC_ASSERT(BackoffSteps, !(cmd_i == TrimBackoff) || trim_d == '0 || trim_d < base)
 
 endmodule
