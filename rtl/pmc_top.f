@@ -6,6 +6,7 @@ rtl/evt/pmc_evt_pkg.sv
 rtl/pwe/pmc_pwe_pkg.sv
 rtl/lim/pmc_lim_pkg.sv
 rtl/seq/pmc_seq_pkg.sv
+rtl/seq/pmc_seq_vid_pkg.sv
 rtl/cpm/pmc_cpm_pkg.sv
 rtl/common/pmc_sync.sv
 rtl/common/pmc_rst_sync.sv
@@ -38,6 +39,9 @@ rtl/lim/pmc_lim_pi.sv
 rtl/lim/pmc_lim.sv
 rtl/bud/pmc_bud.sv
 rtl/seq/pmc_seq_store.sv
+rtl/seq/pmc_seq_trim.sv
+rtl/seq/pmc_seq_divider.sv
+rtl/seq/pmc_seq_rail.sv
 rtl/seq/pmc_seq_domain.sv
 rtl/seq/pmc_seq_vsafe.sv
 rtl/seq/pmc_seq.sv

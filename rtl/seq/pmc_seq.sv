@@ -20,17 +20,24 @@ module pmc_seq
     input logic enable_i,
 
     // configuration
-    input entry_idx_t [NumDomains-1:0] request_i,
-    input timeout_t                    ack_timeout_i,
-    input timeout_t                    ready_timeout_i,
-    input timeout_t                    div_timeout_i,
-    input hysteresis_t                 hysteresis_i,
+    input entry_idx_t  [NumDomains-1:0] request_i,
+    input timeout_t                     ack_timeout_i,
+    input timeout_t                     ready_timeout_i,
+    input timeout_t                     div_timeout_i,
+    input hysteresis_t                  hysteresis_i,
 
     // grants
     input logic                     grant_valid_i,
     input logic                     grant_drop_i,
     input budget_t [NumDomains-1:0] grant_i,
     input logic    [NumDomains-1:0] droop_busy_i,
+
+    // trimming
+    input  trim_cmd_e [NumDomains-1:0] trim_cmd_i,
+    input  logic      [NumDomains-1:0] trim_enable_i,
+    input  trim_t     [NumDomains-1:0] trim_limit_i,
+    input  trim_t     [NumDomains-1:0] trim_backoff_i,
+    output seq_trim_t [NumDomains-1:0] trim_o,
 
     // tables and commits
     input  table_req_t                     table_i,
@@ -83,14 +90,19 @@ module pmc_seq
   logic       [NumDomains-1:0]                           answered;
   logic       [NumDomains-1:0]                           table_valid;
   logic       [NumDomains-1:0][Entries-1:0][BudgetW-1:0] mirror;
+  vid_t       [NumDomains-1:0][Entries-1:0]              vid_column;
   div_t       [NumDomains-1:0]                           div0;
   logic       [NumDomains-1:0]                           need_active;
   logic       [NumDomains-1:0]                           need_shadow;
+  logic       [NumDomains-1:0]                           need_floor;
   entry_idx_t [NumDomains-1:0]                           fetch_entry;
+  entry_idx_t [NumDomains-1:0]                           floor_entry;
   logic       [NumDomains-1:0]                           fetch_grant;
   logic                                                  fetch_grant_shadow;
+  logic                                                  fetch_grant_floor;
   logic       [NumDomains-1:0]                           fetch_data_valid;
   logic                                                  fetch_data_shadow;
+  logic                                                  fetch_data_floor;
   row_t                                                  fetch_data;
 
   logic                                                  check_valid;
@@ -114,14 +126,19 @@ module pmc_seq
       .commit_o      (commit_o),
       .table_valid_o (table_valid),
       .mirror_o      (mirror),
+      .vid_column_o  (vid_column),
       .div0_o        (div0),
       .need_active_i (need_active),
       .need_shadow_i (need_shadow),
+      .need_floor_i  (need_floor),
       .fetch_entry_i (fetch_entry),
+      .floor_entry_i (floor_entry),
       .grant_o       (fetch_grant),
       .grant_shadow_o(fetch_grant_shadow),
+      .grant_floor_o (fetch_grant_floor),
       .data_valid_o  (fetch_data_valid),
       .data_shadow_o (fetch_data_shadow),
+      .data_floor_o  (fetch_data_floor),
       .data_o        (fetch_data),
       .check_valid_o (check_valid),
       .check_domain_o(check_domain),
@@ -141,7 +158,7 @@ module pmc_seq
   entry_idx_t [NumDomains-1:0]              select_entry_q;
 
   // raise threshold, the grant less its margin
-  budget_t [NumDomains-1:0] raise_level;
+  budget_t    [NumDomains-1:0]              raise_level;
 
   always_comb begin
     for (int d = 0; d < NumDomains; d++) begin
@@ -213,20 +230,36 @@ module pmc_seq
   // Domains
   // ===========================================================================
 
-  logic [NumDomains-1:0] rail_queued;
-  vid_t [NumDomains-1:0] rail_vid;
-  tag_t [NumDomains-1:0] rail_tag;
-  logic [NumDomains-1:0] accept;
-  logic [NumDomains-1:0] ack;
-  logic [NumDomains-1:0] div_bad;
-  logic [NumDomains-1:0] rail_bad;
-  logic [NumDomains-1:0] rail_fire;
-  logic [NumDomains-1:0] div_fire;
+  logic  [NumDomains-1:0] rail_pickable;
+  logic  [NumDomains-1:0] rail_backoff;
+  logic  [NumDomains-1:0] rail_decrease;
+  vid_t  [NumDomains-1:0] rail_vid;
+  tag_t  [NumDomains-1:0] rail_tag;
+  trim_t [NumDomains-1:0] rail_trim;
+  logic  [NumDomains-1:0] on_channel;
+  logic  [NumDomains-1:0] trim_enable;
+  logic  [NumDomains-1:0] accept;
+  logic  [NumDomains-1:0] ack;
+  logic  [NumDomains-1:0] div_bad;
+  logic  [NumDomains-1:0] rail_bad;
+  logic  [NumDomains-1:0] rail_fire;
+  logic  [NumDomains-1:0] div_fire;
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
     assign ack[d] = vr_ack_valid_i && (vr_ack_rail_i == rail_t'(d));
 
-    pmc_seq_domain u_domain (
+    // the uncore has no monitors and is never trimmed
+    if (d < NumClusters) begin : gen_trimmed
+      assign trim_enable[d] = trim_enable_i[d];
+    end else begin : gen_untrimmed
+      logic unused_enable;
+      assign trim_enable[d] = 1'b0;
+      assign unused_enable  = trim_enable_i[d];
+    end
+
+    pmc_seq_domain #(
+        .Entries(Entries)
+    ) u_domain (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .enable_i(enable_i),
@@ -245,20 +278,34 @@ module pmc_seq
         .fail_o(fail[d]),
         .need_active_o(need_active[d]),
         .need_shadow_o(need_shadow[d]),
+        .need_floor_o(need_floor[d]),
         .fetch_entry_o(fetch_entry[d]),
+        .floor_entry_o(floor_entry[d]),
         .grant_i(fetch_grant[d]),
         .grant_shadow_i(fetch_grant_shadow),
+        .grant_floor_i(fetch_grant_floor),
         .data_valid_i(fetch_data_valid[d]),
         .data_shadow_i(fetch_data_shadow),
+        .data_floor_i(fetch_data_floor),
         .data_i(fetch_data),
+        .trim_enable_i(trim_enable[d]),
+        .trim_limit_i(trim_limit_i[d]),
+        .trim_backoff_i(trim_backoff_i[d]),
+        .trim_cmd_i(trim_cmd_i[d]),
+        .vid_column_i(vid_column[d]),
+        .trim_o(trim_o[d]),
         .div_req_o(div_req_o[d]),
         .div_value_o(div_value_o[d]),
         .div_ack_i(div_ack_i[d]),
         .div_ack_value_i(div_ack_value_i[d]),
         .div_bad_o(div_bad[d]),
-        .rail_queued_o(rail_queued[d]),
+        .rail_pickable_o(rail_pickable[d]),
+        .rail_backoff_o(rail_backoff[d]),
+        .rail_decrease_o(rail_decrease[d]),
         .rail_vid_o(rail_vid[d]),
         .rail_tag_o(rail_tag[d]),
+        .rail_trim_o(rail_trim[d]),
+        .on_channel_i(on_channel[d]),
         .accept_i(accept[d]),
         .ready_i(vr_req_ready_i),
         .ack_i(ack[d]),
@@ -297,7 +344,19 @@ module pmc_seq
   assign channel_accept = channel_valid_q && vr_req_ready_i;
   assign channel_load   = !channel_valid_q || channel_accept;
 
-  // round robin from the domain after the last one put on the channel
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      on_channel[d] = channel_valid_q && channel_domain_q == domain_t'(d);
+    end
+  end
+
+  // Back-off raises go ahead of trim decreases. Every other request keeps
+  // the round-robin order from the domain after the last one put on the
+  // channel.
+  logic backoff_waiting;
+
+  assign backoff_waiting = |(rail_backoff & ~on_channel);
+
   always_comb begin
     pick_valid  = 1'b0;
     pick_domain = '0;
@@ -307,8 +366,8 @@ module pmc_seq
       if (index >= int'(NumDomains)) begin
         index = index - int'(NumDomains);
       end
-      if (!pick_valid && rail_queued[index] &&
-          !(channel_valid_q && channel_domain_q == domain_t'(index))) begin
+      if (!pick_valid && rail_pickable[index] && !on_channel[index] &&
+          !(backoff_waiting && rail_decrease[index])) begin
         pick_valid  = 1'b1;
         pick_domain = domain_t'(index);
       end
@@ -395,10 +454,19 @@ module pmc_seq
                                (vr_req_rail_o) && $stable(vr_req_vid_o) && $stable(vr_req_tag_o))
   `PMC_ASSERT(ChannelVidValid, !vr_req_valid_o || vr_req_vid_o <= vid_t'(VidMax))
 
-  // voltage safety, seen from the ports only
+  // voltage safety, seen from the ports and the trim of each request
 `ifndef SYNTHESIS
-  logic [NumDomains-1:0] oppoint_known;
-  logic                  unused_check;
+  logic  [NumDomains-1:0] oppoint_known;
+  logic                   unused_check;
+  trim_t                  channel_trim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_trim_q <= '0;
+    end else if (channel_load && pick_valid) begin
+      channel_trim_q <= rail_trim[pick_domain];
+    end
+  end
 
   assign unused_check = ^{check_row.vinv, check_row.vsq, check_row.nominal};
 
@@ -428,6 +496,8 @@ module pmc_seq
       .vr_req_rail_i  (vr_req_rail_o),
       .vr_req_vid_i   (vr_req_vid_o),
       .vr_req_tag_i   (vr_req_tag_o),
+      .vr_req_trim_i  (channel_trim_q),
+      .trim_limit_i   (trim_limit_i),
       .vr_ack_valid_i (vr_ack_valid_i),
       .vr_ack_rail_i  (vr_ack_rail_i),
       .vr_ack_tag_i   (vr_ack_tag_i)
@@ -435,7 +505,7 @@ module pmc_seq
 `else
   logic unused_check;
 
-  assign unused_check = ^{check_valid, check_domain, check_entry, check_row};
+  assign unused_check = ^{check_valid, check_domain, check_entry, check_row, rail_trim};
 `endif
 
 endmodule

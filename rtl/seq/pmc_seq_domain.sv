@@ -1,5 +1,5 @@
 // =============================================================================
-// pmc_seq_domain.sv : step rules, handshakes and timeouts of one domain
+// pmc_seq_domain.sv : step rules, goal rows and divider of one domain
 // =============================================================================
 
 `include "pmc_assert.svh"
@@ -7,7 +7,9 @@
 module pmc_seq_domain
   import pmc_pkg::*;
   import pmc_seq_pkg::*;
-(
+#(
+    parameter int unsigned Entries = PstateEntries
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     enable_i,
@@ -32,12 +34,24 @@ module pmc_seq_domain
     // goal row fetch
     output logic       need_active_o,
     output logic       need_shadow_o,
+    output logic       need_floor_o,
     output entry_idx_t fetch_entry_o,
+    output entry_idx_t floor_entry_o,
     input  logic       grant_i,
     input  logic       grant_shadow_i,
+    input  logic       grant_floor_i,
     input  logic       data_valid_i,
     input  logic       data_shadow_i,
+    input  logic       data_floor_i,
     input  row_t       data_i,
+
+    // trim
+    input  logic                    trim_enable_i,
+    input  trim_t                   trim_limit_i,
+    input  trim_t                   trim_backoff_i,
+    input  trim_cmd_e               trim_cmd_i,
+    input  vid_t      [Entries-1:0] vid_column_i,
+    output seq_trim_t               trim_o,
 
     // divider
     output logic div_req_o,
@@ -47,15 +61,19 @@ module pmc_seq_domain
     output logic div_bad_o,
 
     // regulator
-    output logic rail_queued_o,
-    output vid_t rail_vid_o,
-    output tag_t rail_tag_o,
-    input  logic accept_i,
-    input  logic ready_i,
-    input  logic ack_i,
-    input  tag_t ack_tag_i,
-    output logic rail_bad_o,
-    output logic falling_o,
+    output logic  rail_pickable_o,
+    output logic  rail_backoff_o,
+    output logic  rail_decrease_o,
+    output vid_t  rail_vid_o,
+    output tag_t  rail_tag_o,
+    output trim_t rail_trim_o,
+    input  logic  on_channel_i,
+    input  logic  accept_i,
+    input  logic  ready_i,
+    input  logic  ack_i,
+    input  tag_t  ack_tag_i,
+    output logic  rail_bad_o,
+    output logic  falling_o,
 
     // errors
     input  logic [2:0] error_clear_i,
@@ -89,71 +107,81 @@ module pmc_seq_domain
   logic       need_shadow_q;
   logic       checked_q;
 
-  div_t       div_value_q;
-  logic       div_req_q;
-  logic       div_wait_q;
-  logic       div_open_q;
-  div_t       div_prev_value_q;
-  logic       div_prev_open_q;
-  div_t       div_high_q;
-  timeout_t   div_timer_q;
+  // divider
+  div_t       div_value;
+  logic       div_wait;
+  logic       div_open;
+  div_t       div_high;
+  logic       err_div;
+  logic       div_fire;
 
-  logic       rail_queued_q;
-  vid_t       rail_vid_q;
-  vsq_t       rail_vsq_q;
-  vinv_t      rail_vinv_q;
-  logic       rail_open_q;
-  logic       rail_wait_q;
-  logic       rail_noack_q;
-  vid_t       accepted_vid_q;
-  vsq_t       accepted_vsq_q;
-  vinv_t      accepted_vinv_q;
-  tag_t       tag_next_q;
-  tag_t       tag_newest_q;
-  timeout_t   ack_timer_q;
-  timeout_t   ready_timer_q;
+  logic       floor_fetched_q;
+  logic       floor_need_q;
+  logic       floor_ready_q;
+  entry_idx_t floor_entry_q;
+  div_t       floor_div_q;
+  logic       backoff_open_q;
 
-  vid_t       vid_low_q;
-  vinv_t      vinv_low_q;
-  vid_t       vid_high_q;
-  vsq_t       vsq_high_q;
-  logic       falling_q;
+  // rail
+  logic       rail_queued;
+  vid_t       rail_vid;
+  logic       rail_open;
+  logic       rail_wait;
+  vid_t       vid_low;
+  vid_t       vid_high;
+  trim_t      trim_force;
+  logic       err_ack;
+  logic       err_ready;
 
-  logic       err_ack_q;
-  logic       err_ready_q;
-  logic       err_div_q;
+  // trim
+  trim_t      trim;
 
   // ===========================================================================
   // Wanted point
   // ===========================================================================
 
+  div_t       want_base_div;
   div_t       want_div;
+  vid_t       want_full_vid;
+  vsq_t       want_full_vsq;
+  vinv_t      want_full_vinv;
   vid_t       want_vid;
   vsq_t       want_vsq;
   vinv_t      want_vinv;
   logic       rows_ready;
   logic       commit_mode;
+  logic       floor_cap;
 
   assign commit_mode = known_q && checked_i;
 
   always_comb begin
-    want_div  = row_active_q.divider;
-    want_vid  = row_active_q.vid;
-    want_vsq  = row_active_q.vsq;
-    want_vinv = row_active_q.vinv;
+    want_base_div  = row_active_q.divider;
+    want_full_vid  = row_active_q.vid;
+    want_full_vsq  = row_active_q.vsq;
+    want_full_vinv = row_active_q.vinv;
     if (!known_q) begin
-      want_div = div0_i;
+      want_base_div = div0_i;
     end else if (commit_mode) begin
       if (row_shadow_q.divider < row_active_q.divider) begin
-        want_div = row_shadow_q.divider;
+        want_base_div = row_shadow_q.divider;
       end
       if (row_shadow_q.vid > row_active_q.vid) begin
-        want_vid  = row_shadow_q.vid;
-        want_vsq  = row_shadow_q.vsq;
-        want_vinv = row_shadow_q.vinv;
+        want_full_vid  = row_shadow_q.vid;
+        want_full_vsq  = row_shadow_q.vsq;
+        want_full_vinv = row_shadow_q.vinv;
       end
     end
   end
+
+  assign want_div = (floor_cap && floor_div_q < want_base_div) ? floor_div_q : want_base_div;
+
+  // trimmed VID, with V squared and 1/V from the constant table
+  pmc_seq_vid_pkg::vid_point_t trim_point;
+
+  assign want_vid   = (want_full_vid > vid_t'(trim)) ? want_full_vid - vid_t'(trim) : '0;
+  assign trim_point = pmc_seq_vid_pkg::vid_point(want_vid);
+  assign want_vsq   = (trim == '0) ? want_full_vsq : trim_point.vsq;
+  assign want_vinv  = (trim == '0) ? want_full_vinv : trim_point.vinv;
 
   // A shadow row fetched for an earlier, failed commit can still be marked
   // ready when the next check passes, so the shadow row counts only from the
@@ -165,21 +193,8 @@ module pmc_seq_domain
   logic any_error;
 
   assign can_issue  = enable_i && table_valid_i && goal_valid_q && rows_ready;
-  assign rail_error = err_ack_q || err_ready_q;
-  assign any_error  = rail_error || err_div_q;
-
-  // ===========================================================================
-  // Acknowledges
-  // ===========================================================================
-
-  logic div_match;
-  logic rail_match;
-
-  assign div_match  = div_ack_i && (div_req_q ? div_prev_open_q && div_ack_value_i == div_prev_value_q
-                                              : div_open_q && div_ack_value_i == div_value_q);
-  assign rail_match = ack_i && rail_open_q && (ack_tag_i == tag_newest_q);
-  assign div_bad_o = div_ack_i && !div_match;
-  assign rail_bad_o = ack_i && !rail_match;
+  assign rail_error = err_ack || err_ready;
+  assign any_error  = rail_error || err_div;
 
   // ===========================================================================
   // Step rules
@@ -194,45 +209,22 @@ module pmc_seq_domain
   logic rail_settled;
   logic rail_issue;
 
-  assign div_settled = !div_open_q && (div_high_q == div_value_q);
-  assign div_at_want = div_settled && (div_value_q == want_div);
-  assign div_raise = want_div > div_high_q;
-  assign div_down = can_issue && (want_div < div_value_q);
-  assign div_up       = can_issue && !div_down && !div_at_want && !div_wait_q && !err_div_q &&
-                        (!div_raise || (!droop_busy_i && known_q && vid_low_q >= want_vid));
+  // A divider raise needs the untrimmed VID, so a trim never lets the
+  // divider rise ahead of the rail.
+  assign div_settled = !div_open && (div_high == div_value);
+  assign div_at_want = div_settled && (div_value == want_div);
+  assign div_raise = want_div > div_high;
+  assign div_down = can_issue && (want_div < div_value);
+  assign div_up       = can_issue && !div_down && !div_at_want && !div_wait && !err_div &&
+                        (!div_raise || (!droop_busy_i && known_q && vid_low >= want_full_vid));
   assign div_issue = div_down || div_up;
 
-  assign rail_settled = !rail_queued_q && !rail_open_q &&
-                        (vid_low_q == want_vid) && (vid_high_q == want_vid);
-  assign rail_issue   = can_issue && !rail_settled && !rail_queued_q && !rail_error &&
-                        !(rail_wait_q && rail_vid_q == want_vid) &&
-                        (want_vid >= vid_low_q || (div_settled && div_value_q <= want_div)) &&
-                        (want_vid >= rail_vid_q || !droop_busy_i) &&
+  assign rail_settled = !rail_queued && !rail_open && (vid_low == want_vid) && (vid_high == want_vid);
+  assign rail_issue   = can_issue && !rail_settled && !rail_queued && !rail_error &&
+                        !(rail_wait && rail_vid == want_vid) &&
+                        (want_vid >= vid_low || (div_settled && div_value <= want_div)) &&
+                        (want_vid >= rail_vid || !droop_busy_i) &&
                         (known_q || div_at_want);
-
-  // ===========================================================================
-  // Timeouts
-  // ===========================================================================
-
-  timeout_t ack_limit;
-  timeout_t ready_limit;
-  timeout_t div_limit;
-  logic     ack_fire;
-  logic     ready_fire;
-  logic     div_fire;
-
-  assign ack_limit = (ack_timeout_i == '0) ? timeout_t'(1) : ack_timeout_i;
-  assign ready_limit = (ready_timeout_i == '0) ? timeout_t'(1) : ready_timeout_i;
-  assign div_limit = (div_timeout_i == '0) ? timeout_t'(1) : div_timeout_i;
-
-  assign ack_fire = rail_wait_q && !rail_match && (ack_timer_q >= ack_limit);
-  assign ready_fire  = rail_queued_q && !ready_i && !rail_noack_q &&
-                       (ready_timer_q + timeout_t'(1) >= ready_limit);
-  assign div_fire = div_wait_q && !(div_match && !div_req_q) && (div_timer_q >= div_limit);
-
-  function automatic timeout_t bump(timeout_t value);
-    return (value == '1) ? value : value + timeout_t'(1);
-  endfunction
 
   // ===========================================================================
   // Commit
@@ -242,7 +234,7 @@ module pmc_seq_domain
   logic flip_unknown;
 
   assign flip_known   = commit_mode && rows_ready && div_at_want && rail_settled;
-  assign flip_unknown = !known_q && checked_i && !div_wait_q && !rail_queued_q && !rail_wait_q;
+  assign flip_unknown = !known_q && checked_i && !div_wait && !rail_queued && !rail_wait;
   assign fail_o       = checked_i && any_error;
   assign flip_o       = checked_i && !any_error && (flip_known || flip_unknown);
 
@@ -273,6 +265,16 @@ module pmc_seq_domain
 
   assign refetch = take && (!goal_valid_q || take_entry != goal_entry_q);
 
+  logic grant_active;
+  logic grant_shadow;
+  logic data_active;
+  logic data_shadow;
+
+  assign grant_active = grant_i && !grant_shadow_i && !grant_floor_i;
+  assign grant_shadow = grant_i && grant_shadow_i;
+  assign data_active  = data_valid_i && !data_shadow_i && !data_floor_i;
+  assign data_shadow  = data_valid_i && data_shadow_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       goal_valid_q   <= 1'b0;
@@ -301,19 +303,19 @@ module pmc_seq_domain
       end
 
       // fetch grants
-      if (grant_i && !grant_shadow_i) begin
+      if (grant_active) begin
         need_active_q <= 1'b0;
       end
-      if (grant_i && grant_shadow_i) begin
+      if (grant_shadow) begin
         need_shadow_q <= 1'b0;
       end
 
       // fetched rows
-      if (data_valid_i && !data_shadow_i) begin
+      if (data_active) begin
         row_active_q   <= data_i;
         ready_active_q <= !need_active_q;
       end
-      if (data_valid_i && data_shadow_i) begin
+      if (data_shadow) begin
         row_shadow_q   <= data_i;
         ready_shadow_q <= !need_shadow_q;
       end
@@ -347,7 +349,7 @@ module pmc_seq_domain
 
       // applied entry
       if (known_q && !checked_i && ready_active_q && goal_valid_q && div_settled &&
-          div_value_q == row_active_q.divider && rail_settled) begin
+          div_value == row_active_q.divider && rail_settled) begin
         applied_q <= goal_entry_q;
       end
     end
@@ -358,213 +360,199 @@ module pmc_seq_domain
   assign fetch_entry_o = goal_entry_q;
 
   // ===========================================================================
-  // Divider handshake
+  // Trim
   // ===========================================================================
 
-  // An acknowledge in the cycle that shows a new request belongs to the
-  // request before it, as the clock generator has not seen the new one yet.
-  div_t div_base;
+  vid_t goal_vid;
+  vid_t take_vid;
+  logic trim_zero;
+  logic trim_settled;
+  logic backoff_take;
 
-  always_comb begin
-    div_base = div_high_q;
-    if (div_match) begin
-      div_base = div_req_q && div_value_q > div_ack_value_i ? div_value_q : div_ack_value_i;
-    end
-    if (flip_o && !known_q) begin
-      div_base = DivUnknown;
-    end
-    if (div_issue && want_div > div_base) begin
-      div_base = want_div;
-    end
-  end
+  assign goal_vid = vid_column_i[goal_entry_q];
+  assign take_vid = vid_column_i[take_entry];
 
+  // A divider raise towards the goal row is due, so the rail must reach the
+  // untrimmed VID first.
+  assign trim_zero = !known_q || checked_i || err_div || div_fire ||
+                     (ready_active_q && row_active_q.divider > div_high);
+
+  assign trim_settled = enable_i && table_valid_i && trim_enable_i && known_q && !commit_i &&
+                        !checked_i && !refetch && goal_valid_q && ready_active_q && div_at_want &&
+                        rail_settled && !any_error;
+
+  pmc_seq_trim u_trim (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (trim_enable_i),
+      .limit_i   (trim_limit_i),
+      .backoff_i (trim_backoff_i),
+      .cmd_i     (trim_cmd_i),
+      .zero_i    (trim_zero),
+      .settled_i (trim_settled),
+      .move_i    (refetch),
+      .faster_i  (!goal_valid_q || take_entry > goal_entry_q),
+      .goal_vid_i(goal_vid),
+      .move_vid_i(take_vid),
+      .high_i    (vid_high),
+      .trim_o    (trim),
+      .backoff_o (backoff_take)
+  );
+
+  // back-off outstanding until its raise is made or no longer needed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      div_value_q      <= '0;
-      div_req_q        <= 1'b0;
-      div_wait_q       <= 1'b0;
-      div_open_q       <= 1'b0;
-      div_prev_value_q <= '0;
-      div_prev_open_q  <= 1'b0;
-      div_high_q       <= DivUnknown;
-      div_timer_q      <= '0;
-      err_div_q        <= 1'b0;
-    end else begin
-      div_req_q   <= 1'b0;
-      div_timer_q <= bump(div_timer_q);
-      div_high_q  <= div_base;
-
-      if (div_match && !div_req_q) begin
-        div_open_q <= 1'b0;
-        div_wait_q <= 1'b0;
-      end
-      if (div_fire) begin
-        div_wait_q <= 1'b0;
-      end
-
-      if (div_issue) begin
-        div_value_q      <= want_div;
-        div_req_q        <= 1'b1;
-        div_wait_q       <= 1'b1;
-        div_open_q       <= 1'b1;
-        div_prev_value_q <= div_value_q;
-        div_prev_open_q  <= div_open_q && !(div_match && !div_req_q);
-        div_timer_q      <= timeout_t'(0);
-      end
-
-      err_div_q <= (err_div_q && !error_clear_i[2]) || div_fire;
+      backoff_open_q <= 1'b0;
+    end else if (backoff_take) begin
+      backoff_open_q <= 1'b1;
+    end else if (rail_issue || rail_settled || refetch || trim_zero || !trim_enable_i) begin
+      backoff_open_q <= 1'b0;
     end
   end
 
+  logic rail_drop;
+
+  assign rail_drop = backoff_take && rail_decrease_o && !on_channel_i;
+
   // ===========================================================================
-  // Rail handshake and range
+  // Floor after a rail timeout
   // ===========================================================================
 
-  vsq_t  vsq_low_q;
-  vinv_t vinv_high_q;
+  // Highest entry whose untrimmed VID the low end of the range meets. The
+  // divider of that row is fetched, since only the VID column is mirrored.
+  logic       floor_on;
+  entry_idx_t floor_entry;
 
-  vid_t  low_base;
-  vsq_t  low_base_vsq;
-  vinv_t low_base_vinv;
-  vid_t  high_base;
-  vsq_t  high_base_vsq;
-  vinv_t high_base_vinv;
+  assign floor_on = rail_error && known_q && trim_force != '0;
 
-  // range after this cycle's acknowledge, before this cycle's new request
   always_comb begin
-    low_base       = vid_low_q;
-    low_base_vsq   = vsq_low_q;
-    low_base_vinv  = vinv_low_q;
-    high_base      = vid_high_q;
-    high_base_vsq  = vsq_high_q;
-    high_base_vinv = vinv_high_q;
-    if (rail_match) begin
-      low_base       = accepted_vid_q;
-      low_base_vsq   = accepted_vsq_q;
-      low_base_vinv  = accepted_vinv_q;
-      high_base      = accepted_vid_q;
-      high_base_vsq  = accepted_vsq_q;
-      high_base_vinv = accepted_vinv_q;
-      if (rail_queued_q && rail_vid_q < accepted_vid_q) begin
-        low_base      = rail_vid_q;
-        low_base_vsq  = rail_vsq_q;
-        low_base_vinv = rail_vinv_q;
-      end
-      if (rail_queued_q && rail_vid_q > accepted_vid_q) begin
-        high_base      = rail_vid_q;
-        high_base_vsq  = rail_vsq_q;
-        high_base_vinv = rail_vinv_q;
+    floor_entry = '0;
+    for (int e = 1; e < Entries; e++) begin
+      if (vid_column_i[e] <= vid_low) begin
+        floor_entry = entry_idx_t'(e);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rail_queued_q   <= 1'b0;
-      rail_vid_q      <= '0;
-      rail_vsq_q      <= '0;
-      rail_vinv_q     <= '0;
-      rail_open_q     <= 1'b0;
-      rail_wait_q     <= 1'b0;
-      rail_noack_q    <= 1'b0;
-      accepted_vid_q  <= '0;
-      accepted_vsq_q  <= '0;
-      accepted_vinv_q <= '0;
-      tag_next_q      <= '0;
-      tag_newest_q    <= '0;
-      ack_timer_q     <= '0;
-      ready_timer_q   <= '0;
-      vid_low_q       <= VidUnknownLow;
-      vsq_low_q       <= VsqUnknown;
-      vinv_low_q      <= VinvUnknown;
-      vid_high_q      <= VidUnknownHigh;
-      vsq_high_q      <= VsqUnknown;
-      vinv_high_q     <= VinvUnknown;
-      falling_q       <= 1'b0;
-      err_ack_q       <= 1'b0;
-      err_ready_q     <= 1'b0;
-      known_q         <= 1'b0;
+      floor_fetched_q <= 1'b0;
+      floor_need_q    <= 1'b0;
+      floor_ready_q   <= 1'b0;
+      floor_entry_q   <= '0;
+      floor_div_q     <= '0;
     end else begin
-      ack_timer_q <= bump(ack_timer_q);
-      if (rail_queued_q && !ready_i) begin
-        ready_timer_q <= bump(ready_timer_q);
+      if (grant_floor_i) begin
+        floor_need_q <= 1'b0;
       end
+      if (data_floor_i) begin
+        floor_div_q   <= data_i.divider;
+        floor_ready_q <= !floor_need_q;
+      end
+      if (floor_on && (!floor_fetched_q || floor_entry != floor_entry_q)) begin
+        floor_fetched_q <= 1'b1;
+        floor_need_q    <= 1'b1;
+        floor_ready_q   <= 1'b0;
+        floor_entry_q   <= floor_entry;
+      end
+      if (!floor_on) begin
+        floor_fetched_q <= 1'b0;
+        floor_need_q    <= 1'b0;
+        floor_ready_q   <= 1'b0;
+      end
+    end
+  end
 
-      if (rail_match) begin
-        rail_open_q <= 1'b0;
-        rail_wait_q <= 1'b0;
-      end
-      if (ack_fire) begin
-        rail_wait_q <= 1'b0;
-      end
-      if (ready_fire) begin
-        rail_noack_q <= 1'b1;
-      end
+  assign floor_cap     = floor_on && floor_ready_q && floor_div_q < div_high;
+  assign need_floor_o  = floor_need_q;
+  assign floor_entry_o = floor_entry_q;
 
-      // acceptance of the queued request
-      if (accept_i) begin
-        rail_queued_q   <= 1'b0;
-        rail_open_q     <= 1'b1;
-        rail_wait_q     <= !rail_noack_q && !ready_fire;
-        accepted_vid_q  <= rail_vid_q;
-        accepted_vsq_q  <= rail_vsq_q;
-        accepted_vinv_q <= rail_vinv_q;
-        tag_newest_q    <= tag_next_q;
-        tag_next_q      <= tag_next_q + tag_t'(1);
-        ack_timer_q     <= timeout_t'(1);
-      end
+  // ===========================================================================
+  // Divider
+  // ===========================================================================
 
-      // range
-      vid_low_q   <= low_base;
-      vsq_low_q   <= low_base_vsq;
-      vinv_low_q  <= low_base_vinv;
-      vid_high_q  <= high_base;
-      vsq_high_q  <= high_base_vsq;
-      vinv_high_q <= high_base_vinv;
+  pmc_seq_divider u_divider (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .div_timeout_i(div_timeout_i),
+      .issue_i      (div_issue),
+      .issue_value_i(want_div),
+      .unknown_i    (flip_o && !known_q),
+      .req_o        (div_req_o),
+      .value_o      (div_value),
+      .ack_i        (div_ack_i),
+      .ack_value_i  (div_ack_value_i),
+      .bad_o        (div_bad_o),
+      .wait_o       (div_wait),
+      .open_o       (div_open),
+      .high_o       (div_high),
+      .clear_i      (error_clear_i[2]),
+      .err_o        (err_div),
+      .fire_o       (div_fire)
+  );
 
-      if (rail_issue) begin
-        rail_queued_q <= 1'b1;
-        rail_vid_q    <= want_vid;
-        rail_vsq_q    <= want_vsq;
-        rail_vinv_q   <= want_vinv;
-        rail_noack_q  <= 1'b0;
-        ready_timer_q <= '0;
-        if (want_vid < low_base) begin
-          vid_low_q  <= want_vid;
-          vsq_low_q  <= want_vsq;
-          vinv_low_q <= want_vinv;
-        end
-        if (want_vid > high_base) begin
-          vid_high_q  <= want_vid;
-          vsq_high_q  <= want_vsq;
-          vinv_high_q <= want_vinv;
-        end
-      end else if (flip_o && known_q && low_base == row_shadow_q.vid &&
-                   high_base == row_shadow_q.vid) begin
-        vsq_low_q   <= row_shadow_q.vsq;
-        vinv_low_q  <= row_shadow_q.vinv;
-        vsq_high_q  <= row_shadow_q.vsq;
-        vinv_high_q <= row_shadow_q.vinv;
-      end
+  // ===========================================================================
+  // Rail
+  // ===========================================================================
 
-      // decrease in flight
-      if (rail_issue && want_vid < high_base) begin
-        falling_q <= 1'b1;
-      end else if (ack_fire || ready_fire) begin
-        falling_q <= 1'b0;
-      end else if (rail_match) begin
-        falling_q <= rail_queued_q && !rail_noack_q && rail_vid_q < accepted_vid_q;
-      end
+  vsq_t  vsq_low;
+  vinv_t vinv_low;
+  vsq_t  vsq_high;
+  vinv_t vinv_high;
+  logic  rail_backoff_ack;
 
-      // Point known once divider and rail are both acknowledged. Not in the
-      // cycle of a flip, which makes a table active that the point was not
-      // reached for.
-      if (!known_q && can_issue && div_at_want && rail_settled && !flip_o) begin
-        known_q <= 1'b1;
-      end
+  pmc_seq_rail u_rail (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ack_timeout_i    (ack_timeout_i),
+      .ready_timeout_i  (ready_timeout_i),
+      .issue_i          (rail_issue),
+      .issue_vid_i      (want_vid),
+      .issue_vsq_i      (want_vsq),
+      .issue_vinv_i     (want_vinv),
+      .issue_trim_i     (trim),
+      .backoff_i        (backoff_open_q),
+      .drop_i           (rail_drop),
+      .flip_i           (flip_o && known_q),
+      .flip_vid_i       (row_shadow_q.vid),
+      .flip_vsq_i       (row_shadow_q.vsq),
+      .flip_vinv_i      (row_shadow_q.vinv),
+      .accept_i         (accept_i),
+      .ready_i          (ready_i),
+      .ack_i            (ack_i),
+      .ack_tag_i        (ack_tag_i),
+      .bad_o            (rail_bad_o),
+      .queued_o         (rail_queued),
+      .queued_vid_o     (rail_vid),
+      .queued_trim_o    (rail_trim_o),
+      .queued_backoff_o (rail_backoff_o),
+      .queued_decrease_o(rail_decrease_o),
+      .tag_o            (rail_tag_o),
+      .open_o           (rail_open),
+      .wait_o           (rail_wait),
+      .backoff_ack_o    (rail_backoff_ack),
+      .vid_low_o        (vid_low),
+      .vsq_low_o        (vsq_low),
+      .vinv_low_o       (vinv_low),
+      .vid_high_o       (vid_high),
+      .vsq_high_o       (vsq_high),
+      .vinv_high_o      (vinv_high),
+      .force_o          (trim_force),
+      .falling_o        (falling_o),
+      .error_clear_i    (error_clear_i[1:0]),
+      .err_ack_o        (err_ack),
+      .err_ready_o      (err_ready),
+      .fire_o           (rail_fire_o)
+  );
 
-      err_ack_q   <= (err_ack_q && !error_clear_i[0]) || ack_fire;
-      err_ready_q <= (err_ready_q && !error_clear_i[1]) || ready_fire;
+  // Point known once divider and rail are both acknowledged. Not in the
+  // cycle of a flip, which makes a table active that the point was not
+  // reached for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= 1'b0;
+    end else if (!known_q && can_issue && div_at_want && rail_settled && !flip_o) begin
+      known_q <= 1'b1;
     end
   end
 
@@ -572,37 +560,39 @@ module pmc_seq_domain
   // Outputs
   // ===========================================================================
 
-  assign div_req_o          = div_req_q;
-  assign div_value_o        = div_value_q;
-  assign rail_queued_o      = rail_queued_q;
-  assign rail_vid_o         = rail_vid_q;
-  assign rail_tag_o         = tag_next_q;
-  assign err_ack_o          = err_ack_q;
-  assign err_ready_o        = err_ready_q;
-  assign err_div_o          = err_div_q;
-  assign rail_fire_o        = ack_fire || ready_fire;
-  assign falling_o          = falling_q;
-  assign div_fire_o         = div_fire;
+  assign div_value_o         = div_value;
+  assign rail_pickable_o     = rail_queued && !rail_drop;
+  assign rail_vid_o          = rail_vid;
+  assign err_ack_o           = err_ack;
+  assign err_ready_o         = err_ready;
+  assign err_div_o           = err_div;
+  assign div_fire_o          = div_fire;
 
   assign oppoint_o.known     = known_q;
-  assign oppoint_o.vid_low   = vid_low_q;
-  assign oppoint_o.vsq_low   = vsq_low_q;
-  assign oppoint_o.vinv_low  = vinv_low_q;
-  assign oppoint_o.vid_high  = vid_high_q;
-  assign oppoint_o.vsq_high  = vsq_high_q;
-  assign oppoint_o.vinv_high = vinv_high_q;
+  assign oppoint_o.vid_low   = vid_low;
+  assign oppoint_o.vsq_low   = vsq_low;
+  assign oppoint_o.vinv_low  = vinv_low;
+  assign oppoint_o.vid_high  = vid_high;
+  assign oppoint_o.vsq_high  = vsq_high;
+  assign oppoint_o.vinv_high = vinv_high;
 
   logic idle;
 
   assign idle = known_q && !checked_i && ready_active_q && div_settled &&
-                div_value_q == row_active_q.divider && rail_settled;
+                div_value == row_active_q.divider && rail_settled;
 
   assign status_o.applied = idle ? goal_entry_q : applied_q;
   assign status_o.target = goal_entry_q;
   assign status_o.busy = goal_valid_q && !idle;
   assign status_o.known = known_q;
-  assign status_o.vid_low = vid_low_q;
-  assign status_o.vid_high = vid_high_q;
+  assign status_o.vid_low = vid_low;
+  assign status_o.vid_high = vid_high;
+
+  assign trim_o.settled = trim_settled;
+  assign trim_o.backoff_ack = rail_backoff_ack;
+  assign trim_o.trim = trim;
+  assign trim_o.implied = (known_q && goal_vid > vid_low) ? goal_vid - vid_low : '0;
+  assign trim_o.untrimmed = trim_force == '0;
 
   // ===========================================================================
   // Checks
@@ -613,11 +603,16 @@ module pmc_seq_domain
   assign unused_row = ^{row_active_q.nominal, row_shadow_q.nominal};
 
   `PMC_ASSERT(FlipOrFail, !(flip_o && fail_o))
-  `PMC_ASSERT(AcceptOnlyQueued, !accept_i || rail_queued_q)
-  `PMC_ASSERT(RangeOrdered, vid_low_q <= vid_high_q)
-  `PMC_ASSERT(CollapsedEndsAgree, vid_low_q != vid_high_q ||
-              (vsq_low_q == vsq_high_q && vinv_low_q == vinv_high_q))
-  `PMC_ASSERT(HighCoversValue, div_high_q >= div_value_q)
-  `PMC_ASSERT(FallingInFlight, !falling_q || (rail_queued_q && !rail_noack_q) || rail_wait_q)
+  `PMC_ASSERT(TrimOnlyKnown, known_q || trim == '0)
+  `PMC_ASSERT(TrimOutsideCommit, !checked_q || !checked_i || trim == '0)
+  `PMC_ASSERT(TrimmedRequestKnown, !(rail_issue && trim != '0) || (known_q && !checked_i))
+  `PMC_ASSERT(ForceWithinLimit, trim_force <= trim_limit_i)
+  `PMC_ASSERT(SettledAtTrim,
+              !trim_settled || (vid_low == vid_high && trim_o.implied == vid_t'(trim)))
+  `PMC_ASSERT_SEQ(
+      BackoffAboveRange,
+      backoff_take && !refetch && !trim_zero && ready_active_q |=> trim == '0 || want_vid > $past
+      (vid_high))
+  `PMC_ASSERT_SEQ(BackoffDropsDecrease, rail_drop |=> !rail_queued)
 
 endmodule

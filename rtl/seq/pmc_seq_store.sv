@@ -33,16 +33,21 @@ module pmc_seq_store
 
     // mirror of the active bank
     output logic [NumDomains-1:0][Entries-1:0][BudgetW-1:0] mirror_o,
+    output vid_t [NumDomains-1:0][Entries-1:0]              vid_column_o,
     output div_t [NumDomains-1:0]                           div0_o,
 
     // goal row fetch
     input  logic       [NumDomains-1:0] need_active_i,
     input  logic       [NumDomains-1:0] need_shadow_i,
+    input  logic       [NumDomains-1:0] need_floor_i,
     input  entry_idx_t [NumDomains-1:0] fetch_entry_i,
+    input  entry_idx_t [NumDomains-1:0] floor_entry_i,
     output logic       [NumDomains-1:0] grant_o,
     output logic                        grant_shadow_o,
+    output logic                        grant_floor_o,
     output logic       [NumDomains-1:0] data_valid_o,
     output logic                        data_shadow_o,
+    output logic                        data_floor_o,
     output row_t                        data_o,
 
     // rows read by the commit check, for the safety checker
@@ -76,6 +81,7 @@ module pmc_seq_store
   logic [NumDomains-1:0][Entries-1:0][BudgetW-1:0] staging_q;
   div_t [NumDomains-1:0]                           div0_q;
   div_t [NumDomains-1:0]                           staged_div0_q;
+  vid_t [NumDomains-1:0][Entries-1:0]              vid_column;
 
   logic [NumDomains-1:0]                           answer_now;
   logic [NumDomains-1:0]                           check_want;
@@ -90,6 +96,7 @@ module pmc_seq_store
   logic                                 fetch_go;
   domain_t                              fetch_domain;
   logic                                 fetch_shadow;
+  logic                                 fetch_floor;
   logic    [ RamIdxW-1:0]               fetch_ram;
   logic    [RamAddrW-1:0]               fetch_address;
 
@@ -415,6 +422,31 @@ module pmc_seq_store
       end
     end
 
+    // VID column of the active bank, clusters only
+    if (d < NumClusters) begin : gen_vid_column
+      vid_t [Entries-1:0] column_q;
+      vid_t [Entries-1:0] staged_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          column_q <= '0;
+          staged_q <= '0;
+        end else begin
+          if (job_q == JobCheck && job_domain_q == domain_t'(d) && count_q >= JobCountW'(1) &&
+              count_q <= JobCountW'(LastRow + 1)) begin
+            staged_q[row_previous[EntryW-1:0]] <= check_row.vid;
+          end
+          if (flip_i[d]) begin
+            column_q <= staged_q;
+          end
+        end
+      end
+
+      assign vid_column[d] = column_q;
+    end else begin : gen_no_vid_column
+      assign vid_column[d] = '0;
+    end
+
     assign commit_o[d].done    = done_q[d];
     assign commit_o[d].refused = refused_q[d];
     assign commit_o[d].failed  = failed_q[d];
@@ -424,6 +456,7 @@ module pmc_seq_store
   assign answered_o    = answered_q | answer_now;
   assign table_valid_o = valid_q;
   assign mirror_o      = mirror_q;
+  assign vid_column_o  = vid_column;
   assign div0_o        = div0_q;
 
   // ===========================================================================
@@ -434,33 +467,42 @@ module pmc_seq_store
   logic                  fetch_valid_q;
   domain_t               fetch_domain_q;
   logic                  fetch_shadow_q;
+  logic                  fetch_floor_q;
   logic    [RamIdxW-1:0] fetch_ram_q;
 
   always_comb begin
     fetch_go      = 1'b0;
     fetch_domain  = '0;
     fetch_shadow  = 1'b0;
+    fetch_floor   = 1'b0;
     fetch_ram     = '0;
     fetch_address = '0;
     for (int i = 0; i < NumDomains; i++) begin
-      int                 index;
-      logic               bank;
-      logic [RamIdxW-1:0] ram;
+      int                       index;
+      logic                     bank;
+      logic                     floor;
+      entry_idx_t               entry;
+      logic       [RamIdxW-1:0] ram;
       bank  = 1'b0;
+      floor = 1'b0;
+      entry = '0;
       ram   = '0;
       index = int'(fetch_pointer_q) + i;
       if (index >= int'(NumDomains)) begin
         index = index - int'(NumDomains);
       end
-      if (!fetch_go && (need_active_i[index] || need_shadow_i[index])) begin
-        bank = need_active_i[index] ? bank_q[index] : !bank_q[index];
-        ram  = ram_of(domain_t'(index), bank);
+      if (!fetch_go && (need_active_i[index] || need_shadow_i[index] || need_floor_i[index])) begin
+        floor = !need_active_i[index] && !need_shadow_i[index];
+        entry = floor ? floor_entry_i[index] : fetch_entry_i[index];
+        bank  = (need_active_i[index] || floor) ? bank_q[index] : !bank_q[index];
+        ram   = ram_of(domain_t'(index), bank);
         if (!engine_busy[ram]) begin
           fetch_go      = 1'b1;
           fetch_domain  = domain_t'(index);
-          fetch_shadow  = !need_active_i[index];
+          fetch_shadow  = !need_active_i[index] && !floor;
+          fetch_floor   = floor;
           fetch_ram     = ram;
-          fetch_address = base_of(domain_t'(index), bank) | RamAddrW'(fetch_entry_i[index]);
+          fetch_address = base_of(domain_t'(index), bank) | RamAddrW'(entry);
         end
       end
     end
@@ -472,11 +514,13 @@ module pmc_seq_store
       fetch_valid_q   <= 1'b0;
       fetch_domain_q  <= '0;
       fetch_shadow_q  <= 1'b0;
+      fetch_floor_q   <= 1'b0;
       fetch_ram_q     <= '0;
     end else begin
       fetch_valid_q  <= fetch_go;
       fetch_domain_q <= fetch_domain;
       fetch_shadow_q <= fetch_shadow;
+      fetch_floor_q  <= fetch_floor;
       fetch_ram_q    <= fetch_ram;
       if (fetch_go) begin
         fetch_pointer_q <= (int'(fetch_domain) == int'(NumDomains) - 1) ? '0
@@ -493,7 +537,9 @@ module pmc_seq_store
   end
 
   assign grant_shadow_o = fetch_shadow;
+  assign grant_floor_o = fetch_floor;
   assign data_shadow_o = fetch_shadow_q;
+  assign data_floor_o = fetch_floor_q;
   assign data_o = ram_read_data[fetch_ram_q];
 
   // ===========================================================================
@@ -548,17 +594,20 @@ module pmc_seq_store
   // The access waits for at most the running job and the copy of its own
   // domain. The invariants below carry that argument through the proof.
   `PMC_ASSERT(TableAnswerBound, !table_waiting || table_wait_q < WaitW'(AnswerMax))
-  `PMC_ASSERT(TableWaitIdle, !(table_waiting && job_q == JobNone) ||
-                             table_wait_q <= WaitW'(bus_in_range && bus_copy_want ? JobCycles
-                                                                                  : 2 * JobCycles + 1))
-  `PMC_ASSERT(TableWaitOwnCopy, !(table_waiting && own_copy) ||
-                                table_wait_q <= WaitW'(JobCycles + 1) + WaitW'(count_q))
-  `PMC_ASSERT(TableWaitOwnTable, !(table_waiting && own_table) ||
-                                 table_wait_q <= WaitW'(2 * JobCycles + 2) + WaitW'(count_q))
-  `PMC_ASSERT(TableWaitOtherJob, !(table_waiting && job_q != JobNone && !own_copy && !own_table) ||
-                                 table_wait_q <= WaitW'(count_q))
-  `PMC_ASSERT(CopyNotDueAgain, !(job_q == JobCopy && (copy_want_q[job_domain_q] ||
-                                                       checked_q[job_domain_q])))
+  `PMC_ASSERT(
+      TableWaitIdle,
+      !(table_waiting && job_q == JobNone) || table_wait_q <= WaitW'(bus_in_range && bus_copy_want ? JobCycles : 2 * JobCycles + 1))
+  `PMC_ASSERT(
+      TableWaitOwnCopy,
+      !(table_waiting && own_copy) || table_wait_q <= WaitW'(JobCycles + 1) + WaitW'(count_q))
+  `PMC_ASSERT(
+      TableWaitOwnTable,
+      !(table_waiting && own_table) || table_wait_q <= WaitW'(2 * JobCycles + 2) + WaitW'(count_q))
+  `PMC_ASSERT(
+      TableWaitOtherJob,
+      !(table_waiting && job_q != JobNone && !own_copy && !own_table) || table_wait_q <= WaitW'(count_q))
+  `PMC_ASSERT(CopyNotDueAgain,
+              !(job_q == JobCopy && (copy_want_q[job_domain_q] || checked_q[job_domain_q])))
 `endif
 
 endmodule

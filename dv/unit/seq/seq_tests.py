@@ -182,6 +182,9 @@ class Bench:
                      "vr_ack_tag_i"):
             getattr(dut, name).value = 0
         dut.request_i.value = pack([31] * N, 5)
+        for name in ("trim_cmd_i", "trim_enable_i", "trim_limit_i"):
+            getattr(dut, name).value = 0
+        dut.trim_backoff_i.value = pack([1] * N, 5)
         self.set_timeouts(4000, 4000, 4000)
         # the tests of the step rules select without hysteresis
         self.set_hysteresis(0)
