@@ -351,27 +351,12 @@ same, and pmc_seq applies it to the t of the goal entry.
 Commands
 --------
 
-pmc_seq applies the command of cluster c to the t of domain c on the edge that
-ends the cycle in which it is issued, as listed below. VID_e is the untrimmed
-VID of the goal entry and R the high end of the rail range.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Command
-     - Effect on t in pmc_seq
-   * - TrimKeep
-     - none
-   * - TrimLower
-     - t + 1 if t < L and the domain is settled (rail one step lower)
-   * - TrimRaise
-     - t - 1 if t > 0 (rail one step higher)
-   * - TrimBackoff
-     - max(0, VID_e - R - B), and a trim decrease not yet on the regulator
-       channel is dropped
-   * - TrimClear
-     - 0
+pmc_seq applies the command of cluster c to the t of domain c on the edge
+that ends the cycle in which it is issued, by the rules of section `Trim
+rules`_. In short, TrimKeep leaves t, TrimLower adds one step while t is
+below L, TrimRaise takes one step off, TrimBackoff takes at least one step
+off and aims the rail B steps above the high end of its range, and TrimClear
+sets t to zero. ENABLE at 0 holds t at zero.
 
 A command in a cycle in which the goal entry or the wanted point changes is
 overridden by the transition rules of pmc_seq. The unit issues TrimLower only
@@ -544,11 +529,12 @@ register block and pmc_seq guarantee:
 * K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER,
 * L changes only while ENABLE is 0, in the cycle of the change and the cycle
   before,
-* a transition that pmc_seq does not mark as one to a faster entry goes to an
-  entry whose VID is not above that of the goal entry.
+* a transition to a lower entry goes to a VID no higher than that of the goal
+  entry, because a commit of a table whose VID falls from one entry to the
+  next is refused.
 
-The proof tasks are listed below. Every task is unbounded (``abc pdr``)
-except ``reach``, and each ends within a few minutes.
+The proof tasks are listed below. ``decisions`` and ``trim`` are unbounded
+(``abc pdr``), and each ends within about six minutes.
 
 .. list-table::
    :header-rows: 1
@@ -564,13 +550,9 @@ except ``reach``, and each ends within a few minutes.
        clear`_ (``LoweredCounted``, ``RaisedCounted``, ``BackoffsCounted``).
    * - ``trim``
      - pmc_vtr driving the trim register of one domain of pmc_seq
-       (``pmc_seq_trim``), with the register's other inputs free.
-       ``TrimWithinLimit``, ``TrimRisesAtWindowEnd`` and ``TrimHoldsOnWarning``
-       below, and the register's own assertions.
-   * - ``backoff``
-     - as ``trim``, with the high end R of the rail range at or above the VID
-       wanted for the goal entry (R >= VID_e - t). ``TrimFallsAfterWarning``
-       below.
+       (``pmc_seq_trim``), with the register's other inputs free (settled,
+       transitions, VIDs, the high end of the rail range, forced zero). The
+       four properties of the trim below and the register's own assertions.
    * - ``reach``
      - cover of a rise of t from above zero, a fall of t after a warning edge
        to a value above zero, t at L, a TrimRaise at a window end, a back-off
@@ -596,11 +578,3 @@ The properties of the trim t are listed below.
    * - ``TrimFallsAfterWarning``
      - after a rising edge of W in cycle w with t above zero in cycle w, t in
        cycle w+1 is below t in cycle w
-
-``TrimFallsAfterWarning`` needs the rail assumption of task ``backoff``. When
-the high end of the rail range is B or more steps below the wanted VID
-VID_e - t, for example with B = 1 while the raise of a TrimRaise is still
-waiting for the regulator channel, the back-off target max(0, VID_e - R - B)
-is not below t. pmc_seq then keeps t, and the raise already wanted lifts the
-rail by at least B steps. Without the assumption the property fails in that
-case, and ``TrimHoldsOnWarning`` still holds.

@@ -1,20 +1,17 @@
 [tasks]
 decisions
 trim
-backoff
 reach
 
 [options]
 decisions: mode prove
 trim: mode prove
-backoff: mode prove
 reach: mode cover
 reach: depth 24
 
 [engines]
 decisions: abc pdr
 trim: abc pdr
-backoff: abc pdr
 reach: smtbmc yices
 
 [script]
@@ -22,9 +19,7 @@ decisions: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_vtr_cluster.s
 decisions: prep -top vtr_decisions
 trim: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_vtr_cluster.sv pmc_vtr.sv pmc_seq_trim.sv vtr_trim.sv --top vtr_trim
 trim: prep -top vtr_trim
-backoff: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_vtr_cluster.sv pmc_vtr.sv pmc_seq_trim.sv vtr_trim.sv --top vtr_trim -G RailAtWanted=1
-backoff: prep -top vtr_trim
-reach: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_vtr_cluster.sv pmc_vtr.sv pmc_seq_trim.sv vtr_trim.sv --top vtr_trim -G RailAtWanted=1
+reach: read_slang -D FORMAL -I . pmc_pkg.sv pmc_reg_pkg.sv pmc_vtr_cluster.sv pmc_vtr.sv pmc_seq_trim.sv vtr_trim.sv --top vtr_trim
 reach: prep -top vtr_trim
 
 [files]

@@ -6,10 +6,8 @@ module vtr_trim
   import pmc_pkg::*;
 #(
     parameter  int unsigned MonitorsPerCluster = 2,
-    parameter  bit          RailAtWanted       = 1'b0,
     localparam int unsigned CountW             = 32,
-    localparam int unsigned StatusW            = 3 * CountW,
-    localparam int unsigned WideW              = VidW + 2
+    localparam int unsigned StatusW            = 3 * CountW
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -122,15 +120,12 @@ module vtr_trim
       assume (!enable_q1 && !cfg_i.enable);
     end
 
-    // a move without faster_i goes to an entry whose VID is not above the goal's
+    // a move without faster_i goes to a lower entry, whose VID is not above the
+    // goal's because a commit of a table with a falling VID is refused
     if (move_i && !faster_i) begin
       assume (move_vid_i <= goal_vid_i);
     end
 
-    // the high end of the rail range is not below the VID wanted for the goal
-    if (RailAtWanted) begin
-      assume (WideW'(high_i) + WideW'(trim) >= WideW'(goal_vid_i));
-    end
   end
 
   // ===========================================================================
@@ -170,9 +165,7 @@ module vtr_trim
       TrimWithinLimit : assert (trim <= cfg_i.limit);
       TrimRisesAtWindowEnd : assert (trim <= trim_q1 || (end_q1 && cmd_q1 == TrimLower));
       TrimHoldsOnWarning : assert (!edge_q1 || trim <= trim_q1);
-      if (RailAtWanted) begin
-        TrimFallsAfterWarning : assert (!edge_q1 || trim_q1 == '0 || trim < trim_q1);
-      end
+      TrimFallsAfterWarning : assert (!edge_q1 || trim_q1 == '0 || trim < trim_q1);
     end
   end
 
