@@ -362,9 +362,10 @@ A command in a cycle in which the goal entry or the wanted point changes is
 overridden by the transition rules of pmc_seq. The unit issues TrimLower only
 in a cycle with ``settled`` high and T < L, and TrimRaise only with T > 0.
 The counts count the commands issued, so a TrimLower that pmc_seq ignores
-because of a transition in the same cycle is still counted. A warning flag that rises in cycle w (from
-the monitor codes in the input flops in cycle w-1) gives TrimBackoff in cycle
-w, and t has fallen in cycle w+1.
+because of a transition in the same cycle is still counted. A warning flag
+that rises in cycle w (from the monitor codes in the input flops in cycle
+w-1) gives TrimBackoff in cycle w, and t has fallen in cycle w+1 unless it was
+already zero.
 
 Hunting
 -------
