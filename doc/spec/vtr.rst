@@ -443,9 +443,9 @@ given below. Every case follows from the priority of section `Decisions`_.
      - the window ends with the LOWER, UPPER and K that it started with. A
        new H applies at the next back-off or emergency, and a new B at the
        next TrimBackoff.
-   * - TrimLower issued and t already moved by a transition in pmc_seq
-     - pmc_seq's transition rule wins, and the window restarts because
-       ``settled`` falls
+   * - the K-th strobe and a goal change in pmc_seq
+     - ``settled`` is low in a cycle with a goal change, so the window does
+       not end and restarts, and no TrimLower meets a transition
 
 Reset
 -----
