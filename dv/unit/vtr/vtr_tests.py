@@ -98,9 +98,9 @@ class Bench:
         where = f"cycle {self.cycle}"
         got = unpack(int(self.dut.cmd_o.value), 3, NUM_CLUSTERS)
         for cluster in range(NUM_CLUSTERS):
+            name = COMMAND_NAMES[got[cluster]] if got[cluster] < len(COMMAND_NAMES) else str(got[cluster])
             assert got[cluster] == want[cluster], (
-                f"{where}: cluster {cluster} command {COMMAND_NAMES[got[cluster]] if got[cluster] < 5 else got[cluster]}, "
-                f"model {COMMAND_NAMES[want[cluster]]}")
+                f"{where}: cluster {cluster} command {name}, model {COMMAND_NAMES[want[cluster]]}")
         status = int(self.dut.status_o.value)
         width = NUM_CLUSTERS * COUNT_W
         lowered, raised, backoffs = self.model.status()
