@@ -463,8 +463,9 @@ voltage (section `Sequencer (pmc_seq)`_). From the reset until that first
 transition a trimmed rail is supervised by the droop response only. Before a
 planned reset, software must therefore clear VTR_CTRL[c].ENABLE of every
 cluster and wait until VTR_STATUS[c] reads TRIM = 0 and IMPLIED = 0 for every
-cluster. TRIM reads 0 from the cycle after the disable, and IMPLIED reads 0
-once the rail has been raised back to the table VID and acknowledged.
+cluster. TRIM reads 0 within a few cycles of the disabling write, while
+IMPLIED reads 0 only once the rail has been raised back to the table VID and
+the raise acknowledged, so TRIM alone does not show that the rail is back.
 
 Trimming checks
 ---------------
