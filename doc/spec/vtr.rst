@@ -209,6 +209,10 @@ Each cluster keeps the registers below, with their reset values.
      - 255
      - minimum of ``cluster_min_i`` over the current window before this
        cycle
+   * - ``lag``
+     - 2
+     - 2
+     - cycles left before the window takes its first minimum
    * - ``lower``, ``upper``
      - 8 each
      - 0, 255
@@ -241,7 +245,7 @@ value is seen in cycle t+1.
    edge  = W and not warned                         rising edge of the warning
    m     = min(minimum, cluster_min_i[c])           window minimum up to cycle t
    quiet = ENABLE and settled and not droop_busy_i[c] and not W and not E
-   end   = quiet and strobe_i and (count == window - 1)
+   end   = quiet and strobe_i and lag == 0 and (count == window - 1)
 
 W and E are the flags of the calibrated codes of cycle t-1 (section `Input
 flops and calibration`_). ``warned`` is updated in every cycle, whether or not
@@ -254,31 +258,35 @@ Observation window
 A window collects the minimum code of a cluster over K interval strobes in
 which the cluster stayed settled, idle and without warning. It restarts in
 every cycle in which the cluster is not quiet and in the cycle in which it
-ends. A restart in cycle t clears the count, sets the minimum to 255 and
-copies LOWER, UPPER and K of cycle t into the window registers, so the window
-that follows starts in cycle t+1.
+ends. A restart in cycle t clears the count, sets the minimum to 255, loads
+the lag with 2 and copies LOWER, UPPER and K of cycle t into the window
+registers, so the window that follows starts in cycle t+1. While the lag is
+not zero the window neither takes a minimum nor counts a strobe (section
+`Minimum lag`_).
 
 .. code-block:: text
 
    restart = not quiet or end
 
-   if restart:   count = 0, minimum = 255
-                 lower = LOWER, upper = UPPER, window = K
-   else:         count = count + strobe_i, minimum = m
+   if restart:         count = 0, minimum = 255, lag = 2
+                       lower = LOWER, upper = UPPER, window = K
+   else if lag != 0:   lag = lag - 1
+   else:               count = count + strobe_i, minimum = m
 
 A window therefore restarts in any cycle in which trimming is disabled,
 ``settled`` is low, the droop state machine is busy, or the warning or
 emergency of the cluster is high. Every command other than TrimKeep is issued
 in such a cycle or at a window end, so every command restarts the window. A
-strobe in the cycle of a restart is not counted. The window ends in the cycle
-of its K-th strobe, provided the cluster is still quiet in that cycle, and
-every window that ends is a counted window. Its minimum is m of that cycle,
-the smallest ``cluster_min_i`` over all cycles from its first to the cycle of
-its end. ``count`` never exceeds K - 1.
+strobe in the cycle of a restart or in the two cycles after it is not
+counted. The window ends in the cycle of its K-th counted strobe, provided the
+cluster is still quiet in that cycle, and every window that ends is a counted
+window. Its minimum is m of that cycle, the smallest ``cluster_min_i`` over
+the cycles from the third after its restart to the cycle of its end.
+``count`` never exceeds K - 1.
 
 A window is at least one interval long. With K = 1 it ends at the first strobe
-after its restart, which may come in the cycle after the restart. A cluster
-that stays quiet has one window end every K intervals.
+that comes three or more cycles after its restart. A cluster that stays quiet
+has one window end every K intervals.
 
 Minimum lag
 -----------
@@ -286,18 +294,13 @@ Minimum lag
 The minimum pipeline runs two cycles behind the flags. ``cluster_min_i`` in
 cycle t holds the minimum of the calibrated codes of cycle t-3, while W and E
 in cycle t are the flags of the calibrated codes of cycle t-1 (section
-`Minima`_). A window whose cycles run from r+1 to its end e therefore holds
-the minimum of the codes of cycles r-2 to e-3. The codes of cycles r-2 and
-r-1 were not checked by the window's own quiet test, and the codes of cycles
-e-2 and e-1 fall into the next window.
-
-Note that the window that starts when a warning ends holds at least one code
-at or below the warning threshold, because that code reaches the minimum two
-cycles after its flag. With LOWER at or above the warning threshold, the
-usual setting, that window ends with TrimRaise if t is above zero, so a
-back-off is normally followed by one step up at the next window end, which
-errs on the safe side. The window after a droop or a rail move likewise takes
-its first two samples from the cycles just before it.
+`Minima`_). The lag of two cycles after each restart aligns the two, so a
+window that restarts in cycle r and ends in cycle e holds the minimum of the
+codes of cycles r to e-3, every one of which its own quiet test has seen
+(the flags of cycles r+1 to e). The codes of cycles e-2 and e-1 fall into the
+next window, whose quiet test has seen them as well. A code at or below the
+warning threshold therefore never reaches the minimum of a window, so the
+window after a warning measures the margin after the back-off alone.
 
 Decisions
 ---------

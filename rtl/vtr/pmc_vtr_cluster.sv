@@ -52,6 +52,13 @@ module pmc_vtr_cluster
   typedef logic [HoldoffW-1:0]    holdoff_t;
   typedef logic [CountW-1:0]      count_t;
 
+  // The minimum pipeline runs two cycles behind the flags, so the first two
+  // minima after a restart belong to codes that the quiet test never saw.
+  localparam int unsigned LagCycles  = 2;
+  localparam int unsigned LagW       = $clog2(LagCycles + 1);
+
+  typedef logic [LagW-1:0] lag_t;
+
   localparam mon_code_t CodeMax     = '1;
   localparam mon_code_t LowerReset  = VtrTargetReset[VtrLowerLsb+:MonCodeW];
   localparam mon_code_t UpperReset  = VtrTargetReset[VtrUpperLsb+:MonCodeW];
@@ -94,6 +101,8 @@ module pmc_vtr_cluster
   mon_code_t lower_q;
   mon_code_t upper_d;
   mon_code_t upper_q;
+  lag_t      lag_d;
+  lag_t      lag_q;
   logic      quiet;
   logic      window_end;
   logic      restart;
@@ -104,7 +113,7 @@ module pmc_vtr_cluster
   assign window_minimum = (cluster_min_i < minimum_q) ? cluster_min_i : minimum_q;
 
   assign quiet          = cfg_i.enable && seq_i.settled && !droop_busy_i && !warning && !emergency;
-  assign window_end     = quiet && strobe_i && (count_next == window_q);
+  assign window_end     = quiet && strobe_i && (lag_q == '0) && (count_next == window_q);
   assign restart        = !quiet || window_end;
 
   // both compares run beside the minimum rather than behind it
@@ -112,18 +121,24 @@ module pmc_vtr_cluster
   assign below_lower    = (minimum_q < lower_q) || (cluster_min_i < lower_q);
 
   always_comb begin
+    lower_d   = lower_q;
+    upper_d   = upper_q;
+    window_d  = window_q;
+    count_d   = count_q;
+    minimum_d = minimum_q;
+    lag_d     = lag_q;
     if (restart) begin
       count_d   = '0;
       minimum_d = CodeMax;
+      lag_d     = lag_t'(LagCycles);
       lower_d   = cfg_i.lower;
       upper_d   = cfg_i.upper;
       window_d  = cfg_i.window;
+    end else if (lag_q != '0) begin
+      lag_d = lag_q - lag_t'(1);
     end else begin
       count_d   = strobe_i ? count_next : count_q;
       minimum_d = window_minimum;
-      lower_d   = lower_q;
-      upper_d   = upper_q;
-      window_d  = window_q;
     end
   end
 
@@ -131,12 +146,14 @@ module pmc_vtr_cluster
     if (!rst_ni) begin
       count_q   <= '0;
       minimum_q <= CodeMax;
+      lag_q     <= lag_t'(LagCycles);
       lower_q   <= LowerReset;
       upper_q   <= UpperReset;
       window_q  <= WindowReset;
     end else begin
       count_q   <= count_d;
       minimum_q <= minimum_d;
+      lag_q     <= lag_d;
       lower_q   <= lower_d;
       upper_q   <= upper_d;
       window_q  <= window_d;
@@ -257,7 +274,9 @@ module pmc_vtr_cluster
   `PMC_ASSERT(QuietHoldoffOff, cfg_i.enable || holdoff_d == '0)
 
   // concurrent forms
-  `PMC_ASSERT_SEQ(WindowRestarts, restart |=> count_q == '0 && minimum_q == CodeMax)
+  `PMC_ASSERT(LagHoldsMinimum, lag_q == '0 || (count_q == '0 && minimum_q == CodeMax))
+  `PMC_ASSERT_SEQ(WindowRestarts, restart |=> count_q == '0 && minimum_q == CodeMax &&
+                                  lag_q == lag_t'(LagCycles))
   `PMC_ASSERT_SEQ(HoldoffLoads, cfg_i.enable && (emergency || cmd == TrimBackoff) |=>
                                 holdoff_q == $past(cfg_i.holdoff))
   `PMC_ASSERT_SEQ(HoldoffCountsDown, window_end && holdoff_q != '0 |=>

@@ -10,6 +10,8 @@ NUM_CLUSTERS = 8
 MONITORS_PER_CLUSTER = 16
 NUM_MONITORS = NUM_CLUSTERS * MONITORS_PER_CLUSTER
 CODE_MAX = 255
+# minima ignored after each restart, the lag of the minimum pipeline
+LAG_CYCLES = 2
 COUNT_MAX = (1 << 32) - 1
 
 KEEP, LOWER, RAISE, BACKOFF, CLEAR = range(5)
@@ -55,6 +57,7 @@ class ClusterInputs:
 class Cluster:
     count: int = 0
     minimum: int = CODE_MAX
+    lag: int = LAG_CYCLES
     lower: int = 0
     upper: int = CODE_MAX
     window: int = 4
@@ -67,7 +70,7 @@ class Cluster:
         cfg = now.settings
         minimum = min(self.minimum, now.minimum)
         quiet = cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency
-        end = bool(quiet and now.strobe and self.count == self.window - 1)
+        end = bool(quiet and now.strobe and self.lag == 0 and self.count == self.window - 1)
         edge = now.warning and not self.warned
 
         if not cfg.enable or now.emergency:
@@ -97,8 +100,10 @@ class Cluster:
             holdoff = self.holdoff
 
         if not quiet or end:
-            self.count, self.minimum = 0, CODE_MAX
+            self.count, self.minimum, self.lag = 0, CODE_MAX, LAG_CYCLES
             self.lower, self.upper, self.window = cfg.lower, cfg.upper, cfg.window
+        elif self.lag:
+            self.lag -= 1
         else:
             self.count += now.strobe
             self.minimum = minimum
