@@ -414,6 +414,22 @@ module pmc_seq_domain
 
   assign rail_drop = backoff_take && rail_decrease_o && !on_channel_i;
 
+  // A request raised while a higher divider may still be applied carries
+  // the trim in force as well, because the rail it leaves may still be
+  // carrying that trim for the higher divider.
+  trim_t rail_trim;
+  logic  untrimmed_point;
+
+  always_comb begin
+    rail_trim = trim;
+    if (div_high > want_div && trim_force > trim) begin
+      rail_trim = trim_force;
+    end
+  end
+
+  assign untrimmed_point = known_q && !checked_i && ready_active_q && trim == '0 && div_settled &&
+                           div_value == row_active_q.divider && rail_settled;
+
   // ===========================================================================
   // Floor after a rail timeout
   // ===========================================================================
@@ -510,9 +526,10 @@ module pmc_seq_domain
       .issue_vid_i      (want_vid),
       .issue_vsq_i      (want_vsq),
       .issue_vinv_i     (want_vinv),
-      .issue_trim_i     (trim),
+      .issue_trim_i     (rail_trim),
       .backoff_i        (backoff_open_q),
       .drop_i           (rail_drop),
+      .untrimmed_i      (untrimmed_point),
       .flip_i           (flip_o && known_q),
       .flip_vid_i       (row_shadow_q.vid),
       .flip_vsq_i       (row_shadow_q.vsq),

@@ -20,6 +20,7 @@ module pmc_seq_rail
     input trim_t issue_trim_i,
     input logic  backoff_i,
     input logic  drop_i,
+    input logic  untrimmed_i,
 
     // bank flip onto a row at the collapsed VID
     input logic  flip_i,
@@ -160,9 +161,13 @@ module pmc_seq_rail
         high_base_vsq  = rail_vsq_q;
         high_base_vinv = rail_vinv_q;
       end
-      if (accepted_trim_q == '0) begin
-        force_base = rail_queued_q ? rail_trim_q : '0;
+      force_base = accepted_trim_q;
+      if (rail_queued_q && rail_trim_q > accepted_trim_q) begin
+        force_base = rail_trim_q;
       end
+    end
+    if (untrimmed_i) begin
+      force_base = '0;
     end
   end
 

@@ -131,7 +131,9 @@ module pmc_seq_trim
   // ===========================================================================
 
   `PMC_ASSERT(TrimOffIsZero, (enable_i && !zero_i) || trim_d == '0)
-  `PMC_ASSERT(LowerOneStep, !(cmd_i == TrimLower && !move_i) || trim_d <= trim_q + trim_t'(1))
+  `PMC_ASSERT(
+      LowerOneStep,
+      !(cmd_i == TrimLower && !move_i) || {1'b0, trim_d} <= {1'b0, trim_q} + (TrimW + 1)'(1))
   `PMC_ASSERT(LowerNeedsSettled, trim_d <= trim_q || (settled_i && !move_i && cmd_i == TrimLower))
   `PMC_ASSERT(TrimWithinLimit, trim_q <= limit_i)
   `PMC_ASSERT(MoveNeverLowersRail, !move_i || trim_d <= base)

@@ -87,6 +87,7 @@ module pmc_seq_vsafe
     logic [MinVidW-1:0] minimum;
     logic [MinVidW-1:0] raise_minimum;
     logic raise;
+    logic meets;
 
     assign accepted = vr_req_valid_i && vr_req_ready_i && vr_req_rail_i == rail_t'(d);
     assign acked     = vr_ack_valid_i && vr_ack_rail_i == rail_t'(d) && rail_open_q[d] &&
@@ -94,7 +95,9 @@ module pmc_seq_vsafe
     assign div_acked = div_ack_i[d] && div_open_q[d] && div_ack_value_i[d] == div_newest_q[d];
 
     assign low_after_ack = acked ? rail_newest_q[d] : rail_low_q[d];
-    assign force_after_ack = (acked && rail_newest_trim_q[d] == '0) ? '0 : force_q[d];
+    // The trim in force drops once the range meets the untrimmed minimum, and
+    // an acknowledge leaves the trim of the request that the rail reached.
+    assign force_after_ack = acked ? rail_newest_trim_q[d] : (meets ? '0 : force_q[d]);
     assign high_after_ack = div_acked ? div_ack_value_i[d] : div_high_q[d];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,8 +128,8 @@ module pmc_seq_vsafe
         end
 
         // the rail may be anywhere between its last acknowledged VID and
-        // every VID accepted since, and may carry any trim accepted since the
-        // last untrimmed acknowledge
+        // every VID accepted since, and may carry the largest trim of those
+        // requests
         rail_low_q[d] <= low_after_ack;
         force_q[d]    <= force_after_ack;
         if (acked) begin
@@ -176,13 +179,16 @@ module pmc_seq_vsafe
       end
     end
 
+    assign meets = {1'b0, rail_low_q[d]} >= minimum;
+
     `PMC_ASSERT(VoltageSafe,
                 !known_i[d] || !active_valid_q[d] ||
                 {1'b0, rail_low_q[d]} + MinVidW'(force_q[d]) >= minimum)
     `PMC_ASSERT(
         RaiseSafe,
         !known_i[d] || !active_valid_q[d] || !raise || {1'b0, rail_low_q[d]} >= raise_minimum)
-    `PMC_ASSERT(TrimInForceLimit, force_q[d] <= trim_limit_i[d])
+    `PMC_ASSERT(TrimInForceLimit,
+                !known_i[d] || !active_valid_q[d] || meets || force_q[d] <= trim_limit_i[d])
   end
 
 endmodule

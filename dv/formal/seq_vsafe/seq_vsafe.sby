@@ -12,7 +12,7 @@ reach: depth 31
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_store.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
+read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_vid_pkg.sv pmc_seq_store.sv pmc_seq_trim.sv pmc_seq_divider.sv pmc_seq_rail.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
 prep -top seq_vsafe_harness
 # proc_rom turns the bank and RAM lookups into ROMs, whose contents the
 # induction would leave free; map them back to logic
@@ -23,7 +23,11 @@ async2sync
 ../../../rtl/common/pmc_assert.svh
 ../../../rtl/common/pmc_pkg.sv
 ../../../rtl/seq/pmc_seq_pkg.sv
+../../../rtl/seq/pmc_seq_vid_pkg.sv
 ../../../rtl/seq/pmc_seq_store.sv
+../../../rtl/seq/pmc_seq_trim.sv
+../../../rtl/seq/pmc_seq_divider.sv
+../../../rtl/seq/pmc_seq_rail.sv
 ../../../rtl/seq/pmc_seq_domain.sv
 ../../../rtl/seq/pmc_seq_vsafe.sv
 ../../../rtl/seq/pmc_seq.sv

@@ -23,6 +23,10 @@ module seq_vsafe_harness
     input logic       [1:0] commit_i,
     input logic       [5:0] error_clear_i,
     input logic             clear_i,
+    input trim_cmd_e  [1:0] trim_cmd_i,
+    input logic       [1:0] trim_enable_i,
+    input trim_t      [1:0] trim_limit_i,
+    input trim_t      [1:0] trim_backoff_i,
 
     // regulator and clock generator choices
     input logic        vr_req_ready_i,
@@ -62,6 +66,7 @@ module seq_vsafe_harness
   logic                             timeout_event;
   logic                             bad_ack_event;
   logic                             div_timeout_event;
+  seq_trim_t          [Domains-1:0] seq_trim;
 
   pmc_seq #(
       .NumDomains(Domains),
@@ -79,6 +84,11 @@ module seq_vsafe_harness
       .grant_drop_i       (grant_drop_i),
       .grant_i            (grant_i),
       .droop_busy_i       (droop_busy_i),
+      .trim_cmd_i         (trim_cmd_i),
+      .trim_enable_i      (trim_enable_i),
+      .trim_limit_i       (trim_limit_i),
+      .trim_backoff_i     (trim_backoff_i),
+      .trim_o             (seq_trim),
       .table_i            (table_i),
       .table_o            (table_rsp),
       .commit_i           (commit_i),
@@ -121,6 +131,11 @@ module seq_vsafe_harness
   logic                     table_wait_q;
   table_req_t               table_q;
   logic       [Domains-1:0] answer;
+  trim_t      [Domains-1:0] limit_q;
+  logic       [Domains-1:0] trim_enable_q;
+  logic       [Domains-1:0] trim_enable_qq;
+  logic       [Domains-1:0] untrimmed_q;
+  logic                     reset_q;
 
   for (genvar d = 0; d < Domains; d++) begin : gen_answer
     assign answer[d] = commit_rsp[d].done || commit_rsp[d].refused || commit_rsp[d].failed;
@@ -132,6 +147,13 @@ module seq_vsafe_harness
     answer_q      <= rst_ni ? answer : '0;
     table_wait_q  <= rst_ni && table_i.valid && !table_rsp.ready;
     table_q       <= table_i;
+    limit_q       <= trim_limit_i;
+    trim_enable_q <= trim_enable_i;
+    trim_enable_qq <= trim_enable_q;
+    reset_q       <= !rst_ni;
+    for (int d = 0; d < Domains; d++) begin
+      untrimmed_q[d] <= seq_trim[d].untrimmed;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -153,6 +175,15 @@ module seq_vsafe_harness
     if (table_i.valid) begin
       assume (table_i.address[11:7] == '0 && table_i.address[5:3] == '0);
       assume (!table_i.write || !commit_i[table_i.address[6]]);
+    end
+
+    // trim settings: B from 1 to 31, and L written only while trimming of the
+    // domain has been disabled for a cycle and the range is untrimmed
+    for (int d = 0; d < Domains; d++) begin
+      assume (trim_backoff_i[d] != '0);
+      if (initialized_q && trim_limit_i[d] != limit_q[d]) begin
+        assume (reset_q || (!trim_enable_q[d] && !trim_enable_qq[d] && untrimmed_q[d]));
+      end
     end
 
     // a commit stays pending until answered and drops after the answer
@@ -316,9 +347,17 @@ module seq_vsafe_harness
     assign copying    = u_seq.u_store.job_q == pmc_seq_pkg::JobCopy &&
                         u_seq.u_store.job_domain_q == 4'(d);
     assign goal       = u_seq.gen_domain[d].u_domain.goal_entry_q[1:0];
-    assign vid_low    = u_seq.gen_domain[d].u_domain.vid_low_q;
-    assign div_high   = u_seq.gen_domain[d].u_domain.div_high_q;
+    assign vid_low    = u_seq.gen_domain[d].u_domain.u_rail.vid_low_q;
+    assign div_high   = u_seq.gen_domain[d].u_domain.u_divider.div_high_q;
     assign fetch_pair = u_seq.u_store.data_o[15:0];
+
+    logic  known;
+    trim_t in_force;
+    trim_t trim;
+
+    assign known = u_seq.gen_domain[d].u_domain.known_q;
+    assign in_force = u_seq.gen_domain[d].u_domain.u_rail.force_q;
+    assign trim  = u_seq.gen_domain[d].u_domain.u_trim.trim_q;
 
     // Bank b of domain d sits in RAM d + b at row 4b + e. The table that the
     // store holds active is the checker's copy, or the checked rows in the
@@ -338,6 +377,18 @@ module seq_vsafe_harness
           checked_in_ram : assert (!checked || shadow_pair[e] == {checked_div[e], checked_vid[e]});
           captured_in_ram : assert (!checking || count < 6'(e + 2) ||
                                     shadow_pair[e] == {checked_div[e], checked_vid[e]});
+
+          // VID mirror
+          column_tracked : assert (!valid ||
+                                   u_seq.u_store.gen_domain[d].gen_vid_column.column_q[e] ==
+                                   table_vid[e]);
+          staged_tracked_vid : assert (!checked ||
+                                       u_seq.u_store.gen_domain[d].gen_vid_column.staged_q[e] ==
+                                       checked_vid[e]);
+          if (checking && count >= 6'(e + 2)) begin
+            staged_captured_vid : assert (u_seq.u_store.gen_domain[d].gen_vid_column.staged_q[e] ==
+                                          checked_vid[e]);
+          end
 
           // row rules of the commit check
           active_vid_max : assert (!valid || table_vid[e] <= vid_t'(VidMax));
@@ -383,42 +434,42 @@ module seq_vsafe_harness
 
         // checker rail envelope against the domain
         rail_open_tracked : assert (u_seq.u_vsafe.rail_open_q[d] ==
-                                    u_seq.gen_domain[d].u_domain.rail_open_q);
+                                    u_seq.gen_domain[d].u_domain.u_rail.rail_open_q);
         rail_tag_tracked : assert (u_seq.u_vsafe.rail_tag_q[d] ==
-                                   u_seq.gen_domain[d].u_domain.tag_newest_q);
+                                   u_seq.gen_domain[d].u_domain.u_rail.tag_newest_q);
         rail_newest_tracked : assert (u_seq.u_vsafe.rail_newest_q[d] ==
-                                      u_seq.gen_domain[d].u_domain.accepted_vid_q);
+                                      u_seq.gen_domain[d].u_domain.u_rail.accepted_vid_q);
         rail_low_tracked : assert (vid_low <= u_seq.u_vsafe.rail_low_q[d]);
-        queued_above_low : assert (!u_seq.gen_domain[d].u_domain.rail_queued_q ||
-                                   vid_low <= u_seq.gen_domain[d].u_domain.rail_vid_q);
-        accepted_above_low : assert (!u_seq.gen_domain[d].u_domain.rail_open_q ||
-                                     vid_low <= u_seq.gen_domain[d].u_domain.accepted_vid_q);
-        queued_vid_max : assert (!u_seq.gen_domain[d].u_domain.rail_queued_q ||
-                                 u_seq.gen_domain[d].u_domain.rail_vid_q <= vid_t'(VidMax));
-        rail_wait_open : assert (!u_seq.gen_domain[d].u_domain.rail_wait_q ||
-                                 u_seq.gen_domain[d].u_domain.rail_open_q);
+        queued_above_low : assert (!u_seq.gen_domain[d].u_domain.u_rail.rail_queued_q ||
+                                   vid_low <= u_seq.gen_domain[d].u_domain.u_rail.rail_vid_q);
+        accepted_above_low : assert (!u_seq.gen_domain[d].u_domain.u_rail.rail_open_q ||
+                                     vid_low <= u_seq.gen_domain[d].u_domain.u_rail.accepted_vid_q);
+        queued_vid_max : assert (!u_seq.gen_domain[d].u_domain.u_rail.rail_queued_q ||
+                                 u_seq.gen_domain[d].u_domain.u_rail.rail_vid_q <= vid_t'(VidMax));
+        rail_wait_open : assert (!u_seq.gen_domain[d].u_domain.u_rail.rail_wait_q ||
+                                 u_seq.gen_domain[d].u_domain.u_rail.rail_open_q);
         if (u_seq.channel_valid_q && u_seq.channel_domain_q == 4'(d)) begin
-          channel_tracked : assert (u_seq.gen_domain[d].u_domain.rail_queued_q &&
-                                    u_seq.channel_vid_q == u_seq.gen_domain[d].u_domain.rail_vid_q &&
-                                    u_seq.channel_tag_q == u_seq.gen_domain[d].u_domain.tag_next_q);
+          channel_tracked : assert (u_seq.gen_domain[d].u_domain.u_rail.rail_queued_q &&
+                                    u_seq.channel_vid_q == u_seq.gen_domain[d].u_domain.u_rail.rail_vid_q &&
+                                    u_seq.channel_tag_q == u_seq.gen_domain[d].u_domain.u_rail.tag_next_q);
         end
 
         // checker divider bound against the domain
-        if (u_seq.gen_domain[d].u_domain.div_req_q) begin
+        if (u_seq.gen_domain[d].u_domain.u_divider.div_req_q) begin
           div_previous_tracked : assert (
-              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.div_prev_value_q &&
-              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.div_prev_open_q);
-          div_request_open : assert (u_seq.gen_domain[d].u_domain.div_open_q &&
-                                     u_seq.gen_domain[d].u_domain.div_wait_q);
-          div_previous_high : assert (!u_seq.gen_domain[d].u_domain.div_prev_open_q ||
-                                      u_seq.gen_domain[d].u_domain.div_prev_value_q <= div_high);
+              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.u_divider.div_prev_value_q &&
+              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.u_divider.div_prev_open_q);
+          div_request_open : assert (u_seq.gen_domain[d].u_domain.u_divider.div_open_q &&
+                                     u_seq.gen_domain[d].u_domain.u_divider.div_wait_q);
+          div_previous_high : assert (!u_seq.gen_domain[d].u_domain.u_divider.div_prev_open_q ||
+                                      u_seq.gen_domain[d].u_domain.u_divider.div_prev_value_q <= div_high);
         end else begin
           div_tracked : assert (
-              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.div_value_q &&
-              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.div_open_q);
+              u_seq.u_vsafe.div_newest_q[d] == u_seq.gen_domain[d].u_domain.u_divider.div_value_q &&
+              u_seq.u_vsafe.div_open_q[d] == u_seq.gen_domain[d].u_domain.u_divider.div_open_q);
         end
-        div_wait_open : assert (!u_seq.gen_domain[d].u_domain.div_wait_q ||
-                                u_seq.gen_domain[d].u_domain.div_open_q);
+        div_wait_open : assert (!u_seq.gen_domain[d].u_domain.u_divider.div_wait_q ||
+                                u_seq.gen_domain[d].u_domain.u_divider.div_open_q);
         div_high_tracked : assert (u_seq.u_vsafe.div_high_q[d] <= div_high);
 
         // fetched rows
@@ -427,7 +478,8 @@ module seq_vsafe_harness
         ready_shadow_fetched : assert (!(u_seq.gen_domain[d].u_domain.ready_shadow_q &&
                                          u_seq.gen_domain[d].u_domain.need_shadow_q));
         if (u_seq.u_store.fetch_valid_q && u_seq.u_store.fetch_domain_q == 4'(d)) begin
-          if (!u_seq.u_store.fetch_shadow_q && !u_seq.gen_domain[d].u_domain.need_active_q &&
+          if (!u_seq.u_store.fetch_shadow_q && !u_seq.u_store.fetch_floor_q &&
+              !u_seq.gen_domain[d].u_domain.need_active_q &&
               valid) begin
             active_fetch : assert (fetch_pair == {table_div[goal], table_vid[goal]});
           end
@@ -444,13 +496,45 @@ module seq_vsafe_harness
                              u_seq.gen_domain[d].u_domain.row_shadow_q[15:0] ==
                              {checked_div[goal], checked_vid[goal]});
 
-        // the domain's own range is safe for the table it holds active
-        domain_safe : assert (!u_seq.gen_domain[d].u_domain.known_q ||
-                              {1'b0, vid_low} >= table_minimum(table_vid, table_div, div_high));
+        // the domain's own range, and every request that can still set it,
+        // is safe for the table it holds active, less the trim it carries
+        domain_safe : assert (!known ||
+                              {1'b0, vid_low} + 9'(in_force) >= table_minimum(table_vid, table_div,
+                                                                           div_high));
         domain_safe_checker : assert (
-            !u_seq.gen_domain[d].u_domain.known_q || !u_seq.u_vsafe.active_valid_q[d] ||
-            {1'b0, vid_low} >= table_minimum(u_seq.u_vsafe.active_vid_q[d],
-                                             u_seq.u_vsafe.active_div_q[d], div_high));
+            !known || !u_seq.u_vsafe.active_valid_q[d] ||
+            {1'b0, vid_low} + 9'(in_force) >= table_minimum(u_seq.u_vsafe.active_vid_q[d],
+                                                         u_seq.u_vsafe.active_div_q[d], div_high));
+        queued_safe : assert (!known || !u_seq.gen_domain[d].u_domain.u_rail.rail_queued_q ||
+                              {1'b0, u_seq.gen_domain[d].u_domain.u_rail.rail_vid_q} + 9'(u_seq.gen_domain[d].u_domain.u_rail.rail_trim_q) >=
+                              table_minimum(table_vid, table_div, div_high));
+        accepted_safe : assert (!known || !u_seq.gen_domain[d].u_domain.u_rail.rail_open_q ||
+                                {1'b0, u_seq.gen_domain[d].u_domain.u_rail.accepted_vid_q} + 9'(u_seq.gen_domain[d].u_domain.u_rail.accepted_trim_q) >=
+                                table_minimum(table_vid, table_div, div_high));
+
+        // trim in force of the checker against the domain
+        force_tracked : assert (u_seq.u_vsafe.force_q[d] <= in_force);
+        checker_safe : assert (
+            !known || !u_seq.u_vsafe.active_valid_q[d] ||
+            {1'b0, u_seq.u_vsafe.rail_low_q[d]} + 9'(u_seq.u_vsafe.force_q[d]) >=
+            table_minimum(u_seq.u_vsafe.active_vid_q[d], u_seq.u_vsafe.active_div_q[d], div_high));
+        newest_trim_tracked : assert (u_seq.u_vsafe.rail_newest_trim_q[d] == u_seq.gen_domain[d].u_domain.u_rail.accepted_trim_q);
+        trim_known : assert (known || (in_force == '0 && u_seq.gen_domain[d].u_domain.u_rail.rail_trim_q == '0 &&
+                                       u_seq.gen_domain[d].u_domain.u_rail.accepted_trim_q == '0 && trim == '0));
+        trim_limit : assert (trim <= trim_limit_i[d] && in_force <= trim_limit_i[d]);
+        if (u_seq.channel_valid_q && u_seq.channel_domain_q == 4'(d)) begin
+          channel_trim_tracked : assert (u_seq.channel_trim_q == u_seq.gen_domain[d].u_domain.u_rail.rail_trim_q);
+        end
+
+        // VID mirror and floor row against the tables
+        floor_entry_in_range : assert (u_seq.gen_domain[d].u_domain.floor_entry_q < entry_idx_t'(Entries));
+        floor_row : assert (!u_seq.gen_domain[d].u_domain.floor_ready_q || !valid ||
+                            u_seq.gen_domain[d].u_domain.floor_div_q == table_div[u_seq.gen_domain[d].u_domain.floor_entry_q[1:0]]);
+        if (u_seq.u_store.fetch_valid_q && u_seq.u_store.fetch_domain_q == 4'(d) &&
+            u_seq.u_store.fetch_floor_q && !u_seq.gen_domain[d].u_domain.floor_need_q && valid) begin
+          floor_fetch : assert (fetch_pair == {table_div[u_seq.gen_domain[d].u_domain.floor_entry_q[1:0]],
+                                               table_vid[u_seq.gen_domain[d].u_domain.floor_entry_q[1:0]]});
+        end
       end
     end
   end

@@ -88,6 +88,41 @@ def minimum_vid(rows: list[Row], divider: int) -> int:
     return 256
 
 
+# ---- Trim ---------------------------------------------------------------------------
+
+
+def trimmed_vid(vid: int, trim: int) -> int:
+    """Wanted VID of a row at trim t."""
+    return max(0, vid - trim)
+
+
+def trim_after_move(trim: int, vid_old: int, vid_new: int, faster: bool) -> int:
+    """t after a goal change: a faster entry is untrimmed, a slower one keeps the rail."""
+    return 0 if faster else max(0, trim - (vid_old - vid_new))
+
+
+def trim_after_backoff(trim: int, vid: int, high: int, step: int) -> int:
+    """t after TrimBackoff: B steps above the high end of the range, at least one step."""
+    if trim == 0:
+        return 0
+    return min(trim - 1, max(0, vid - high - step))
+
+
+def floor_entry(rows: list[Row], vid_low: int) -> int:
+    """Highest entry whose untrimmed VID the low end of the range meets, else 0."""
+    best = 0
+    for e, row in enumerate(rows):
+        if row.vid <= vid_low:
+            best = e
+    return best
+
+
+def vid_point(vid: int) -> tuple[int, int]:
+    """V squared and 1/V of a trimmed request, as a row with that VID holds them."""
+    row = make_row(vid, 1, 0)
+    return row.vsq, row.vinv
+
+
 # ---- Accounting -----------------------------------------------------------------
 
 

@@ -6,10 +6,11 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from seq_model import (ENTRIES, Row, check_table, make_row, minimum_vid, move_requests, random_table,
-                       raise_threshold, select)
+from seq_model import (ENTRIES, Row, check_table, floor_entry, make_row, minimum_vid, move_requests,
+                       random_table, raise_threshold, select, trim_after_backoff, trim_after_move,
+                       trimmed_vid, vid_point)
 
 N = 9
 
@@ -172,6 +173,12 @@ class Bench:
         self.bad_events = 0
         self.shift = 0
         self.previous = [0] * N
+        # trim the safety check allows per domain, the limit L of a trim test
+        self.trim_allow = [0] * N
+        self.trim_cmd = [0] * N
+        self.trim_enable = [0] * N
+        self.trim_limit = [0] * N
+        self.trim_backoff = [1] * N
 
     async def start(self):
         dut = self.dut
@@ -278,7 +285,7 @@ class Bench:
             rows = self.tables[d]
             if rows is None or not self.oppoint(d)["known"]:
                 continue
-            need = minimum_vid(rows, self.clk.div[d])
+            need = minimum_vid(rows, self.clk.div[d]) - self.trim_allow[d]
             if self.reg.vid[d] < need:
                 self.violations.append((self.cycle_number, d, self.reg.vid[d], self.clk.div[d]))
         assert not self.violations, f"voltage below table minimum: {self.violations[:3]}"
@@ -372,6 +379,92 @@ class Bench:
         assert all(a == "done" for a in answers.values()), answers
         self.dut.enable_i.value = 1
         await FallingEdge(self.dut.clk_i)
+
+
+    # ---- trim ----
+
+    def drive_trim(self):
+        dut = self.dut
+        dut.trim_cmd_i.value = pack(self.trim_cmd, 3)
+        dut.trim_enable_i.value = pack(self.trim_enable, 1)
+        dut.trim_limit_i.value = pack(self.trim_limit, 5)
+        dut.trim_backoff_i.value = pack(self.trim_backoff, 5)
+
+    def set_trim(self, d, enable, limit=None, backoff=None):
+        self.trim_enable[d] = enable
+        if limit is not None:
+            self.trim_limit[d] = limit
+            self.trim_allow[d] = max(self.trim_allow[d], limit)
+        if backoff is not None:
+            self.trim_backoff[d] = backoff
+        self.drive_trim()
+
+    async def trim_command(self, commands):
+        """Presents the commands {domain: code} for exactly one cycle."""
+        for d, code in commands.items():
+            self.trim_cmd[d] = code
+        self.drive_trim()
+        await FallingEdge(self.dut.clk_i)
+        for d in commands:
+            self.trim_cmd[d] = TRIM_KEEP
+        self.drive_trim()
+
+    def trim_state(self, d):
+        value = field(int(self.dut.trim_o.value), d, 16)
+        return {"settled": value >> 15, "backoff_ack": (value >> 14) & 1, "trim": (value >> 9) & 31,
+                "implied": (value >> 1) & 0xFF, "untrimmed": value & 1}
+
+    async def wait_trim_settled(self, d, limit=4000):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk_i)
+            if self.trim_state(d)["settled"]:
+                return
+        raise AssertionError(f"domain {d} not settled for trimming")
+
+    async def trim_to(self, d, target):
+        """Steps t of a settled domain to the target by TrimLower and TrimRaise."""
+        await self.wait_trim_settled(d)
+        while self.trim_state(d)["trim"] != target:
+            code = TRIM_LOWER if self.trim_state(d)["trim"] < target else TRIM_RAISE
+            await self.trim_command({d: code})
+            await self.wait_trim_settled(d)
+
+    def check_trimmed(self, d, entry, trim):
+        """Domain settled at the entry's divider with the rail at the trimmed VID."""
+        row = self.tables[d][entry]
+        vid = trimmed_vid(row.vid, trim)
+        state = self.trim_state(d)
+        status = self.status(d)
+        op = self.oppoint(d)
+        assert state["trim"] == trim and state["implied"] == trim, state
+        assert state["untrimmed"] == int(trim == 0), state
+        assert self.clk.div[d] == row.divider, f"divider {self.clk.div[d]} expected {row.divider}"
+        assert self.reg.vid[d] == vid, f"rail {self.reg.vid[d]} expected {vid}"
+        assert status["vid_low"] == status["vid_high"] == vid
+        vsq, vinv = vid_point(vid) if trim else (row.vsq, row.vinv)
+        assert op["known"] and op["low"] == op["high"] == (vid, vsq, vinv), op
+
+    async def bring_up_rows(self, rows_by_domain):
+        for d, rows in rows_by_domain.items():
+            await self.write_table(d, rows)
+        answers = await self.commit(sum(1 << d for d in rows_by_domain))
+        assert all(a == "done" for a in answers.values()), answers
+        self.dut.enable_i.value = 1
+        await FallingEdge(self.dut.clk_i)
+
+    async def go_to(self, entries):
+        """Grants that select the given entries {domain: entry}, others at entry 0."""
+        grants = [0] * N
+        for d, entry in entries.items():
+            grants[d] = self.tables[d][entry].nominal
+        await self.grant(grants)
+        await self.settle(list(entries))
+
+
+# P-state table with two VID steps and five divider steps between entries
+LINEAR_ROWS = [make_row(60 + 2 * e, 10 + 5 * e, 0x100 * (e + 1)) for e in range(ENTRIES)]
+
+TRIM_KEEP, TRIM_LOWER, TRIM_RAISE, TRIM_BACKOFF, TRIM_CLEAR = range(5)
 
 
 async def new_bench(dut, seed=1):
@@ -966,3 +1059,273 @@ async def hysteresis_random(dut):
         bench.check_point(d, bench.previous[d])
     assert checked >= 100 and raises_held >= 50, f"{checked} checks, {raises_held} raises held back"
     dut._log.info("%d selections, %d checked, %d raises held back by the margin", len(pulses), checked, raises_held)
+
+
+# ---- Trim tests -------------------------------------------------------------------
+
+
+async def trimmed_bench(dut, seed, domains, entry=20, trim=0, limit=8, backoff=2):
+    """Domains settled at the entry of LINEAR_ROWS with trimming enabled at t."""
+    bench = await new_bench(dut, seed)
+    await bench.bring_up_rows({d: LINEAR_ROWS for d in domains})
+    await bench.go_to({d: entry for d in domains})
+    for d in domains:
+        bench.check_point(d, entry)
+        bench.set_trim(d, 1, limit, backoff)
+    for d in domains:
+        await bench.trim_to(d, trim)
+        bench.check_trimmed(d, entry, trim)
+    return bench
+
+
+async def count_backoff_acks(bench, d, cycles):
+    """backoff_ack follows the acknowledge input, so it is read once the cycle's inputs are in."""
+    acks = 0
+    for _ in range(cycles):
+        await FallingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        acks += bench.trim_state(d)["backoff_ack"]
+    await FallingEdge(bench.dut.clk_i)
+    return acks
+
+
+def accepted_on(bench, rail, start=0):
+    return [vid for r, vid, _ in bench.reg.accepted[start:] if r == rail]
+
+
+@cocotb.test()
+async def trim_settled_down_up(dut):
+    """Settled trim steps down to L and back, a decrease waits for droop, V squared from the table."""
+    bench = await trimmed_bench(dut, 31, [0], limit=4)
+    for trim in range(1, 5):
+        await bench.trim_to(0, trim)
+        bench.check_trimmed(0, 20, trim)
+    # at L a lower command is ignored
+    start = len(bench.reg.accepted)
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(60):
+        await FallingEdge(dut.clk_i)
+    assert bench.trim_state(0)["trim"] == 4 and len(bench.reg.accepted) == start
+    # back up by one, then a rise of t waits while the droop machine is busy
+    await bench.trim_to(0, 3)
+    bench.check_trimmed(0, 20, 3)
+    dut.droop_busy_i.value = 1
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(80):
+        await FallingEdge(dut.clk_i)
+    assert bench.trim_state(0)["trim"] == 4
+    assert len(bench.reg.accepted) == start + 1, "rail decrease while droop busy"
+    dut.droop_busy_i.value = 0
+    await bench.wait_trim_settled(0)
+    bench.check_trimmed(0, 20, 4)
+    for trim in (3, 2, 1, 0):
+        await bench.trim_to(0, trim)
+        bench.check_trimmed(0, 20, trim)
+    bench.check_point(0, 20)
+
+
+@cocotb.test()
+async def trim_slower_transition(dut):
+    """A slower entry carries the trim and never raises the rail."""
+    bench = await trimmed_bench(dut, 32, [0], trim=4)
+    rows = LINEAR_ROWS
+    rail = bench.reg.vid[0]
+    start = len(bench.reg.accepted)
+    trim = 4
+    for entry, previous in ((19, 20), (16, 19)):
+        await bench.go_to({0: entry})
+        trim = trim_after_move(trim, rows[previous].vid, rows[entry].vid, False)
+        await bench.wait_trim_settled(0)
+        bench.check_trimmed(0, entry, trim)
+        for vid in accepted_on(bench, 0, start):
+            assert vid <= rail, f"rail raised to {vid} from {rail} by a slower entry"
+        rail = bench.reg.vid[0]
+        start = len(bench.reg.accepted)
+    # entry 19 kept the rail at 96, entry 16 lowered it to its untrimmed 92
+    assert accepted_on(bench, 0) [-1] == rows[16].vid
+
+
+@cocotb.test()
+async def trim_faster_transition(dut):
+    """A faster entry is untrimmed, and its divider rises only once the rail has arrived."""
+    bench = await trimmed_bench(dut, 33, [0], entry=16, trim=4)
+    rows = LINEAR_ROWS
+    grants = [0] * N
+    grants[0] = rows[20].nominal
+    await bench.grant(grants)
+    raised = False
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        if int(dut.div_req_o.value) & 1 and field(int(dut.div_value_o.value), 0, 8) == rows[20].divider:
+            status = bench.status(0)
+            assert status["vid_low"] >= rows[20].vid, f"divider raised with the range at {status}"
+            assert bench.reg.vid[0] == rows[20].vid
+            raised = True
+            break
+        state = bench.trim_state(0)
+        assert state["trim"] == 0 or bench.status(0)["target"] == 16
+    assert raised, "divider never raised"
+    await bench.settle([0])
+    bench.check_trimmed(0, 20, 0)
+    assert accepted_on(bench, 0)[-1] == rows[20].vid
+
+
+@cocotb.test()
+async def trim_backoff_drops_decrease(dut):
+    """A back-off from the high end drops a queued trim decrease and is acknowledged."""
+    bench = await trimmed_bench(dut, 34, [0, 1], trim=5)
+    rows = LINEAR_ROWS
+    # channel free: the back-off raise is on the channel three cycles after the command
+    await bench.trim_command({0: TRIM_BACKOFF})
+    expected = trim_after_backoff(5, rows[20].vid, rows[20].vid - 5, 2)
+    assert bench.trim_state(0)["trim"] == expected
+    await FallingEdge(dut.clk_i)
+    assert not int(dut.vr_req_valid_o.value)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.vr_req_valid_o.value) and int(dut.vr_req_rail_o.value) == 0
+    assert int(dut.vr_req_vid_o.value) == rows[20].vid - expected
+    acks = await count_backoff_acks(bench, 0, 200)
+    assert acks == 1, f"{acks} back-off acknowledges"
+    bench.check_trimmed(0, 20, expected)
+    await bench.trim_to(0, 5)
+    await bench.trim_to(1, 5)
+    # domain 1 holds the stalled channel, domain 0 queues a trim decrease behind it
+    bench.reg.stall = True
+    start = len(bench.reg.accepted)
+    await bench.trim_command({1: TRIM_LOWER})
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.vr_req_valid_o.value) and int(dut.vr_req_rail_o.value) == 1
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    assert bench.status(0)["vid_low"] == rows[20].vid - 6
+    high = bench.status(0)["vid_high"]
+    await bench.trim_command({0: TRIM_BACKOFF})
+    expected = trim_after_backoff(6, rows[20].vid, high, 2)
+    assert bench.trim_state(0)["trim"] == expected
+    bench.reg.stall = False
+    acks = await count_backoff_acks(bench, 0, 300)
+    assert acks == 1, f"{acks} back-off acknowledges"
+    assert accepted_on(bench, 0, start) == [rows[20].vid - expected], bench.reg.accepted[start:]
+    bench.check_trimmed(0, 20, expected)
+
+
+@cocotb.test()
+async def trim_backoff_priority(dut):
+    """A back-off raise goes ahead of a trim decrease that the round robin would take first."""
+    bench = await trimmed_bench(dut, 35, [0, 1, 2], trim=3)
+    rows = LINEAR_ROWS
+    bench.reg.stall = True
+    start = len(bench.reg.accepted)
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.vr_req_valid_o.value) and int(dut.vr_req_rail_o.value) == 0
+    await bench.trim_command({1: TRIM_LOWER})
+    await bench.trim_command({2: TRIM_BACKOFF})
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    bench.reg.stall = False
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    order = [rail for rail, _, _ in bench.reg.accepted[start:]]
+    assert order[:3] == [0, 2, 1], order
+    backoff = trim_after_backoff(3, rows[20].vid, rows[20].vid - 3, 2)
+    assert accepted_on(bench, 2, start) == [rows[20].vid - backoff]
+    assert accepted_on(bench, 1, start) == [rows[20].vid - 4]
+
+
+@cocotb.test()
+async def trim_rail_timeout_floor(dut):
+    """A timed-out trim move lowers the divider to the entry the rail supports, then clears t."""
+    bench = await trimmed_bench(dut, 36, [0], trim=5)
+    rows = LINEAR_ROWS
+    bench.set_timeouts(60, 4000, 4000)
+    bench.reg.withhold.add(0)
+    await bench.trim_command({0: TRIM_RAISE})
+    fired = None
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+        if fired is None and int(dut.timeout_event_o.value):
+            fired = bench.cycle_number
+        if int(dut.div_req_o.value) & 1:
+            break
+    assert fired is not None, "acknowledge timeout not reported"
+    status = bench.status(0)
+    floor = floor_entry(rows, status["vid_low"])
+    assert floor == 17 and status["vid_low"] == rows[20].vid - 5
+    assert field(int(dut.div_value_o.value), 0, 8) == rows[floor].divider
+    # the event pulses in s+1 and the divider request follows in s+5
+    assert bench.cycle_number - fired == 4, bench.cycle_number - fired
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    assert bench.clk.div[0] == rows[floor].divider
+    state = bench.trim_state(0)
+    assert state["trim"] == 0 and state["implied"] == 5 and not state["untrimmed"], state
+    accepted = len(bench.reg.accepted)
+    for _ in range(50):
+        await FallingEdge(dut.clk_i)
+    assert len(bench.reg.accepted) == accepted, "rail request while blocked"
+    # after the clear the rail rises to the untrimmed VID before the divider
+    bench.reg.withhold.clear()
+    dut.error_clear_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        if int(dut.div_req_o.value) & 1:
+            assert bench.status(0)["vid_low"] >= rows[20].vid
+    await bench.settle([0])
+    bench.check_trimmed(0, 20, 0)
+
+
+@cocotb.test()
+async def trim_divider_timeout(dut):
+    """A divider timeout clears t, so the rail goes back to the untrimmed VID."""
+    bench = await trimmed_bench(dut, 37, [0], trim=3)
+    rows = LINEAR_ROWS
+    bench.set_timeouts(4000, 4000, 40)
+    bench.clk.withhold.add(0)
+    grants = [0] * N
+    grants[0] = rows[19].nominal
+    await bench.grant(grants)
+    for _ in range(12):
+        await FallingEdge(dut.clk_i)
+    assert bench.trim_state(0)["trim"] == trim_after_move(3, rows[20].vid, rows[19].vid, False)
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.div_timeout_o.value) & 1
+    assert bench.trim_state(0)["trim"] == 0
+    assert bench.reg.vid[0] == rows[19].vid, f"rail {bench.reg.vid[0]}"
+    # the divider of entry 20 may still be applied, so the range stays trimmed
+    assert not bench.trim_state(0)["untrimmed"]
+    bench.clk.withhold.clear()
+    dut.error_clear_i.value = 1 << (2 * N)
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    await bench.settle([0])
+    bench.check_trimmed(0, 19, 0)
+
+
+@cocotb.test()
+async def trim_disable_mid_move(dut):
+    """Disabling trimming during a trim decrease lets it finish, then raises to the table VID."""
+    bench = await trimmed_bench(dut, 38, [0], trim=3)
+    rows = LINEAR_ROWS
+    start = len(bench.reg.accepted)
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(40):
+        await FallingEdge(dut.clk_i)
+        if accepted_on(bench, 0, start):
+            break
+    assert accepted_on(bench, 0, start) == [rows[20].vid - 4]
+    bench.set_trim(0, 0)
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    state = bench.trim_state(0)
+    assert state["trim"] == 0 and not state["settled"] and not state["untrimmed"], state
+    await bench.settle([0])
+    assert accepted_on(bench, 0, start) == [rows[20].vid - 4, rows[20].vid]
+    bench.check_trimmed(0, 20, 0)
+    assert bench.trim_state(0)["untrimmed"]

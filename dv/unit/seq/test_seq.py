@@ -32,6 +32,14 @@ TESTS = [
     "range_ends_after_timeout",
     "hysteresis_example",
     "hysteresis_random",
+    "trim_settled_down_up",
+    "trim_slower_transition",
+    "trim_faster_transition",
+    "trim_backoff_drops_decrease",
+    "trim_backoff_priority",
+    "trim_rail_timeout_floor",
+    "trim_divider_timeout",
+    "trim_disable_mid_move",
 ]
 
 
