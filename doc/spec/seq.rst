@@ -522,7 +522,10 @@ Handshakes already started always complete.
        settled at it, no divider request is waiting and the divider timeout
        bit is clear. If the wanted divider is above ``div_high`` this is a
        raise, which further needs ``droop_busy_i`` low, the point known and
-       ``vid_low`` at or above the untrimmed wanted VID.
+       ``vid_low`` at or above the untrimmed wanted VID. While the trim in
+       force (section `Trim status`_) is above zero, a request above the
+       bound that this cycle's divider acknowledge leaves is a raise as
+       well.
    * - rail
      - The rail is not settled at the wanted VID, no rail request is queued,
        no accepted request for the wanted VID is waiting for its
@@ -912,13 +915,20 @@ The bound is extended by the following:
 Trim status
 -----------
 
+Every rail request carries a trim. It is t when ``div_high`` is at or below
+the wanted divider, and the larger of t and the trim in force otherwise,
+because a request raised while a higher divider may still be applied leaves
+a rail that may still carry that trim for the higher divider. Without
+trimming every request carries 0.
+
 The trim in force of a domain is the trim that the rail range may still
-carry. It rises to t whenever a rail request is raised with that t, and it
-stays until an untrimmed request (t = 0) is acknowledged, when it becomes the
-t of the request still queued, or 0 if none is. It is therefore the largest t
-combined with a request since the range last collapsed onto an untrimmed
-VID, and never exceeds L. A request dropped by a back-off keeps its t in
-force, because the range keeps its VID.
+carry. It rises to the trim of every request raised. A matching acknowledge
+sets it to the larger of the trims of the acknowledged request and of the
+request still queued. It returns to 0 in every cycle in which the point is
+known, no checked commit waits, t is 0 and both the divider and the rail are
+settled at the goal row. A request dropped by a back-off keeps its trim in
+force until the next acknowledge. The trim in force never exceeds L, and
+while it is 0 the range meets the untrimmed table minimum for ``div_high``.
 
 The trim state of a domain, ``trim_o[d]``, is listed below.
 
@@ -1002,9 +1012,10 @@ Without trimming the trim in force is 0, and the second part is the property
 of release 1.0. A checker inside the unit, left out of synthesis, keeps its
 own range of the rail and bound of the divider from the requests,
 acceptances and acknowledges at the ports, as the interface rules allow them.
-It keeps its own trim in force by the rule of section `Trim status`_ from the
-t that each accepted request carries, which the unit hands to it with the
-request on the channel. It takes the VID and divider columns of each table
+It keeps its own trim in force from the trim that each accepted request
+carries, which the unit hands to it with the request on the channel: the
+largest trim of the requests accepted since the last acknowledge and of the
+acknowledged one, and 0 once its range meets the untrimmed table minimum. It takes the VID and divider columns of each table
 from the rows that the commit check reads, because the shadow cannot change
 while its commit is pending, and makes them active on the done answer. The
 property runs in every simulation.

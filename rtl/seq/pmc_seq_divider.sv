@@ -27,6 +27,7 @@ module pmc_seq_divider
     output logic wait_o,
     output logic open_o,
     output div_t high_o,
+    output div_t bound_o,
 
     // errors
     input  logic clear_i,
@@ -73,13 +74,14 @@ module pmc_seq_divider
 
   // An acknowledge in the cycle that shows a new request belongs to the
   // request before it, as the clock generator has not seen the new one yet.
+  div_t div_bound;
   div_t div_base;
 
+  assign div_bound = !div_match ? div_high_q
+                   : (div_req_q && div_value_q > ack_value_i) ? div_value_q : ack_value_i;
+
   always_comb begin
-    div_base = div_high_q;
-    if (div_match) begin
-      div_base = div_req_q && div_value_q > ack_value_i ? div_value_q : ack_value_i;
-    end
+    div_base = div_bound;
     if (unknown_i) begin
       div_base = pmc_seq_pkg::DivUnknown;
     end
@@ -131,6 +133,7 @@ module pmc_seq_divider
   assign wait_o  = div_wait_q;
   assign open_o  = div_open_q;
   assign high_o  = div_high_q;
+  assign bound_o = div_bound;
   assign err_o   = err_div_q;
   assign fire_o  = div_fire;
 

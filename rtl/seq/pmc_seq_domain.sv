@@ -112,6 +112,7 @@ module pmc_seq_domain
   logic       div_wait;
   logic       div_open;
   div_t       div_high;
+  div_t       div_bound;
   logic       err_div;
   logic       div_fire;
 
@@ -213,7 +214,10 @@ module pmc_seq_domain
   // divider rise ahead of the rail.
   assign div_settled = !div_open && (div_high == div_value);
   assign div_at_want = div_settled && (div_value == want_div);
-  assign div_raise = want_div > div_high;
+  // While the range carries a trim, a request above the bound left by this
+  // cycle's acknowledge counts as a raise, even if an older, higher request
+  // is still open.
+  assign div_raise = want_div > (trim_force != '0 ? div_bound : div_high);
   assign div_down = can_issue && (want_div < div_value);
   assign div_up       = can_issue && !div_down && !div_at_want && !div_wait && !err_div &&
                         (!div_raise || (!droop_busy_i && known_q && vid_low >= want_full_vid));
@@ -267,13 +271,17 @@ module pmc_seq_domain
 
   logic grant_active;
   logic grant_shadow;
+  logic grant_floor;
   logic data_active;
   logic data_shadow;
+  logic data_floor;
 
   assign grant_active = grant_i && !grant_shadow_i && !grant_floor_i;
   assign grant_shadow = grant_i && grant_shadow_i;
   assign data_active  = data_valid_i && !data_shadow_i && !data_floor_i;
   assign data_shadow  = data_valid_i && data_shadow_i;
+  assign grant_floor  = grant_i && grant_floor_i;
+  assign data_floor   = data_valid_i && data_floor_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -458,10 +466,10 @@ module pmc_seq_domain
       floor_entry_q   <= '0;
       floor_div_q     <= '0;
     end else begin
-      if (grant_floor_i) begin
+      if (grant_floor) begin
         floor_need_q <= 1'b0;
       end
-      if (data_floor_i) begin
+      if (data_floor) begin
         floor_div_q   <= data_i.divider;
         floor_ready_q <= !floor_need_q;
       end
@@ -502,6 +510,7 @@ module pmc_seq_domain
       .wait_o       (div_wait),
       .open_o       (div_open),
       .high_o       (div_high),
+      .bound_o      (div_bound),
       .clear_i      (error_clear_i[2]),
       .err_o        (err_div),
       .fire_o       (div_fire)

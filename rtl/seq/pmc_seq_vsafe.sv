@@ -167,8 +167,8 @@ module pmc_seq_vsafe
       end
     end
 
-    // untrimmed table minimum of a divider request that raises the bound
-    assign raise = div_req_i[d] && div_value_i[d] > high_after_ack;
+    // untrimmed table minimum of a divider request above the bound it finds
+    assign raise = div_req_i[d] && div_value_i[d] > div_high_q[d];
 
     always_comb begin
       raise_minimum = {1'b1, {VidW{1'b0}}};

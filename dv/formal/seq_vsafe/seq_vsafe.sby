@@ -1,10 +1,13 @@
 [tasks]
 prove
+prove_l0
 reach
 
 [options]
 prove: mode prove
 prove: depth 8
+prove_l0: mode prove
+prove_l0: depth 8
 reach: mode cover
 reach: depth 31
 
@@ -12,7 +15,8 @@ reach: depth 31
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_vid_pkg.sv pmc_seq_store.sv pmc_seq_trim.sv pmc_seq_divider.sv pmc_seq_rail.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
+~prove_l0: read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_vid_pkg.sv pmc_seq_store.sv pmc_seq_trim.sv pmc_seq_divider.sv pmc_seq_rail.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
+prove_l0: read_slang -D FORMAL -D TRIM_LIMIT_ZERO -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_vid_pkg.sv pmc_seq_store.sv pmc_seq_trim.sv pmc_seq_divider.sv pmc_seq_rail.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
 prep -top seq_vsafe_harness
 # proc_rom turns the bank and RAM lookups into ROMs, whose contents the
 # induction would leave free; map them back to logic

@@ -471,6 +471,14 @@ module seq_vsafe_harness
         div_wait_open : assert (!u_seq.gen_domain[d].u_domain.u_divider.div_wait_q ||
                                 u_seq.gen_domain[d].u_domain.u_divider.div_open_q);
         div_high_tracked : assert (u_seq.u_vsafe.div_high_q[d] <= div_high);
+        if (known) begin
+          div_high_equal : assert (
+              div_high == (u_seq.gen_domain[d].u_domain.u_divider.div_req_q &&
+                           u_seq.gen_domain[d].u_domain.u_divider.div_value_q >
+                           u_seq.u_vsafe.div_high_q[d] ?
+                           u_seq.gen_domain[d].u_domain.u_divider.div_value_q :
+                           u_seq.u_vsafe.div_high_q[d]));
+        end
 
         // fetched rows
         ready_active_fetched : assert (!(u_seq.gen_domain[d].u_domain.ready_active_q &&
@@ -540,6 +548,27 @@ module seq_vsafe_harness
   end
 
   // ===========================================================================
+  // Trim limit held at zero
+  // ===========================================================================
+
+  // With L = 0 the property of release 1.0 holds as it was stated, with no
+  // trim allowance.
+`ifdef TRIM_LIMIT_ZERO
+  for (genvar d = 0; d < Domains; d++) begin : gen_untrimmed
+    always @(posedge clk_i) begin
+      assume (trim_limit_i[d] == '0);
+      if (initialized_q && rst_ni) begin
+        released_safe : assert (
+            !oppoint[d].known || !u_seq.u_vsafe.active_valid_q[d] ||
+            {1'b0, u_seq.u_vsafe.rail_low_q[d]} >=
+            table_minimum(u_seq.u_vsafe.active_vid_q[d], u_seq.u_vsafe.active_div_q[d],
+                          u_seq.u_vsafe.div_high_q[d]));
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
 
@@ -549,6 +578,10 @@ module seq_vsafe_harness
       commit_after_known : cover (oppoint[1].known && commit_rsp[1].done);
       timeout_while_known : cover (oppoint[0].known && ack_timeout[0]);
       decrease_while_known : cover (oppoint[0].known && vid_falling[0]);
+      trimmed_settled : cover (oppoint[0].known && seq_trim[0].settled && seq_trim[0].trim != '0);
+      backoff_acknowledged : cover (oppoint[0].known && seq_trim[0].backoff_ack);
+      floor_lowers : cover (u_seq.gen_domain[0].u_domain.floor_cap &&
+                            u_seq.gen_domain[0].u_domain.div_down);
       table_wait_worst : cover (u_seq.u_store.table_waiting &&
                                 u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end
