@@ -868,8 +868,9 @@ A rail request raised with t above zero whose VID is below ``vid_high`` is a
 trim decrease, by the same test that raises ``vid_falling_o``. In a cycle in
 which TrimBackoff applies (rules 2 to 4 above), a trim decrease of the
 domain that is queued but not yet on the channel is dropped at the end of the
-cycle. The range keeps the dropped VID, so the rail is not settled and the
-step rules raise the back-off request in the next cycle. ``vid_falling_o``
+cycle, and the arbiter does not load it onto the channel in that cycle. The
+range keeps the dropped VID, so the rail is not settled and the step rules
+raise the back-off request in the next cycle. ``vid_falling_o``
 stays high after a drop only while an accepted request of the domain is
 still waiting for its acknowledge. A request that is already on the channel
 is never withdrawn.
@@ -1041,8 +1042,9 @@ these rules:
 * a commit stays high until its answer and is low in the cycle after it,
 * no commit or table request is made while reset is asserted,
 * every timeout is at most 6 cycles,
-* L of a domain changes only in a cycle in which its trim enable is low and
-  its ``untrimmed`` flag is high, and B is from 1 to 31.
+* L of a domain takes a new value only after a cycle in which its trim
+  enable was low for the second cycle running and its ``untrimmed`` flag was
+  high, as the register block allows it, and B is from 1 to 31.
 
 Its regulator moves each rail towards the newest accepted VID at any pace and
 acknowledges only the newest request of a rail, once the rail has reached it.
@@ -1085,8 +1087,9 @@ Reset
 
 Reset clears the banks' selection bits, table-valid flags, mirror, goals,
 the previous selection of every domain (P of section `Selection`_),
-handshake state, timers, tags, errors and the bad-acknowledge count, sets
-every range to unknown and releases the channel. RAM contents are kept but
+handshake state, timers, tags, errors, the bad-acknowledge count, every t
+and trim in force and the floor state, sets every range to unknown and
+releases the channel. RAM contents are kept but
 are not used before the next commit. The regulator and clock generator are
 not reset, so an acknowledge of a request from before the reset is dropped
 and counted.

@@ -471,6 +471,11 @@ module seq_vsafe_harness
         div_wait_open : assert (!u_seq.gen_domain[d].u_domain.u_divider.div_wait_q ||
                                 u_seq.gen_domain[d].u_domain.u_divider.div_open_q);
         div_high_tracked : assert (u_seq.u_vsafe.div_high_q[d] <= div_high);
+        if (!u_seq.gen_domain[d].u_domain.u_divider.div_open_q &&
+            !u_seq.gen_domain[d].u_domain.u_divider.div_req_q &&
+            div_high == u_seq.gen_domain[d].u_domain.u_divider.div_value_q) begin
+          div_settled_agree : assert (u_seq.u_vsafe.div_high_q[d] == div_high);
+        end
         if (known) begin
           div_high_equal : assert (
               div_high == (u_seq.gen_domain[d].u_domain.u_divider.div_req_q &&
@@ -530,6 +535,7 @@ module seq_vsafe_harness
         trim_known : assert (known || (in_force == '0 && u_seq.gen_domain[d].u_domain.u_rail.rail_trim_q == '0 &&
                                        u_seq.gen_domain[d].u_domain.u_rail.accepted_trim_q == '0 && trim == '0));
         trim_limit : assert (trim <= trim_limit_i[d] && in_force <= trim_limit_i[d]);
+        trim_within_vid : assert (!known || !valid || vid_t'(trim) <= table_vid[goal]);
         if (u_seq.channel_valid_q && u_seq.channel_domain_q == 4'(d)) begin
           channel_trim_tracked : assert (u_seq.channel_trim_q == u_seq.gen_domain[d].u_domain.u_rail.rail_trim_q);
         end
