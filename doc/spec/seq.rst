@@ -1056,15 +1056,20 @@ divider fields of the rows in use, and an assertion shows that no other row
 is accessed. Every read returns free values in the other 48 bits, which
 covers any value the full RAM could hold.
 
-The voltage safety property is proved for both domains without a depth bound,
-by k-induction. The same proof covers ``ChannelVidValid``, the assertions of
-the store and the domains, and a set of invariants in the harness. Among the
-store's assertions is the table bus bound, 2J + 4 = 18 cycles with
-``Entries`` = 4, together with the invariants on the engine state that carry
-it through the induction. The invariants tie the checker's table copies, rail
-range and divider bound to the RAM, the store and the domain state, so that
-the induction closes. They are assertions, proved together with the
-property, not assumptions. The results are listed below. Each task runs in under two minutes.
+Both parts of the voltage safety property are proved for both domains
+without a depth bound, by k-induction. The same proof covers
+``ChannelVidValid``, the assertions of the store, the domains and the trim
+registers, and a set of invariants in the harness. Among the store's
+assertions is the table bus bound, 2J + 4 = 18 cycles with ``Entries`` = 4,
+together with the invariants on the engine state that carry it through the
+induction. The invariants tie the checker's table copies, rail range, divider
+bound and trim in force to the RAM, the store and the domain state, and bound
+every queued and accepted request by the table minimum less the trim it
+carries, so that the induction closes. They are assertions, proved together
+with the property, not assumptions. The task ``prove_l0`` holds L at 0 for
+both domains and proves the property of release 1.0 in its original form,
+with no trim allowance. The results are listed below, with the elapsed time
+of each task on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1075,12 +1080,16 @@ property, not assumptions. The results are listed below. Each task runs in under
      - Result
    * - prove
      - k-induction, smtbmc with Yices, depth 8
-     - pass, unbounded, every assertion
+     - pass, unbounded, every assertion, 445 s
+   * - prove_l0
+     - k-induction, smtbmc with Yices, depth 8, L = 0
+     - pass, unbounded, every assertion, 155 s
    * - reach
      - cover, smtbmc with Yices, depth 31
      - table access answered at the bound at step 20, known point at step
        22, timeout while known at step 23, rail decrease in flight while
-       known at step 25, commit while known at step 30
+       known at step 24, settled trimmed point and acknowledged back-off
+       raise at step 27, commit while known at step 30
 
 Reset
 -----

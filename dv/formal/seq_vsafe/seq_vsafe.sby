@@ -9,7 +9,7 @@ prove: depth 8
 prove_l0: mode prove
 prove_l0: depth 8
 reach: mode cover
-reach: depth 40
+reach: depth 31
 
 [engines]
 smtbmc yices

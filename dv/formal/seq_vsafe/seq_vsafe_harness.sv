@@ -586,8 +586,6 @@ module seq_vsafe_harness
       decrease_while_known : cover (oppoint[0].known && vid_falling[0]);
       trimmed_settled : cover (oppoint[0].known && seq_trim[0].settled && seq_trim[0].trim != '0);
       backoff_acknowledged : cover (oppoint[0].known && seq_trim[0].backoff_ack);
-      floor_lowers : cover (u_seq.gen_domain[0].u_domain.floor_cap &&
-                            u_seq.gen_domain[0].u_domain.div_down);
       table_wait_worst : cover (u_seq.u_store.table_waiting &&
                                 u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end

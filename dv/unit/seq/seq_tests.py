@@ -1329,3 +1329,73 @@ async def trim_disable_mid_move(dut):
     assert accepted_on(bench, 0, start) == [rows[20].vid - 4, rows[20].vid]
     bench.check_trimmed(0, 20, 0)
     assert bench.trim_state(0)["untrimmed"]
+
+
+@cocotb.test()
+async def trim_commit_untrimmed(dut):
+    """A commit on a trimmed domain clears t and moves through the untrimmed VIDs."""
+    bench = await trimmed_bench(dut, 39, [0], trim=3)
+    new_rows = [make_row(64 + 2 * e, 10 + 5 * e, 0x100 * (e + 1)) for e in range(ENTRIES)]
+    assert check_table(new_rows)
+    await bench.write_table(0, new_rows)
+    start = len(bench.reg.accepted)
+    answers = len(bench.answers[0])
+    dut.commit_i.value = 1
+    for _ in range(20000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.answers[0]) > answers:
+            break
+        if bench.status(0)["vid_low"] < LINEAR_ROWS[20].vid - 3:
+            raise AssertionError("rail below the trimmed point during the commit")
+    dut.commit_i.value = 0
+    assert bench.answers[0][-1] == "done"
+    assert bench.trim_state(0)["trim"] == 0
+    assert accepted_on(bench, 0, start) == [new_rows[20].vid], bench.reg.accepted[start:]
+    await bench.settle([0])
+    bench.check_trimmed(0, 20, 0)
+
+
+@cocotb.test()
+async def trim_random(dut):
+    """Random commands, grants and droop on trimmed clusters, against the trimmed safety rule."""
+    bench = await new_bench(dut, 40)
+    domains = [0, 1, 2, 3]
+    tables = {d: random_table(bench.rng, 40, 150) for d in domains}
+    await bench.bring_up_rows(tables)
+    await bench.go_to({d: 31 for d in domains})
+    for d in domains:
+        bench.set_trim(d, 1, bench.rng.randint(1, 12), bench.rng.randint(1, 4))
+    settled_checks = 0
+    for cycle in range(6000):
+        if cycle % 400 == 399:
+            grants = [0] * N
+            for d in domains:
+                grants[d] = bench.tables[d][bench.rng.randint(0, 31)].nominal
+            await bench.grant(grants)
+            continue
+        dut.droop_busy_i.value = sum(1 << d for d in domains if bench.rng.random() < 0.05)
+        commands = {}
+        for d in domains:
+            if bench.rng.random() < 0.02:
+                commands[d] = bench.rng.choice([TRIM_LOWER] * 4 + [TRIM_RAISE, TRIM_BACKOFF, TRIM_CLEAR])
+        if commands:
+            await bench.trim_command(commands)
+        else:
+            await FallingEdge(dut.clk_i)
+        for d in domains:
+            state = bench.trim_state(d)
+            assert state["trim"] <= bench.trim_limit[d], state
+            if state["settled"]:
+                status = bench.status(d)
+                vid = trimmed_vid(bench.tables[d][status["target"]].vid, state["trim"])
+                assert status["vid_low"] == status["vid_high"] == vid, (d, status, state)
+                settled_checks += 1
+    assert settled_checks > 1000, settled_checks
+    dut.droop_busy_i.value = 0
+    for d in domains:
+        bench.set_trim(d, 0)
+    await bench.settle(domains)
+    for d in domains:
+        state = bench.trim_state(d)
+        assert state["trim"] == 0 and state["implied"] == 0 and state["untrimmed"], (d, state)
+        bench.check_point(d, bench.status(d)["applied"])

@@ -40,6 +40,8 @@ TESTS = [
     "trim_rail_timeout_floor",
     "trim_divider_timeout",
     "trim_disable_mid_move",
+    "trim_commit_untrimmed",
+    "trim_random",
 ]
 
 
