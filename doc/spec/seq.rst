@@ -522,7 +522,10 @@ Handshakes already started always complete.
        settled at it, no divider request is waiting and the divider timeout
        bit is clear. If the wanted divider is above ``div_high`` this is a
        raise, which further needs ``droop_busy_i`` low, the point known and
-       ``vid_low`` at or above the untrimmed wanted VID.
+       ``vid_low`` at or above the untrimmed wanted VID. While the trim in
+       force (section `Trim status`_) is above zero, a request above the
+       bound that this cycle's divider acknowledge leaves is a raise as
+       well.
    * - rail
      - The rail is not settled at the wanted VID, no rail request is queued,
        no accepted request for the wanted VID is waiting for its
@@ -865,8 +868,9 @@ A rail request raised with t above zero whose VID is below ``vid_high`` is a
 trim decrease, by the same test that raises ``vid_falling_o``. In a cycle in
 which TrimBackoff applies (rules 2 to 4 above), a trim decrease of the
 domain that is queued but not yet on the channel is dropped at the end of the
-cycle. The range keeps the dropped VID, so the rail is not settled and the
-step rules raise the back-off request in the next cycle. ``vid_falling_o``
+cycle, and the arbiter does not load it onto the channel in that cycle. The
+range keeps the dropped VID, so the rail is not settled and the step rules
+raise the back-off request in the next cycle. ``vid_falling_o``
 stays high after a drop only while an accepted request of the domain is
 still waiting for its acknowledge. A request that is already on the channel
 is never withdrawn.
@@ -912,13 +916,20 @@ The bound is extended by the following:
 Trim status
 -----------
 
+Every rail request carries a trim. It is t when ``div_high`` is at or below
+the wanted divider, and the larger of t and the trim in force otherwise,
+because a request raised while a higher divider may still be applied leaves
+a rail that may still carry that trim for the higher divider. Without
+trimming every request carries 0.
+
 The trim in force of a domain is the trim that the rail range may still
-carry. It rises to t whenever a rail request is raised with that t, and it
-stays until an untrimmed request (t = 0) is acknowledged, when it becomes the
-t of the request still queued, or 0 if none is. It is therefore the largest t
-combined with a request since the range last collapsed onto an untrimmed
-VID, and never exceeds L. A request dropped by a back-off keeps its t in
-force, because the range keeps its VID.
+carry. It rises to the trim of every request raised. A matching acknowledge
+sets it to the larger of the trims of the acknowledged request and of the
+request still queued. It returns to 0 in every cycle in which the point is
+known, no checked commit waits, t is 0 and both the divider and the rail are
+settled at the goal row. A request dropped by a back-off keeps its trim in
+force until the next acknowledge. The trim in force never exceeds L, and
+while it is 0 the range meets the untrimmed table minimum for ``div_high``.
 
 The trim state of a domain, ``trim_o[d]``, is listed below.
 
@@ -1002,9 +1013,10 @@ Without trimming the trim in force is 0, and the second part is the property
 of release 1.0. A checker inside the unit, left out of synthesis, keeps its
 own range of the rail and bound of the divider from the requests,
 acceptances and acknowledges at the ports, as the interface rules allow them.
-It keeps its own trim in force by the rule of section `Trim status`_ from the
-t that each accepted request carries, which the unit hands to it with the
-request on the channel. It takes the VID and divider columns of each table
+It keeps its own trim in force from the trim that each accepted request
+carries, which the unit hands to it with the request on the channel: the
+largest trim of the requests accepted since the last acknowledge and of the
+acknowledged one, and 0 once its range meets the untrimmed table minimum. It takes the VID and divider columns of each table
 from the rows that the commit check reads, because the shadow cannot change
 while its commit is pending, and makes them active on the done answer. The
 property runs in every simulation.
@@ -1030,8 +1042,9 @@ these rules:
 * a commit stays high until its answer and is low in the cycle after it,
 * no commit or table request is made while reset is asserted,
 * every timeout is at most 6 cycles,
-* L of a domain changes only in a cycle in which its trim enable is low and
-  its ``untrimmed`` flag is high, and B is from 1 to 31.
+* L of a domain takes a new value only after a cycle in which its trim
+  enable was low for the second cycle running and its ``untrimmed`` flag was
+  high, as the register block allows it, and B is from 1 to 31.
 
 Its regulator moves each rail towards the newest accepted VID at any pace and
 acknowledges only the newest request of a rail, once the rail has reached it.
@@ -1043,15 +1056,20 @@ divider fields of the rows in use, and an assertion shows that no other row
 is accessed. Every read returns free values in the other 48 bits, which
 covers any value the full RAM could hold.
 
-The voltage safety property is proved for both domains without a depth bound,
-by k-induction. The same proof covers ``ChannelVidValid``, the assertions of
-the store and the domains, and a set of invariants in the harness. Among the
-store's assertions is the table bus bound, 2J + 4 = 18 cycles with
-``Entries`` = 4, together with the invariants on the engine state that carry
-it through the induction. The invariants tie the checker's table copies, rail
-range and divider bound to the RAM, the store and the domain state, so that
-the induction closes. They are assertions, proved together with the
-property, not assumptions. The results are listed below. Each task runs in under two minutes.
+Both parts of the voltage safety property are proved for both domains
+without a depth bound, by k-induction. The same proof covers
+``ChannelVidValid``, the assertions of the store, the domains and the trim
+registers, and a set of invariants in the harness. Among the store's
+assertions is the table bus bound, 2J + 4 = 18 cycles with ``Entries`` = 4,
+together with the invariants on the engine state that carry it through the
+induction. The invariants tie the checker's table copies, rail range, divider
+bound and trim in force to the RAM, the store and the domain state, and bound
+every queued and accepted request by the table minimum less the trim it
+carries, so that the induction closes. They are assertions, proved together
+with the property, not assumptions. The task ``prove_l0`` holds L at 0 for
+both domains and proves the property of release 1.0 in its original form,
+with no trim allowance. The results are listed below, with the elapsed time
+of each task on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1062,20 +1080,25 @@ property, not assumptions. The results are listed below. Each task runs in under
      - Result
    * - prove
      - k-induction, smtbmc with Yices, depth 8
-     - pass, unbounded, every assertion
+     - pass, unbounded, every assertion, 445 s
+   * - prove_l0
+     - k-induction, smtbmc with Yices, depth 8, L = 0
+     - pass, unbounded, every assertion, 155 s
    * - reach
      - cover, smtbmc with Yices, depth 31
      - table access answered at the bound at step 20, known point at step
        22, timeout while known at step 23, rail decrease in flight while
-       known at step 25, commit while known at step 30
+       known at step 24, settled trimmed point and acknowledged back-off
+       raise at step 27, commit while known at step 30
 
 Reset
 -----
 
 Reset clears the banks' selection bits, table-valid flags, mirror, goals,
 the previous selection of every domain (P of section `Selection`_),
-handshake state, timers, tags, errors and the bad-acknowledge count, sets
-every range to unknown and releases the channel. RAM contents are kept but
+handshake state, timers, tags, errors, the bad-acknowledge count, every t
+and trim in force and the floor state, sets every range to unknown and
+releases the channel. RAM contents are kept but
 are not used before the next commit. The regulator and clock generator are
 not reset, so an acknowledge of a request from before the reset is dropped
 and counted.

@@ -112,6 +112,7 @@ module pmc_seq_domain
   logic       div_wait;
   logic       div_open;
   div_t       div_high;
+  div_t       div_bound;
   logic       err_div;
   logic       div_fire;
 
@@ -213,7 +214,10 @@ module pmc_seq_domain
   // divider rise ahead of the rail.
   assign div_settled = !div_open && (div_high == div_value);
   assign div_at_want = div_settled && (div_value == want_div);
-  assign div_raise = want_div > div_high;
+  // While the range carries a trim, a request above the bound left by this
+  // cycle's acknowledge counts as a raise, even if an older, higher request
+  // is still open.
+  assign div_raise = want_div > (trim_force != '0 ? div_bound : div_high);
   assign div_down = can_issue && (want_div < div_value);
   assign div_up       = can_issue && !div_down && !div_at_want && !div_wait && !err_div &&
                         (!div_raise || (!droop_busy_i && known_q && vid_low >= want_full_vid));
@@ -267,13 +271,17 @@ module pmc_seq_domain
 
   logic grant_active;
   logic grant_shadow;
+  logic grant_floor;
   logic data_active;
   logic data_shadow;
+  logic data_floor;
 
   assign grant_active = grant_i && !grant_shadow_i && !grant_floor_i;
   assign grant_shadow = grant_i && grant_shadow_i;
   assign data_active  = data_valid_i && !data_shadow_i && !data_floor_i;
   assign data_shadow  = data_valid_i && data_shadow_i;
+  assign grant_floor  = grant_i && grant_floor_i;
+  assign data_floor   = data_valid_i && data_floor_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,6 +422,22 @@ module pmc_seq_domain
 
   assign rail_drop = backoff_take && rail_decrease_o && !on_channel_i;
 
+  // A request raised while a higher divider may still be applied carries
+  // the trim in force as well, because the rail it leaves may still be
+  // carrying that trim for the higher divider.
+  trim_t rail_trim;
+  logic  untrimmed_point;
+
+  always_comb begin
+    rail_trim = trim;
+    if (div_high > want_div && trim_force > trim) begin
+      rail_trim = trim_force;
+    end
+  end
+
+  assign untrimmed_point = known_q && !checked_i && ready_active_q && trim == '0 && div_settled &&
+                           div_value == row_active_q.divider && rail_settled;
+
   // ===========================================================================
   // Floor after a rail timeout
   // ===========================================================================
@@ -442,10 +466,10 @@ module pmc_seq_domain
       floor_entry_q   <= '0;
       floor_div_q     <= '0;
     end else begin
-      if (grant_floor_i) begin
+      if (grant_floor) begin
         floor_need_q <= 1'b0;
       end
-      if (data_floor_i) begin
+      if (data_floor) begin
         floor_div_q   <= data_i.divider;
         floor_ready_q <= !floor_need_q;
       end
@@ -486,6 +510,7 @@ module pmc_seq_domain
       .wait_o       (div_wait),
       .open_o       (div_open),
       .high_o       (div_high),
+      .bound_o      (div_bound),
       .clear_i      (error_clear_i[2]),
       .err_o        (err_div),
       .fire_o       (div_fire)
@@ -510,9 +535,10 @@ module pmc_seq_domain
       .issue_vid_i      (want_vid),
       .issue_vsq_i      (want_vsq),
       .issue_vinv_i     (want_vinv),
-      .issue_trim_i     (trim),
+      .issue_trim_i     (rail_trim),
       .backoff_i        (backoff_open_q),
       .drop_i           (rail_drop),
+      .untrimmed_i      (untrimmed_point),
       .flip_i           (flip_o && known_q),
       .flip_vid_i       (row_shadow_q.vid),
       .flip_vsq_i       (row_shadow_q.vsq),
