@@ -33,6 +33,7 @@ module pmc_reg
     output cfg_cpm_t cfg_cpm_o,
     output cfg_drp_t cfg_drp_o,
     output cfg_ddt_t cfg_ddt_o,
+    output cfg_vtr_t cfg_vtr_o,
 
     // flop tables and commits
     output leak_table_t                     leak_table_o,
@@ -64,6 +65,7 @@ module pmc_reg
     output logic                    cpm_min_clear_o,
     output logic                    snapshot_o,
     output logic [ NumClusters-1:0] ddt_clear_o,
+    output logic [ NumClusters-1:0] vtr_clear_o,
 
     // unit status
     input evt_status_t evt_status_i,
@@ -78,7 +80,9 @@ module pmc_reg
     input acc_status_t acc_status_i,
     input cpm_status_t cpm_status_i,
     input drp_status_t drp_status_i,
-    input ddt_status_t ddt_status_i
+    input ddt_status_t ddt_status_i,
+    input seq_trim_t   [NumClusters-1:0] seq_trim_i,
+    input vtr_status_t vtr_status_i
 );
 
   localparam logic [3:0] FullStrobe = 4'b1111;
@@ -93,10 +97,17 @@ module pmc_reg
   localparam local_index_t SeqClearWord = 6'd17;
   localparam local_index_t CpmClearWord = 6'd8;
   localparam local_index_t DdtClearWord = 6'd40;
+  localparam local_index_t VtrClearWord = 6'd0;
 
   // DDT_DETECT words, 8 to 15
   localparam int unsigned  DdtWordSelectLsb = 3;
   localparam logic [2:0]   DdtDetectSelect  = 3'd1;
+
+  // trimming words: register in index bits [5:3], cluster in [2:0]
+  localparam int unsigned  VtrWordSelectLsb = 3;
+  localparam logic [2:0]   VtrLimitSelect   = 3'd1;
+  localparam logic [2:0]   VtrTargetSelect  = 3'd2;
+  localparam logic [2:0]   VtrWindowSelect  = 3'd3;
 
   // ===========================================================================
   // Decode
@@ -117,6 +128,7 @@ module pmc_reg
   logic capture;
   logic busy_q;
   logic detect_refused;
+  logic vtr_refused;
 
   assign capture = psel_i && !busy_q;
 
@@ -133,6 +145,43 @@ module pmc_reg
                            detect_rise < HintSumW'(pmc_reg_pkg::DdtRiseMin) ||
                            detect_rise > HintSumW'(pmc_reg_pkg::DdtRiseMax));
 
+  // ===========================================================================
+  // Trimming write checks
+  // ===========================================================================
+
+  // VTR_LIMIT[c] takes a write only while the cluster's trimming is off and
+  // the sequencer reports its rail at the untrimmed minimum. Both are sampled
+  // here, in the capture cycle, like the lock. ENABLE cannot change before the
+  // write lands because only an APB write changes it, and with ENABLE low the
+  // sequencer holds the trim at zero.
+  logic [ClusterIdxW-1:0] vtr_cluster;
+  logic [            2:0] vtr_select;
+  logic                   limit_refused;
+  logic                   target_refused;
+  logic                   window_refused;
+  mon_code_t              target_lower;
+  mon_code_t              target_upper;
+  logic [TrimWindowW-1:0] window_length;
+  trim_t                  window_backoff;
+
+  assign vtr_cluster    = decode.local_index[ClusterIdxW-1:0];
+  assign vtr_select     = decode.local_index[VtrWordSelectLsb+:3];
+  assign target_lower   = pwdata_i[pmc_reg_pkg::VtrLowerLsb+:MonCodeW];
+  assign target_upper   = pwdata_i[pmc_reg_pkg::VtrUpperLsb+:MonCodeW];
+  assign window_length  = pwdata_i[pmc_reg_pkg::VtrWindowLsb+:TrimWindowW];
+  assign window_backoff = pwdata_i[pmc_reg_pkg::VtrBackoffLsb+:TrimW];
+
+  assign limit_refused  = vtr_select == VtrLimitSelect &&
+                          (cfg_vtr_o.cluster[vtr_cluster].enable ||
+                           !seq_trim_i[vtr_cluster].untrimmed);
+  assign target_refused = vtr_select == VtrTargetSelect && target_lower > target_upper;
+  assign window_refused = vtr_select == VtrWindowSelect &&
+                          (window_length < TrimWindowW'(pmc_reg_pkg::VtrWindowMin) ||
+                           window_length > TrimWindowW'(pmc_reg_pkg::VtrWindowMax) ||
+                           window_backoff < TrimW'(pmc_reg_pkg::VtrBackoffMin));
+  assign vtr_refused    = decode.block == BlockVtr &&
+                          (limit_refused || target_refused || window_refused);
+
   // Lock and pending are sampled here, in the capture cycle. Only an APB
   // write can set either, so they cannot rise before this access ends.
   assign access_error = !decode.mapped ||
@@ -140,6 +189,7 @@ module pmc_reg
                                       pstrb_i != FullStrobe ||
                                       (decode.lockable && lock) ||
                                       detect_refused ||
+                                      vtr_refused ||
                                       |(decode.group & pending)));
 
   // ===========================================================================
@@ -306,6 +356,7 @@ module pmc_reg
   logic                    cpm_min_clear_q;
   logic                    snapshot_q;
   logic [ NumClusters-1:0] ddt_clear_q;
+  logic [ NumClusters-1:0] vtr_clear_q;
 
   function automatic logic hits(block_e decoded, local_index_t index, block_e block,
                                 local_index_t word);
@@ -324,6 +375,7 @@ module pmc_reg
       cpm_min_clear_q   <= 1'b0;
       snapshot_q        <= 1'b0;
       ddt_clear_q       <= '0;
+      vtr_clear_q       <= '0;
     end else begin
       evt_clear_q <= write_ok && pulse_bit && hits(
           decode.block, decode.local_index, BlockEvt, EvtClearWord
@@ -346,6 +398,9 @@ module pmc_reg
       ddt_clear_q <= write_ok && hits(
           decode.block, decode.local_index, BlockDdt, DdtClearWord
       ) ? pwdata_i[NumClusters-1:0] : '0;
+      vtr_clear_q <= write_ok && hits(
+          decode.block, decode.local_index, BlockVtrClear, VtrClearWord
+      ) ? pwdata_i[NumClusters-1:0] : '0;
     end
   end
 
@@ -356,6 +411,7 @@ module pmc_reg
   assign cpm_min_clear_o   = cpm_min_clear_q;
   assign snapshot_o        = snapshot_q;
   assign ddt_clear_o       = ddt_clear_q;
+  assign vtr_clear_o       = vtr_clear_q;
 
   // ===========================================================================
   // Configuration registers
@@ -374,6 +430,7 @@ module pmc_reg
       .cfg_cpm_o     (cfg_cpm_o),
       .cfg_drp_o     (cfg_drp_o),
       .cfg_ddt_o     (cfg_ddt_o),
+      .cfg_vtr_o     (cfg_vtr_o),
       .leak_table_o  (leak_table_o),
       .budget_table_o(budget_table_o)
   );
@@ -442,7 +499,9 @@ module pmc_reg
       .acc_status_i(acc_status_i),
       .cpm_status_i(cpm_status_i),
       .drp_status_i(drp_status_i),
-      .ddt_status_i(ddt_status_i)
+      .ddt_status_i(ddt_status_i),
+      .seq_trim_i  (seq_trim_i),
+      .vtr_status_i(vtr_status_i)
   );
 
   // ===========================================================================
@@ -464,6 +523,9 @@ module pmc_reg
   // pprot is accepted and ignored
   logic unused_prot;
   assign unused_prot = ^pprot_i;
+
+  // BACKOFF has no upper check, because its maximum fills the field
+  `PMC_ASSERT_INIT(BackoffMaxFillsField, pmc_reg_pkg::VtrBackoffMax == (1 << TrimW) - 1)
 
   `PMC_ASSERT(ApbAccessHeld, !pready_q || (psel_i && penable_i))
   `PMC_ASSERT_SEQ(ReadyOneCycle, pready_q |=> !pready_q)

@@ -21,6 +21,7 @@ module pmc_reg_cfg
     output cfg_cpm_t      cfg_cpm_o,
     output cfg_drp_t      cfg_drp_o,
     output cfg_ddt_t      cfg_ddt_o,
+    output cfg_vtr_t      cfg_vtr_o,
     output leak_table_t   leak_table_o,
     output budget_table_t budget_table_o
 );
@@ -64,6 +65,16 @@ module pmc_reg_cfg
   localparam int unsigned DdtResponseWord = 16;
   localparam int unsigned DdtTimingWord = 24;
 
+  // trimming words: register in index bits [5:3], cluster in [2:0]
+  localparam int unsigned VtrWordSelectLsb = 3;
+  localparam logic [2:0] VtrCtrlSelect = 3'd0;
+  localparam logic [2:0] VtrLimitSelect = 3'd1;
+  localparam logic [2:0] VtrTargetSelect = 3'd2;
+  localparam logic [2:0] VtrWindowSelect = 3'd3;
+  localparam int unsigned VtrLimitWord = 8;
+  localparam int unsigned VtrTargetWord = 16;
+  localparam int unsigned VtrWindowWord = 24;
+
   localparam int unsigned NumLimWords = 17;
   localparam int unsigned BudWords = 4;
 
@@ -84,6 +95,7 @@ module pmc_reg_cfg
   logic  drp_write;
   logic  leak_write;
   logic  ddt_write;
+  logic  vtr_write;
   data_t wdata;
 
   assign pwe_write  = write_i.valid && write_i.block == BlockPwe;
@@ -95,6 +107,7 @@ module pmc_reg_cfg
   assign drp_write  = write_i.valid && write_i.block == BlockDrp;
   assign leak_write = write_i.valid && write_i.block == BlockLeak;
   assign ddt_write  = write_i.valid && write_i.block == BlockDdt;
+  assign vtr_write  = write_i.valid && write_i.block == BlockVtr;
   assign wdata      = write_i.data;
 
   // ===========================================================================
@@ -418,6 +431,52 @@ module pmc_reg_cfg
   end
 
   // ===========================================================================
+  // Voltage trimming
+  // ===========================================================================
+
+  // The write checks in pmc_reg keep WINDOW and BACKOFF in range and LOWER at
+  // or below UPPER, so the fields are stored as written.
+  localparam vtr_cluster_t VtrClusterReset = '{
+      enable:  VtrCtrlReset[VtrEnableBit],
+      limit:   VtrLimitReset[VtrLimitLsb+:TrimW],
+      lower:   VtrTargetReset[VtrLowerLsb+:MonCodeW],
+      upper:   VtrTargetReset[VtrUpperLsb+:MonCodeW],
+      window:  VtrWindowReset[VtrWindowLsb+:TrimWindowW],
+      backoff: VtrWindowReset[VtrBackoffLsb+:TrimW],
+      holdoff: VtrWindowReset[VtrHoldoffLsb+:HoldoffW]
+  };
+
+  cfg_vtr_t   vtr_q;
+  logic [2:0] vtr_select;
+
+  assign vtr_select = write_i.index[VtrWordSelectLsb+:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vtr_q.cluster <= {NumClusters{VtrClusterReset}};
+    end else if (vtr_write) begin
+      for (int c = 0; c < NumClusters; c++) begin
+        if (write_i.index[VtrWordSelectLsb-1:0] == 3'(c)) begin
+          unique case (vtr_select)
+            VtrCtrlSelect:  vtr_q.cluster[c].enable <= wdata[VtrEnableBit];
+            VtrLimitSelect: vtr_q.cluster[c].limit <= wdata[VtrLimitLsb+:TrimW];
+            VtrTargetSelect: begin
+              vtr_q.cluster[c].lower <= wdata[VtrLowerLsb+:MonCodeW];
+              vtr_q.cluster[c].upper <= wdata[VtrUpperLsb+:MonCodeW];
+            end
+            VtrWindowSelect: begin
+              vtr_q.cluster[c].window  <= wdata[VtrWindowLsb+:TrimWindowW];
+              vtr_q.cluster[c].backoff <= wdata[VtrBackoffLsb+:TrimW];
+              vtr_q.cluster[c].holdoff <= wdata[VtrHoldoffLsb+:HoldoffW];
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Leakage table shadow
   // ===========================================================================
 
@@ -441,6 +500,7 @@ module pmc_reg_cfg
   assign cfg_cpm_o      = cpm_q;
   assign cfg_drp_o      = drp_q;
   assign cfg_ddt_o      = ddt_q;
+  assign cfg_vtr_o      = vtr_q;
   assign leak_table_o   = leak_q;
   assign budget_table_o = budget_q;
 
@@ -461,6 +521,7 @@ module pmc_reg_cfg
   data_t drp_words [BlockWords];
   data_t leak_words[BlockWords];
   data_t ddt_words [BlockWords];
+  data_t vtr_words [BlockWords];
 
   always_comb begin
     for (int w = 0; w < BlockWords; w++) begin
@@ -473,6 +534,7 @@ module pmc_reg_cfg
       drp_words[w]  = '0;
       leak_words[w] = DataW'(leak_q.entry[w]);
       ddt_words[w]  = '0;
+      vtr_words[w]  = '0;
     end
 
     // estimator
@@ -543,6 +605,17 @@ module pmc_reg_cfg
       ddt_words[DdtTimingWord+c][DdtHoldLsb+:CycleW]          = ddt_q.cluster[c].hold;
       ddt_words[DdtTimingWord+c][DdtDwellLsb+:CycleW]         = ddt_q.cluster[c].dwell;
     end
+
+    // voltage trimming
+    for (int c = 0; c < NumClusters; c++) begin
+      vtr_words[c][VtrEnableBit]                            = vtr_q.cluster[c].enable;
+      vtr_words[VtrLimitWord+c][VtrLimitLsb+:TrimW]         = vtr_q.cluster[c].limit;
+      vtr_words[VtrTargetWord+c][VtrLowerLsb+:MonCodeW]     = vtr_q.cluster[c].lower;
+      vtr_words[VtrTargetWord+c][VtrUpperLsb+:MonCodeW]     = vtr_q.cluster[c].upper;
+      vtr_words[VtrWindowWord+c][VtrWindowLsb+:TrimWindowW] = vtr_q.cluster[c].window;
+      vtr_words[VtrWindowWord+c][VtrBackoffLsb+:TrimW]      = vtr_q.cluster[c].backoff;
+      vtr_words[VtrWindowWord+c][VtrHoldoffLsb+:HoldoffW]   = vtr_q.cluster[c].holdoff;
+    end
   end
 
   always_comb begin
@@ -556,6 +629,7 @@ module pmc_reg_cfg
     read_data_o[BlockDrp]  = drp_words[read_index_i];
     read_data_o[BlockLeak] = leak_words[read_index_i];
     read_data_o[BlockDdt]  = ddt_words[read_index_i];
+    read_data_o[BlockVtr]  = vtr_words[read_index_i];
   end
 
   // ===========================================================================
@@ -568,5 +642,12 @@ module pmc_reg_cfg
   `PMC_ASSERT(ThermalInRange,
               pwe_q.thermal_len >= PeriodLenMin && pwe_q.thermal_len <= PeriodLenMax)
   `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks))
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_vtr_check
+    `PMC_ASSERT(VtrWindowInRange, vtr_q.cluster[c].window >= TrimWindowW'(VtrWindowMin) &&
+                                  vtr_q.cluster[c].window <= TrimWindowW'(VtrWindowMax))
+    `PMC_ASSERT(VtrBackoffInRange, vtr_q.cluster[c].backoff >= TrimW'(VtrBackoffMin))
+    `PMC_ASSERT(VtrTargetOrdered, vtr_q.cluster[c].lower <= vtr_q.cluster[c].upper)
+  end
 
 endmodule

@@ -153,6 +153,20 @@ module pmc_reg_decode
         decode_o.lockable  = word <= 6'd31;
       end
 
+      // voltage trimming: settings, status, counts
+      8'h0C: begin
+        decode_o.block     = BlockVtr;
+        decode_o.mapped    = 1'b1;
+        decode_o.read_only = word >= 6'd32;
+        decode_o.lockable  = word <= 6'd31;
+      end
+
+      // VTR_CLEAR, alone on the next page
+      8'h0D: begin
+        decode_o.block  = BlockVtrClear;
+        decode_o.mapped = word == 6'd0;
+      end
+
       // core minima
       8'h0A: begin
         decode_o.block     = BlockCpmCore;

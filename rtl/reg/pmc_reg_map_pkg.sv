@@ -13,27 +13,29 @@ package pmc_reg_map_pkg;
   // Blocks below NumLocalBlocks are read and written inside the register
   // block, the four after them go over the table bus.
   typedef enum logic [4:0] {
-    BlockGlobal  = 5'd0,
-    BlockEvt     = 5'd1,
-    BlockPwe     = 5'd2,
-    BlockTsn     = 5'd3,
-    BlockLim     = 5'd4,
-    BlockBud     = 5'd5,
-    BlockSeq     = 5'd6,
-    BlockAcc     = 5'd7,
-    BlockCpm     = 5'd8,
-    BlockDrp     = 5'd9,
-    BlockCpmCore = 5'd10,
-    BlockLeak    = 5'd11,
-    BlockDdt     = 5'd12,
-    BlockOffset  = 5'd13,
-    BlockCal     = 5'd14,
-    BlockCoef    = 5'd15,
-    BlockPst     = 5'd16,
-    BlockNone    = 5'd17
+    BlockGlobal   = 5'd0,
+    BlockEvt      = 5'd1,
+    BlockPwe      = 5'd2,
+    BlockTsn      = 5'd3,
+    BlockLim      = 5'd4,
+    BlockBud      = 5'd5,
+    BlockSeq      = 5'd6,
+    BlockAcc      = 5'd7,
+    BlockCpm      = 5'd8,
+    BlockDrp      = 5'd9,
+    BlockCpmCore  = 5'd10,
+    BlockLeak     = 5'd11,
+    BlockDdt      = 5'd12,
+    BlockVtr      = 5'd13,
+    BlockVtrClear = 5'd14,
+    BlockOffset   = 5'd15,
+    BlockCal      = 5'd16,
+    BlockCoef     = 5'd17,
+    BlockPst      = 5'd18,
+    BlockNone     = 5'd19
   } block_e;
 
-  localparam int unsigned NumLocalBlocks = 13;
+  localparam int unsigned NumLocalBlocks = 15;
   localparam int unsigned LocalIndexW = 6;
 
   typedef logic [LocalIndexW-1:0] local_index_t;

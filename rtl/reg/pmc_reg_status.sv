@@ -25,7 +25,9 @@ module pmc_reg_status
     input  acc_status_t  acc_status_i,
     input  cpm_status_t  cpm_status_i,
     input  drp_status_t  drp_status_i,
-    input  ddt_status_t  ddt_status_i
+    input  ddt_status_t  ddt_status_i,
+    input  seq_trim_t    [NumClusters-1:0] seq_trim_i,
+    input  vtr_status_t  vtr_status_i
 );
 
   localparam int unsigned PweNumberLsb = 0;
@@ -55,6 +57,10 @@ module pmc_reg_status
   localparam int unsigned DdtEventsWord = 32;
   localparam int unsigned DdtStatusWord = 41;
   localparam int unsigned DdtLevelWord = 48;
+  localparam int unsigned VtrStatusWord = 32;
+  localparam int unsigned VtrLoweredWord = 40;
+  localparam int unsigned VtrRaisedWord = 48;
+  localparam int unsigned VtrBackoffsWord = 56;
   localparam int unsigned WordBits = 32;
   localparam int unsigned SeqErrorWidth = 27;
 
@@ -79,6 +85,7 @@ module pmc_reg_status
   data_t drp_words [BlockWords];
   data_t core_words[BlockWords];
   data_t ddt_words [BlockWords];
+  data_t vtr_words [BlockWords];
 
   always_comb begin
     for (int w = 0; w < BlockWords; w++) begin
@@ -93,6 +100,7 @@ module pmc_reg_status
       drp_words[w]  = '0;
       core_words[w] = '0;
       ddt_words[w]  = '0;
+      vtr_words[w]  = '0;
     end
 
     // telemetry ingest
@@ -188,6 +196,15 @@ module pmc_reg_status
       ddt_words[DdtLevelWord+c][DdtLevelPtLsb+:ThrottleW] = ddt_status_i.pre_throttle[c];
       ddt_words[DdtLevelWord+c][DdtLevelPsLsb+:SkipW]     = ddt_status_i.pre_skip[c];
     end
+
+    // voltage trimming
+    for (int c = 0; c < NumClusters; c++) begin
+      vtr_words[VtrStatusWord+c][VtrTrimLsb+:TrimW]   = seq_trim_i[c].trim;
+      vtr_words[VtrStatusWord+c][VtrImpliedLsb+:VidW] = seq_trim_i[c].implied;
+      vtr_words[VtrLoweredWord+c]                     = vtr_status_i.lowered[c];
+      vtr_words[VtrRaisedWord+c]                      = vtr_status_i.raised[c];
+      vtr_words[VtrBackoffsWord+c]                    = vtr_status_i.backoffs[c];
+    end
   end
 
   // ===========================================================================
@@ -207,6 +224,7 @@ module pmc_reg_status
     read_data_o[BlockDrp]     = drp_words[index];
     read_data_o[BlockCpmCore] = core_words[index];
     read_data_o[BlockDdt]     = ddt_words[index];
+    read_data_o[BlockVtr]     = vtr_words[index];
   end
 
   // ===========================================================================
@@ -227,6 +245,16 @@ module pmc_reg_status
                            grants_i.valid, grants_i.drop, seq_status_i.timeout_event,
                            seq_status_i.bad_ack_event, seq_status_i.div_timeout_event,
                            drp_status_i.droop_event};
+
+  // the loop handshake of the sequencer goes to pmc_vtr only
+  logic unused_trim;
+
+  always_comb begin
+    unused_trim = 1'b0;
+    for (int c = 0; c < NumClusters; c++) begin
+      unused_trim ^= seq_trim_i[c].settled ^ seq_trim_i[c].backoff_ack ^ seq_trim_i[c].untrimmed;
+    end
+  end
 
   `PMC_ASSERT(ReadIndexInRange, int'(index) < BlockWords)
   `PMC_ASSERT_INIT(SeqErrorFits, SeqErrDivLsb + NumDomains <= SeqErrorWidth)
