@@ -922,6 +922,125 @@ the event count of its cluster.
 The reset values may be retuned from plant measurements. The register header
 and ``pmc_reg_pkg`` hold them, and the values above are those in force.
 
+Voltage trimming registers
+--------------------------
+
+The trimming settings are set per cluster, c = 0 to 7, and cluster c is
+sequencer domain c. The uncore is never trimmed and has no trimming
+registers. Trimming is off after reset, because every ENABLE resets to zero.
+VTR_TARGET resets to LOWER 0 and UPPER 255, a band that no window minimum
+leaves, and VTR_WINDOW to a window of 4 strobes, a back-off step of 2 and a
+hold-off of 4 windows. LIMIT and BACKOFF count VID steps of 5 mV, and LOWER
+and UPPER are calibrated monitor codes, compared like the thresholds in
+CPM_THRESHOLD. Every setting reaches pmc_vtr and pmc_seq in the cycle after
+the completion cycle of its write, and the section of pmc_vtr states from
+which window each one is used.
+
+Three kinds of write are refused with PSLVERR and change nothing (section
+`Access rules`_), so that the stored settings are always legal:
+
+* a write to VTR_LIMIT[c] unless VTR_CTRL[c].ENABLE is 0 and pmc_seq reports
+  domain c untrimmed, its rail range already meeting the untrimmed table
+  minimum;
+* a write to VTR_TARGET[c] with LOWER (bits [7:0]) above UPPER (bits
+  [15:8]);
+* a write to VTR_WINDOW[c] with WINDOW (bits [8:0]) outside 1 to 256 or
+  BACKOFF (bits [20:16]) equal to 0.
+
+ENABLE and the untrimmed state are taken in the setup cycle of the write,
+like the lock, so L never changes under a trimmed rail. To change L,
+software clears ENABLE, repeats the VTR_LIMIT[c] write until it is accepted
+and then sets ENABLE again.
+
+VTR_STATUS reads the trim state that pmc_seq reports for the domain. TRIM is
+the trim t that pmc_seq wants for its goal entry, and IMPLIED is the trim
+that the rail range implies, max(0, VID_e - vid_low) with VID_e the untrimmed
+VID of the goal entry, or 0 while the operating point is not known. Before a
+planned reset of the controller alone, software clears every ENABLE and waits
+for every TRIM and IMPLIED to read 0, because the regulator keeps a trimmed
+rail across such a reset.
+
+The three counts are 32 bits and saturate at 2^32 - 1. VTR_LOWERED counts the
+TrimLower decisions of pmc_vtr (the rail one step down at a window end),
+VTR_RAISED the TrimRaise decisions (one step up) and VTR_BACKOFFS the
+TrimBackoff decisions, one per warning edge and one per further step of a
+persisting warning. VTR_CLEAR takes a clear vector like DDT_CLEAR: a write sends bits
+[7:0] to pmc_vtr as a one-cycle pulse per cluster, and every bit that is 1
+restarts the three counts of its cluster.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0xC00 + 4c
+     - VTR_CTRL[c]
+     - RW
+     - yes
+     - 0
+     - [0] ENABLE
+   * - 0xC20 + 4c
+     - VTR_LIMIT[c]
+     - RW
+     - yes
+     - 0
+     - [4:0] LIMIT, trim limit L in VID steps, 0 to 31 (0)
+   * - 0xC40 + 4c
+     - VTR_TARGET[c]
+     - RW
+     - yes
+     - 0xFF00
+     - [7:0] LOWER target code (0), [15:8] UPPER target code (255)
+   * - 0xC60 + 4c
+     - VTR_WINDOW[c]
+     - RW
+     - yes
+     - 0x04020004
+     - [8:0] WINDOW K in interval strobes, 1 to 256 (4), [20:16] BACKOFF B
+       in VID steps, 1 to 31 (2), [31:24] HOLDOFF in windows, 0 to 255 (4)
+   * - 0xC80 + 4c
+     - VTR_STATUS[c]
+     - RO
+     -
+     - 0
+     - [4:0] TRIM, trim t wanted for the goal entry, [15:8] IMPLIED, trim
+       implied by the rail range
+   * - 0xCA0 + 4c
+     - VTR_LOWERED[c]
+     - RO
+     -
+     - 0
+     - steps down of the rail of cluster c since the last clear,
+       saturating at 2^32 - 1
+   * - 0xCC0 + 4c
+     - VTR_RAISED[c]
+     - RO
+     -
+     - 0
+     - steps up of the rail of cluster c since the last clear, saturating
+       at 2^32 - 1
+   * - 0xCE0 + 4c
+     - VTR_BACKOFFS[c]
+     - RO
+     -
+     - 0
+     - back-offs of cluster c since the last clear, saturating at
+       2^32 - 1
+   * - 0xD00
+     - VTR_CLEAR
+     - WO
+     -
+     -
+     - [c] restart the three counts of cluster c
+
+VTR_CLEAR is the only register at 0xD00 to 0xDFC, and the other words of
+that page are unmapped.
+
 Tables
 ------
 
@@ -995,6 +1114,12 @@ above. Every other address is unmapped, including the gaps inside a group
 * a write to a register or table marked Lock while CTRL.LOCK is set;
 * a write to DDT_DETECT[c] with WINDOW (bits [3:0]) outside 1 to 8 or RISE
   (bits [14:8]) outside 1 to 120;
+* a write to VTR_LIMIT[c] while VTR_CTRL[c].ENABLE is 1 or while pmc_seq
+  does not report domain c untrimmed;
+* a write to VTR_TARGET[c] with LOWER (bits [7:0]) above UPPER (bits
+  [15:8]);
+* a write to VTR_WINDOW[c] with WINDOW (bits [8:0]) outside 1 to 256 or
+  BACKOFF (bits [20:16]) equal to 0;
 * a write to a shadow whose commit is pending (a P-state domain with its
   PST_COMMIT bit set, a coefficient word of a cluster with its COEF_COMMIT
   bit set, the leakage or budget table with its TBL_COMMIT bit set);
@@ -1009,14 +1134,17 @@ CTRL.LOCK is set by writing 1 and cleared only by reset. Once locked, writes
 to CTRL are errors, so ENABLE cannot change. A write that sets LOCK also
 writes ENABLE from bit 0 in the same access. The registers without a Lock
 mark stay writable, so status clears, error clears, interrupt enables,
-snapshots, operating system requests and counter clears (DDT_CLEAR among
-them) keep working while locked. The predictor settings DDT_CTRL,
-DDT_DETECT, DDT_RESPONSE and DDT_TIMING are locked.
+snapshots, operating system requests and counter clears (DDT_CLEAR and
+VTR_CLEAR among them) keep working while locked. The predictor settings
+DDT_CTRL, DDT_DETECT, DDT_RESPONSE and DDT_TIMING are locked, and so are the
+trimming settings VTR_CTRL, VTR_LIMIT, VTR_TARGET and VTR_WINDOW.
 
 Lock and pending state are checked in the setup cycle of the access (section
 `APB timing`_). Neither can become set between the setup cycle and the end
 of the access, because only an APB write sets them. A commit that completes
-in the setup cycle or later still counts as pending for that access.
+in the setup cycle or later still counts as pending for that access. A
+VTR_LIMIT write is decided in the setup cycle too, on VTR_CTRL[c].ENABLE and
+the untrimmed state that pmc_seq reports in that cycle.
 
 APB timing
 ----------
@@ -1058,9 +1186,9 @@ configuration output of the register block changes in the cycle after the
 completion cycle, which is cycle A + 1 for a register write, and the unit
 sees the new value from that cycle on. The pulse of a WO register and the
 SEQ_ERROR clear vector are high for exactly the completion cycle A, so the
-unit acts at the same edge as a register write. The DDT_CLEAR vector is
-timed the same way. In either case the next APB
-access reads the updated value, even when it follows back to back.
+unit acts at the same edge as a register write. The DDT_CLEAR and VTR_CLEAR
+vectors are timed the same way. In either case the next APB access reads the
+updated value, even when it follows back to back.
 
 Table bus
 ---------
@@ -1292,3 +1420,25 @@ cycle.
    * - refused DDT_DETECT write and any predictor activity
      - the write changes nothing, the predictor runs on with the old
        settings
+   * - VTR_LIMIT[c] write and a change of the untrimmed state of domain c
+       in cycle S or A
+     - the state in cycle S decides, so the write is refused if domain c is
+       not untrimmed in cycle S, even if it becomes so in cycle A, and
+       accepted if it is untrimmed in cycle S, even if that ends in cycle A.
+       ENABLE is 0 in either case and stays 0 until a later write, so the new
+       L is not used before then
+   * - VTR_CTRL[c] write that clears ENABLE and a trim decision of cluster c
+       in cycle A
+     - the decision of cycle A is applied with ENABLE still 1. From cycle
+       A + 1 pmc_vtr issues TrimClear and pmc_seq holds t at zero, and the
+       rail returns to the table VID of the goal entry by an ordinary raise
+   * - VTR_CLEAR of cluster c and a counted decision of cluster c in cycle A
+     - the count of that decision reads 1 from cycle A + 1, because the
+       decision counts after the clear, and the other two counts read 0
+   * - write of a trimming setting (VTR_CTRL to VTR_WINDOW) and a decision
+       of pmc_vtr in cycle A
+     - the decision of cycle A uses the old value, and the new value reaches
+       pmc_vtr and pmc_seq from cycle A + 1
+   * - refused VTR_LIMIT, VTR_TARGET or VTR_WINDOW write and any trimming
+       activity
+     - the write changes nothing, and trimming runs on with the old settings
