@@ -65,12 +65,13 @@ module pmc_reg_cfg
   localparam int unsigned DdtResponseWord = 16;
   localparam int unsigned DdtTimingWord = 24;
 
-  // trimming words: register in index bits [5:3], cluster in [2:0]
+  // trimming settings: register in index bits [4:3], cluster in [2:0]
   localparam int unsigned VtrWordSelectLsb = 3;
-  localparam logic [2:0] VtrCtrlSelect = 3'd0;
-  localparam logic [2:0] VtrLimitSelect = 3'd1;
-  localparam logic [2:0] VtrTargetSelect = 3'd2;
-  localparam logic [2:0] VtrWindowSelect = 3'd3;
+  localparam int unsigned VtrSettingsBit = 5;
+  localparam logic [1:0] VtrCtrlSelect = 2'd0;
+  localparam logic [1:0] VtrLimitSelect = 2'd1;
+  localparam logic [1:0] VtrTargetSelect = 2'd2;
+  localparam logic [1:0] VtrWindowSelect = 2'd3;
   localparam int unsigned VtrLimitWord = 8;
   localparam int unsigned VtrTargetWord = 16;
   localparam int unsigned VtrWindowWord = 24;
@@ -447,9 +448,10 @@ module pmc_reg_cfg
   };
 
   cfg_vtr_t   vtr_q;
-  logic [2:0] vtr_select;
+  logic [1:0] vtr_select;
 
-  assign vtr_select = write_i.index[VtrWordSelectLsb+:3];
+  // only the settings words, 0 to 31, are writable in this block
+  assign vtr_select = write_i.index[VtrWordSelectLsb+:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,7 +471,6 @@ module pmc_reg_cfg
               vtr_q.cluster[c].backoff <= wdata[VtrBackoffLsb+:TrimW];
               vtr_q.cluster[c].holdoff <= wdata[VtrHoldoffLsb+:HoldoffW];
             end
-            default: ;
           endcase
         end
       end
@@ -642,6 +643,8 @@ module pmc_reg_cfg
   `PMC_ASSERT(ThermalInRange,
               pwe_q.thermal_len >= PeriodLenMin && pwe_q.thermal_len <= PeriodLenMax)
   `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks))
+
+  `PMC_ASSERT(VtrWriteSettings, !vtr_write || !write_i.index[VtrSettingsBit])
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_vtr_check
     `PMC_ASSERT(VtrWindowInRange, vtr_q.cluster[c].window >= TrimWindowW'(VtrWindowMin) &&
