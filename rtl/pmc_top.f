@@ -52,4 +52,6 @@ rtl/drp/pmc_drp_cluster.sv
 rtl/drp/pmc_drp.sv
 rtl/ddt/pmc_ddt_cluster.sv
 rtl/ddt/pmc_ddt.sv
+rtl/vtr/pmc_vtr_cluster.sv
+rtl/vtr/pmc_vtr.sv
 rtl/top/pmc_top.sv

@@ -98,6 +98,7 @@ module pmc_top
   cfg_cpm_t                            cfg_cpm;
   cfg_drp_t                            cfg_drp;
   cfg_ddt_t                            cfg_ddt;
+  cfg_vtr_t                            cfg_vtr;
 
   leak_table_t                         leak_table;
   logic                                leak_commit;
@@ -126,6 +127,7 @@ module pmc_top
   logic                                cpm_min_clear;
   logic                                snapshot;
   logic [NumClusters-1:0]              ddt_clear;
+  logic [NumClusters-1:0]              vtr_clear;
 
   timebase_t                           timebase;
   record_t                             record;
@@ -165,6 +167,14 @@ module pmc_top
   cpm_status_t                         cpm_status;
   drp_status_t                         drp_status;
   ddt_status_t                         ddt_status;
+  vtr_status_t                         vtr_status;
+
+  trim_cmd_e [NumClusters-1:0]         trim_cmd;
+  // The uncore entry of the trim state has no reader, because the uncore has
+  // no monitors and is never trimmed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_trim_t [NumDomains-1:0]          seq_trim;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Register block
@@ -192,6 +202,7 @@ module pmc_top
     .cfg_cpm_o           (cfg_cpm),
     .cfg_drp_o           (cfg_drp),
     .cfg_ddt_o           (cfg_ddt),
+    .cfg_vtr_o           (cfg_vtr),
     .leak_table_o        (leak_table),
     .leak_commit_o       (leak_commit),
     .leak_commit_i       (leak_commit_rsp),
@@ -217,6 +228,7 @@ module pmc_top
     .cpm_min_clear_o     (cpm_min_clear),
     .snapshot_o          (snapshot),
     .ddt_clear_o         (ddt_clear),
+    .vtr_clear_o         (vtr_clear),
     .evt_status_i        (evt_status),
     .pwe_status_i        (pwe_status),
     .estimate_i          (estimate),
@@ -229,7 +241,9 @@ module pmc_top
     .acc_status_i        (acc_status),
     .cpm_status_i        (cpm_status),
     .drp_status_i        (drp_status),
-    .ddt_status_i        (ddt_status)
+    .ddt_status_i        (ddt_status),
+    .seq_trim_i          (seq_trim[NumClusters-1:0]),
+    .vtr_status_i        (vtr_status)
   );
 
   // ===========================================================================
@@ -374,6 +388,26 @@ module pmc_top
   logic                                seq_bad_ack_event;
   logic                                seq_div_timeout_event;
 
+  trim_cmd_e [NumDomains-1:0]          domain_trim_cmd;
+  logic [NumDomains-1:0]               domain_trim_enable;
+  trim_t [NumDomains-1:0]              domain_trim_limit;
+  trim_t [NumDomains-1:0]              domain_trim_backoff;
+
+  // trim settings of clusters 0 to 7
+  for (genvar c = 0; c < NumClusters; c++) begin : g_trim
+    assign domain_trim_cmd[c]     = trim_cmd[c];
+    assign domain_trim_enable[c]  = cfg_vtr.cluster[c].enable;
+    assign domain_trim_limit[c]   = cfg_vtr.cluster[c].limit;
+    assign domain_trim_backoff[c] = cfg_vtr.cluster[c].backoff;
+  end
+
+  // The uncore has no monitors, so it is never trimmed. Its back-off step is
+  // the smallest legal one and is never used.
+  assign domain_trim_cmd[NumDomains-1]     = TrimClear;
+  assign domain_trim_enable[NumDomains-1]  = 1'b0;
+  assign domain_trim_limit[NumDomains-1]   = '0;
+  assign domain_trim_backoff[NumDomains-1] = trim_t'(1);
+
   pmc_seq #(
     .NumDomains          (NumDomains)
   ) u_seq (
@@ -389,6 +423,11 @@ module pmc_top
     .grant_drop_i        (grant_drop),
     .grant_i             (grant),
     .droop_busy_i        ({1'b0, droop_busy}),
+    .trim_cmd_i          (domain_trim_cmd),
+    .trim_enable_i       (domain_trim_enable),
+    .trim_limit_i        (domain_trim_limit),
+    .trim_backoff_i      (domain_trim_backoff),
+    .trim_o              (seq_trim),
     .table_i             (pst_table_req),
     .table_o             (pst_table_rsp),
     .commit_i            (pst_commit),
@@ -501,6 +540,25 @@ module pmc_top
     .active_o            (predict_active),
     .pre_skip_in_force_o (pre_skip_in_force),
     .status_o            (ddt_status)
+  );
+
+  // ===========================================================================
+  // Voltage trimming
+  // ===========================================================================
+
+  pmc_vtr u_vtr (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg_vtr.cluster),
+    .strobe_i            (timebase.boundary),
+    .cluster_min_i       (cpm_status.cluster_live),
+    .warning_i           (mon_warning),
+    .emergency_i         (mon_emergency),
+    .droop_busy_i        (droop_busy),
+    .seq_i               (seq_trim[NumClusters-1:0]),
+    .clear_i             (vtr_clear),
+    .cmd_o               (trim_cmd),
+    .status_o            (vtr_status)
   );
 
   // ===========================================================================
