@@ -1429,9 +1429,11 @@ cycle.
        L is not used before then
    * - VTR_CTRL[c] write that clears ENABLE and a trim decision of cluster c
        in cycle A
-     - the decision of cycle A is applied with ENABLE still 1. From cycle
-       A + 1 pmc_vtr issues TrimClear and pmc_seq holds t at zero, and the
-       rail returns to the table VID of the goal entry by an ordinary raise
+     - the decision of cycle A is applied with ENABLE still 1. ENABLE is 0
+       at pmc_vtr and pmc_seq from cycle A + 1, so pmc_vtr issues TrimClear
+       and pmc_seq clears t, which is 0 from cycle A + 2. A rail request
+       already queued or accepted completes, and the rail returns to the
+       table VID of the goal entry by an ordinary raise
    * - VTR_CLEAR of cluster c and a counted decision of cluster c in cycle A
      - the count of that decision reads 1 from cycle A + 1, because the
        decision counts after the clear, and the other two counts read 0
