@@ -1,0 +1,342 @@
+# =============================================================================
+# vtr.py : voltage trimming model (pmc_vtr and the trim rules of pmc_seq)
+# =============================================================================
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+
+import regmap
+
+from .sequencer import VID_MAX, make_row
+
+CLUSTERS = 8
+MONITORS_PER_CLUSTER = 16
+COUNT_MAX = 0xFFFF_FFFF
+MINIMUM_RESET = 255
+TRIM_MAX = 31
+
+KEEP = 0
+LOWER = 1
+RAISE = 2
+BACKOFF = 3
+CLEAR = 4
+COMMAND_NAMES = ("keep", "lower", "raise", "backoff", "clear")
+
+WINDOW_RANGE  = (regmap.PMC_VTR_WINDOW_MIN, regmap.PMC_VTR_WINDOW_MAX)
+BACKOFF_RANGE = (regmap.PMC_VTR_BACKOFF_MIN, regmap.PMC_VTR_BACKOFF_MAX)
+
+TARGET_RESET = regmap.PMC_VTR_TARGET_RESET
+WINDOW_RESET = regmap.PMC_VTR_WINDOW_RESET
+
+
+# =============================================================================
+# Register fields
+# =============================================================================
+
+
+def target_fields(data: int) -> tuple[int, int]:
+    """LOWER and UPPER of a VTR_TARGET word."""
+    return (data >> regmap.PMC_VTR_LOWER_LSB) & 0xFF, (data >> regmap.PMC_VTR_UPPER_LSB) & 0xFF
+
+
+def window_fields(data: int) -> tuple[int, int, int]:
+    """WINDOW K, BACKOFF B and HOLDOFF of a VTR_WINDOW word."""
+    return ((data >> regmap.PMC_VTR_WINDOW_LSB) & 0x1FF, (data >> regmap.PMC_VTR_BACKOFF_LSB) & 0x1F,
+            (data >> regmap.PMC_VTR_HOLDOFF_LSB) & 0xFF)
+
+
+def target_word(lower: int, upper: int) -> int:
+    return (lower << regmap.PMC_VTR_LOWER_LSB) | (upper << regmap.PMC_VTR_UPPER_LSB)
+
+
+def window_word(window: int, backoff: int, holdoff: int) -> int:
+    return ((window << regmap.PMC_VTR_WINDOW_LSB) | (backoff << regmap.PMC_VTR_BACKOFF_LSB)
+            | (holdoff << regmap.PMC_VTR_HOLDOFF_LSB))
+
+
+def target_refused(data: int) -> bool:
+    lower, upper = target_fields(data)
+    return lower > upper
+
+
+def window_refused(data: int) -> bool:
+    window, backoff, _ = window_fields(data)
+    return not (WINDOW_RANGE[0] <= window <= WINDOW_RANGE[1] and BACKOFF_RANGE[0] <= backoff <= BACKOFF_RANGE[1])
+
+
+def split_name(name: str) -> tuple[str, int]:
+    """'VTR_WINDOW[3]' -> ('VTR_WINDOW', 3)."""
+    kind, _, rest = name.partition("[")
+    return kind, int(rest[:-1])
+
+
+@dataclass
+class TrimSettings:
+    """Settings of one cluster as cfg_i presents them, at the header's reset values."""
+
+    enable: bool = False
+    limit: int = 0
+    lower: int = field(default=target_fields(TARGET_RESET)[0])
+    upper: int = field(default=target_fields(TARGET_RESET)[1])
+    window: int = field(default=window_fields(WINDOW_RESET)[0])
+    backoff: int = field(default=window_fields(WINDOW_RESET)[1])
+    holdoff: int = field(default=window_fields(WINDOW_RESET)[2])
+
+    def set_register(self, kind: str, data: int) -> None:
+        if kind == "VTR_CTRL":
+            self.enable = bool(data & regmap.PMC_VTR_CTRL_ENABLE)
+        elif kind == "VTR_LIMIT":
+            self.limit = (data >> regmap.PMC_VTR_LIMIT_LSB) & 0x1F
+        elif kind == "VTR_TARGET":
+            self.lower, self.upper = target_fields(data)
+        elif kind == "VTR_WINDOW":
+            self.window, self.backoff, self.holdoff = window_fields(data)
+        else:
+            raise KeyError(kind)
+
+
+# =============================================================================
+# Sequencer state toward pmc_vtr (seq_trim_t)
+# =============================================================================
+
+
+@dataclass(frozen=True)
+class SeqTrim:
+    settled: bool = False
+    backoff_ack: bool = False
+    trim: int = 0
+    implied: int = 0
+    untrimmed: bool = True
+
+    # packed order of seq_trim_t, first field in the high bits
+    WIDTH = 16
+
+    @classmethod
+    def decode(cls, word: int) -> "SeqTrim":
+        return cls(bool(word >> 15 & 1), bool(word >> 14 & 1), (word >> 9) & 0x1F, (word >> 1) & 0xFF,
+                   bool(word & 1))
+
+    def encode(self) -> int:
+        return (int(self.settled) << 15 | int(self.backoff_ack) << 14 | self.trim << 9 | self.implied << 1
+                | int(self.untrimmed))
+
+
+def status_word(trim: int, implied: int) -> int:
+    """VTR_STATUS: TRIM and IMPLIED."""
+    return (trim << regmap.PMC_VTR_TRIM_LSB) | (implied << regmap.PMC_VTR_IMPLIED_LSB)
+
+
+# =============================================================================
+# Decision unit (pmc_vtr), one cluster
+# =============================================================================
+
+
+class ClusterTrim:
+    __slots__ = ("strobes", "minimum", "holdoff", "warning", "lowered", "raised", "backoffs")
+
+    def __init__(self) -> None:
+        self.strobes = 0
+        self.minimum = MINIMUM_RESET
+        self.holdoff = 0
+        self.warning = False
+        self.lowered = 0
+        self.raised = 0
+        self.backoffs = 0
+
+
+@dataclass
+class Decision:
+    """Command of one cluster in the current cycle and why it was taken."""
+
+    command: int
+    reason: str
+    window_end: bool = False
+    minimum: int = MINIMUM_RESET
+    restart: bool = False
+    count: str | None = None
+
+
+class TrimDecisionModel:
+    """Observation windows, targets, back-off, hold-off and counts of pmc_vtr.
+
+    evaluate() gives the commands of the current cycle from the state and the
+    inputs of that cycle, and step() is the edge that ends it.
+    """
+
+    def __init__(self) -> None:
+        self.reset()
+
+    def reset(self) -> None:
+        self.settings = [TrimSettings() for _ in range(CLUSTERS)]
+        self.clusters = [ClusterTrim() for _ in range(CLUSTERS)]
+        self.pending: list[Decision] | None = None
+        # event counts survive a reset, so a test can report them over its whole run
+        if not hasattr(self, "counts"):
+            self.counts = {name: 0 for name in ("window_end", "lowered", "raised", "kept", "held_off", "at_limit",
+                                                "backoff_edge", "backoff_walk", "emergency", "clear_meets_count")}
+
+    # ---- register block side ------------------------------------------------
+
+    def set_register(self, name: str, data: int) -> None:
+        kind, cluster = split_name(name)
+        self.settings[cluster].set_register(kind, data)
+
+    # ---- combinational values of the current cycle --------------------------
+
+    @staticmethod
+    def cluster_flag(flags: list[bool], cluster: int) -> bool:
+        first = MONITORS_PER_CLUSTER * cluster
+        return any(flags[first:first + MONITORS_PER_CLUSTER])
+
+    def evaluate(self, strobe: bool, cluster_min: list[int], warning: list[bool], emergency: list[bool],
+                 droop_busy: list[bool], seq: list[SeqTrim]) -> list[Decision]:
+        result = []
+        for c, state in enumerate(self.clusters):
+            settings = self.settings[c]
+            warn = self.cluster_flag(warning, c)
+            emer = self.cluster_flag(emergency, c)
+            trim = seq[c].trim
+            minimum = min(state.minimum, cluster_min[c] & 0xFF)
+            quiet = settings.enable and seq[c].settled and not droop_busy[c] and not warn and not emer
+            window_end = quiet and strobe and state.strobes + 1 >= settings.window
+
+            if not settings.enable:
+                decision = Decision(CLEAR, "disabled")
+            elif emer:
+                decision = Decision(CLEAR, "emergency")
+            elif warn and not state.warning:
+                decision = Decision(BACKOFF, "warning_edge", count="backoffs")
+            elif warn and seq[c].backoff_ack:
+                decision = Decision(BACKOFF, "backoff_ack", count="backoffs")
+            elif window_end and minimum > settings.upper:
+                if trim < settings.limit and state.holdoff == 0:
+                    decision = Decision(LOWER, "above_upper", count="lowered")
+                else:
+                    decision = Decision(KEEP, "held_off" if state.holdoff else "at_limit")
+            elif window_end and minimum < settings.lower:
+                if trim > 0:
+                    decision = Decision(RAISE, "below_lower", count="raised")
+                else:
+                    decision = Decision(KEEP, "untrimmed")
+            else:
+                decision = Decision(KEEP, "window_end" if window_end else "none")
+            decision.window_end = window_end
+            decision.minimum = minimum
+            decision.restart = not quiet or decision.command != KEEP or window_end
+            result.append(decision)
+        self.pending = result
+        return result
+
+    # ---- clock edge ---------------------------------------------------------
+
+    def step(self, strobe: bool, cluster_min: list[int], warning: list[bool], emergency: list[bool],
+             droop_busy: list[bool], seq: list[SeqTrim], clears: int = 0) -> list[Decision]:
+        """Edge at the end of the current cycle; clears holds the VTR_CLEAR bits of this cycle."""
+        decisions = self.pending if self.pending is not None else \
+            self.evaluate(strobe, cluster_min, warning, emergency, droop_busy, seq)
+        self.pending = None
+        for c, (state, decision) in enumerate(zip(self.clusters, decisions)):
+            settings = self.settings[c]
+
+            # model counts
+            if decision.window_end:
+                self.counts["window_end"] += 1
+                self.counts[{LOWER: "lowered", RAISE: "raised"}.get(decision.command, "kept")] += 1
+                if decision.reason == "held_off":
+                    self.counts["held_off"] += 1
+                elif decision.reason == "at_limit":
+                    self.counts["at_limit"] += 1
+            if decision.reason == "warning_edge":
+                self.counts["backoff_edge"] += 1
+            elif decision.reason == "backoff_ack":
+                self.counts["backoff_walk"] += 1
+            elif decision.reason == "emergency":
+                self.counts["emergency"] += 1
+
+            # saturating counts and their clear
+            for name in ("lowered", "raised", "backoffs"):
+                counted = decision.count == name
+                if clears >> c & 1:
+                    if counted:
+                        self.counts["clear_meets_count"] += 1
+                    setattr(state, name, 1 if counted else 0)
+                elif counted:
+                    setattr(state, name, min(COUNT_MAX, getattr(state, name) + 1))
+
+            # hold-off in windows
+            if decision.reason in ("emergency", "warning_edge", "backoff_ack"):
+                state.holdoff = settings.holdoff
+            elif decision.window_end and state.holdoff:
+                state.holdoff -= 1
+
+            # observation window
+            if decision.restart:
+                state.strobes = 0
+                state.minimum = MINIMUM_RESET
+            else:
+                state.strobes += int(strobe)
+                state.minimum = decision.minimum
+
+            state.warning = self.cluster_flag(warning, c)
+        return decisions
+
+    # ---- register reads -----------------------------------------------------
+
+    def read(self, name: str) -> int | None:
+        """Count register value held in the current cycle, or None if not a count of this unit."""
+        kind, _, rest = name.partition("[")
+        names = {"VTR_LOWERED": "lowered", "VTR_RAISED": "raised", "VTR_BACKOFFS": "backoffs"}
+        if kind not in names:
+            return None
+        return getattr(self.clusters[int(rest[:-1])], names[kind])
+
+
+# =============================================================================
+# Sequencer trim rules (pmc_seq)
+# =============================================================================
+
+
+def wanted_vid(table_vid: int, trim: int) -> int:
+    """Rail VID a settled domain wants at trim t."""
+    return max(0, table_vid - trim)
+
+
+def backoff_trim(table_vid: int, vid_high: int, backoff: int) -> int:
+    """t after a back-off: the rail goes B steps above the high end of its range."""
+    return max(0, table_vid - vid_high - backoff)
+
+
+def apply_command(command: int, trim: int, settled: bool, limit: int, table_vid: int, vid_high: int,
+                  backoff: int) -> int:
+    """t of the next cycle for a command with no transition in the same cycle."""
+    if command == LOWER:
+        return trim + 1 if trim < limit and settled else trim
+    if command == RAISE:
+        return trim - 1 if trim > 0 else trim
+    if command == BACKOFF:
+        return backoff_trim(table_vid, vid_high, backoff)
+    if command == CLEAR:
+        return 0
+    return trim
+
+
+def slower_entry_trim(trim: int, old_vid: int, new_vid: int) -> int:
+    """t after a transition to a slower entry: the rail is never raised by it."""
+    return max(0, trim - (old_vid - new_vid))
+
+
+def implied_trim(table_vid: int, vid_low: int, known: bool) -> int:
+    """VTR_STATUS.IMPLIED: the trim that the rail range implies."""
+    return max(0, table_vid - vid_low) if known else 0
+
+
+def trimmed_row(vid: int):
+    """V squared and 1/V of a trimmed VID from the constant table over the valid VIDs."""
+    if not 0 <= vid <= VID_MAX:
+        raise ValueError(f"VID {vid} outside 0 to {VID_MAX}")
+    return make_row(vid, 1, 0)
+
+
+VSQ_TABLE = [trimmed_row(vid).vsq for vid in range(VID_MAX + 1)]
+VINV_TABLE = [trimmed_row(vid).vinv for vid in range(VID_MAX + 1)]
