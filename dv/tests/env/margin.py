@@ -87,6 +87,8 @@ class MarginModel:
         self.noise = [[generator.randint(-amplitude, amplitude) for _ in range(CLUSTERS * MONITORS_PER_CLUSTER)]
                       for _ in range(NOISE_PERIOD)]
         self.droop_mv = [0.0] * CLUSTERS
+        self._keys: list[tuple | None] = [None] * CLUSTERS
+        self._base: list[list[float]] = [[] for _ in range(CLUSTERS)]
 
     # ---- closed form ---------------------------------------------------------
 
@@ -143,9 +145,17 @@ class MarginModel:
         noise = self.noise[cycle % NOISE_PERIOD]
         for cluster in range(CLUSTERS):
             entry = self.entry_of(cluster, dividers[cluster])
+            key = (rail_vids[cluster], entry, self.droop_mv[cluster], self.settings.temperature[cluster])
+            if self._keys[cluster] != key:
+                self._keys[cluster] = key
+                distance = rail_vids[cluster] - self.droop_mv[cluster] / STEP_MV - self.critical_vid(cluster, entry)
+                first = MONITORS_PER_CLUSTER * cluster
+                self._base[cluster] = [CODE_AT_CRITICAL + CODES_PER_STEP * distance + spread(monitor)
+                                       for monitor in range(first, first + MONITORS_PER_CLUSTER)]
             first = MONITORS_PER_CLUSTER * cluster
-            for monitor in range(first, first + MONITORS_PER_CLUSTER):
-                codes[monitor] = self.code(monitor, rail_vids[cluster], entry, noise[monitor])
+            for index, base in enumerate(self._base[cluster]):
+                value = math.floor(base + noise[first + index] + 0.5)
+                codes[first + index] = CODE_MAX if value > CODE_MAX else (0 if value < 0 else value)
 
 
 def trim_distance(margin: float, trim: int) -> float:
