@@ -22,8 +22,8 @@ BUILD_NAME = "top_vtr"
 MIN_BACKOFFS = 100
 
 # Back-off bound from the registered warning flag to the raised request on a
-# free channel, in cycles, as the sequencer specification states it
-BACKOFF_BOUND = None
+# free channel, in cycles, as the sequencer specification states it (w to w+3)
+BACKOFF_BOUND = 3
 
 LINES = {
     "converge_from_reset_and_trimmed": re.compile(
@@ -84,6 +84,5 @@ def test_top_vtr(testcase):
         assert set(found) == {"free", "busy"}, f"latency lines missing: {lines}"
         assert sum(count for _, count in found.values()) >= MIN_BACKOFFS, f"too few back-offs timed: {lines}"
         assert found["free"][1] > 0, "no back-off met a free channel"
-        assert BACKOFF_BOUND is not None, "the specification states no back-off bound to compare with"
         assert found["free"][0] <= BACKOFF_BOUND, f"back-off latency above the bound {BACKOFF_BOUND}: {lines}"
 

@@ -52,6 +52,9 @@ HOT_C          = 100.0
 COOL_C         = 60.0
 SEQ_FIELDS     = 28
 
+# cycles from a back-off command to its request on a free channel
+BACKOFF_FREE_CYCLES = 3
+
 # A one-step trim move of the test regulator takes its settle time, one step
 # and the acknowledge, and the channel adds a few cycles. 64 covers it with room.
 MOVE_CYCLES    = 64
@@ -215,8 +218,9 @@ class VtrBench(DroopBench):
         self.open_backoffs: list[dict] = []
         self.superseded = 0
         self.last_command_cycle = [None] * CLUSTERS
-        self.transition: list[dict | None] = [None] * CLUSTERS
-        self.previous: list[tuple | None] = [None] * CLUSTERS
+        self.previous: list[dict | None] = [None] * CLUSTERS
+        # clusters whose tables the test commits, so their goal rows are TABLES
+        self.committed = [False] * CLUSTERS
         self.last_sample: CycleSample | None = None
         self.ready_seen = 0
         env.clock_reset.on_reset(self._note_reset)
@@ -300,7 +304,6 @@ class VtrBench(DroopBench):
         for name, _, _ in self.vtr_reads.pop(u, []):
             self.fail(f"cycle {u}: read {name} set up in reset")
         self.previous = [None] * CLUSTERS
-        self.transition = [None] * CLUSTERS
         self.open_backoffs.clear()
 
     def cycle_hook(self, u: int, skip: int, throttle: int, hints: list[int]) -> None:
@@ -377,42 +380,33 @@ class VtrBench(DroopBench):
                 self.fail(f"cycle {u}: read {name} 0x{rdata & MASK32:08X}, expected 0x{expected:08X}")
 
     def _check_sequencer(self, u: int, sample: CycleSample, decisions: list) -> None:
-        """t of this cycle from the command of the cycle before, and the settled point."""
+        """t of this cycle from the command and state of the cycle before, and the settled point."""
         for c in range(CLUSTERS):
             seq = sample.seq[c]
-            settings = self.trim.settings[c]
             rows = TABLES[c]
             goal = sample.goal[c]
-            known = sample.known[c]
+            if seq.trim > self.trim.settings[c].limit:
+                self.fail(f"cycle {u}: cluster {c} t = {seq.trim} above L {self.trim.settings[c].limit}")
             previous = self.previous[c]
-            if seq.trim > LIMIT:
-                self.fail(f"cycle {u}: cluster {c} t = {seq.trim} above 31")
-
-            # a transition suspends the per-cycle rule until the domain is settled again
-            if previous is not None and previous[0] == u - 1 and previous[2] != goal:
-                self.transition[c] = {"cycle": u, "old": previous[2], "new": goal, "trim": previous[1].trim,
-                                      "commands": []}
-            transition = self.transition[c]
-            if transition is not None:
-                if previous is not None and previous[0] == u - 1 and previous[3] != vtr.KEEP:
-                    transition["commands"].append(previous[3])
-                if seq.settled and goal == transition["new"]:
-                    self._check_transition(u, c, transition, seq.trim)
-                    self.transition[c] = None
-            elif previous is not None and previous[0] == u - 1 and known and previous[4]:
-                p_seq, p_command, p_vid_high, p_limit, p_backoff, p_enable = previous[1], previous[3], \
-                    previous[5], previous[6], previous[7], previous[8]
-                if not p_enable:
-                    expected = 0
-                else:
-                    expected = vtr.apply_command(p_command, p_seq.trim, p_seq.settled, p_limit, rows[goal].vid,
-                                                 p_vid_high, p_backoff)
+            if previous is not None and previous["cycle"] == u - 1 and previous["valid"]:
+                changed = previous["goal"] != goal
+                arguments = dict(command=previous["command"], trim=previous["trim"], settled=previous["settled"],
+                                 limit=previous["limit"], table_vid=rows[goal].vid, vid_high=previous["vid_high"],
+                                 backoff=previous["backoff"],
+                                 forced_zero=not previous["enable"] or not previous["known"])
+                if changed:
+                    arguments.update(old_entry=previous["goal"], new_entry=goal, old_vid=rows[previous["goal"]].vid)
+                expected = vtr.sequencer_trim(**arguments)
+                # a goal row whose divider is above div_high also forces 0 (rule 1)
+                faster_pending = rows[goal].divider > previous["divider"]
                 self.trim_checks += 1
-                if seq.trim != expected:
+                if seq.trim != expected and not (faster_pending and seq.trim == 0):
                     self.seq_mismatches += 1
                     self.fail(f"cycle {u}: cluster {c} t = {seq.trim}, expected {expected} after "
-                              f"{vtr.COMMAND_NAMES[p_command]} with t {p_seq.trim}, settled {int(p_seq.settled)}, "
-                              f"L {p_limit}, VID_e {rows[goal].vid}, vid_high {p_vid_high}, B {p_backoff}")
+                              f"{vtr.COMMAND_NAMES[previous['command']]} with t {previous['trim']}, settled "
+                              f"{int(previous['settled'])}, L {previous['limit']}, goal {previous['goal']} -> {goal} "
+                              f"(VID_e {rows[goal].vid}), vid_high {previous['vid_high']}, B {previous['backoff']}, "
+                              f"known {int(previous['known'])}, enable {int(previous['enable'])}")
 
             # a settled domain sits on its wanted point
             if seq.settled:
@@ -426,25 +420,14 @@ class VtrBench(DroopBench):
                 if sample.vid_low[c] != wanted or sample.vid_high[c] != wanted:
                     self.fail(f"cycle {u}: cluster {c} settled with range {sample.vid_low[c]} to "
                               f"{sample.vid_high[c]}, wanted VID {wanted}")
-            self.previous[c] = (u, seq, goal, decisions[c].command, known, sample.vid_high[c], settings.limit,
-                                settings.backoff, settings.enable)
-
-    def _check_transition(self, u: int, c: int, transition: dict, trim: int) -> None:
-        rows = TABLES[c]
-        old, new = transition["old"], transition["new"]
-        if transition["commands"]:
-            LOG.info("cycle %d: cluster %d transition %d -> %d with commands %s, trim %d not checked", u, c, old, new,
-                     [vtr.COMMAND_NAMES[k] for k in transition["commands"]], trim)
-            return
-        if rows[new].vid < rows[old].vid:
-            expected = vtr.slower_entry_trim(transition["trim"], rows[old].vid, rows[new].vid)
-        else:
-            expected = 0
-        self.trim_checks += 1
-        if trim != expected:
-            self.seq_mismatches += 1
-            self.fail(f"cycle {u}: cluster {c} settled after the transition {old} -> {new} (from cycle "
-                      f"{transition['cycle']}) with t {trim}, expected {expected} from t {transition['trim']}")
+                if not self.trim.settings[c].enable:
+                    self.fail(f"cycle {u}: cluster {c} settled with trimming disabled")
+            settings = self.trim.settings[c]
+            self.previous[c] = {"cycle": u, "valid": self.committed[c], "command": decisions[c].command,
+                                "trim": seq.trim, "settled": seq.settled, "goal": goal, "known": sample.known[c],
+                                "vid_high": sample.vid_high[c], "limit": settings.limit,
+                                "backoff": settings.backoff, "enable": settings.enable,
+                                "divider": sample.dividers[c]}
 
     def _record(self, u: int, sample: CycleSample, decisions: list, monitor) -> None:
         for c in range(CLUSTERS):
@@ -480,9 +463,10 @@ class VtrBench(DroopBench):
         self.superseded += sum(1 for case in self.open_backoffs if case["cluster"] == c)
         self.open_backoffs = [case for case in self.open_backoffs if case["cluster"] != c]
         self.open_backoffs.append({"cycle": w, "cluster": c, "phase": self._phase(c, sample),
-                                   "channel_empty": sample.req_valid != 1, "trim": sample.seq[c].trim,
-                                   "vid_high": sample.vid_high[c], "goal": sample.goal[c], "target": None,
-                                   "busy_cycles": 0, "ready_low": 0})
+                                   "own_on_channel": sample.req_valid == 1 and sample.req_rail == c,
+                                   "trim": sample.seq[c].trim, "vid_high": sample.vid_high[c],
+                                   "goal": sample.goal[c], "target": None, "other_cycles": 0, "own_accepted": None,
+                                   "register_free": True, "loaded_other": False, "ahead": []})
 
     def _phase(self, c: int, sample: CycleSample) -> str:
         if sample.req_valid == 1 and sample.req_rail == c:
@@ -494,28 +478,58 @@ class VtrBench(DroopBench):
         return "settled"
 
     def _advance_backoffs(self, u: int, sample: CycleSample) -> None:
+        """Latency of each back-off to its request on the channel, and the channel conditions it met.
+
+        A back-off in cycle w puts its request on the channel in cycle w+3
+        when the channel is free: no request of the domain on the channel in
+        w, the channel register empty or accepted in w+2, and no other
+        domain's request loaded ahead of it. Every cycle in which the channel
+        holds another domain's request, and the acceptance of a request of the
+        domain that goes first, extend the bound.
+        """
+        previous = self.last_sample
         still = []
         for case in self.open_backoffs:
-            c = case["cluster"]
-            if u == case["cycle"] + 1:
-                vid_e = TABLES[c][case["goal"]].vid
-                target = vtr.wanted_vid(vid_e, sample.seq[c].trim)
+            c, w = case["cluster"], case["cycle"]
+            if u == w + 1:
+                target = vtr.wanted_vid(TABLES[c][case["goal"]].vid, sample.seq[c].trim)
                 if target <= case["vid_high"]:
                     # the rail is already at or above the back-off point, so no raise is due
                     continue
                 case["target"] = target
-            if u > case["cycle"]:
-                if sample.req_valid == 1 and sample.req_rail == c and sample.req_vid == case["target"]:
-                    case["latency"] = u - case["cycle"]
-                    case["free"] = case["channel_empty"] and not case["busy_cycles"] and not case["ready_low"]
+            if u > w:
+                on_channel = sample.req_valid == 1
+                mine = on_channel and sample.req_rail == c and sample.req_vid == case["target"]
+                if mine:
+                    case["latency"] = u - w
+                    case["free"] = (not case["own_on_channel"] and case["register_free"] and not case["loaded_other"]
+                                    and case["own_accepted"] is None)
+                    own = 0 if case["own_accepted"] is None else max(0, case["own_accepted"] - w)
+                    case["bound"] = BACKOFF_FREE_CYCLES + case["other_cycles"] + own
                     self.latency_cases.append(case)
+                    if case["latency"] > case["bound"]:
+                        self.fail(f"cycle {u}: back-off of cluster {c} in cycle {w} reached the channel after "
+                                  f"{case['latency']} cycles, bound {case['bound']} ({case})")
                     continue
-                if sample.req_valid == 1 and sample.req_rail != c:
-                    case["busy_cycles"] += 1
-                if sample.req_ready != 1:
-                    case["ready_low"] += 1
-                if u - case["cycle"] > 4 * INTERVAL:
-                    self.fail(f"cycle {u}: back-off of cluster {c} from cycle {case['cycle']} raised no request "
+                accepted = on_channel and sample.req_ready == 1
+                if on_channel and sample.req_rail == c and accepted:
+                    case["own_accepted"] = u
+                if on_channel and sample.req_rail != c and u >= w + 2:
+                    case["other_cycles"] += 1
+                if u == w + 2 and on_channel and not accepted:
+                    case["register_free"] = False
+                new = on_channel and (previous is None or previous.req_valid != 1 or previous.req_ready == 1)
+                if new and sample.req_rail != c and u >= w + 3:
+                    if u == w + 3:
+                        case["loaded_other"] = True
+                    rail = sample.req_rail
+                    # a trim decrease must not pass a queued back-off raise
+                    if rail < CLUSTERS and sample.seq[rail].trim > 0 and sample.req_vid < sample.vid_high[rail]:
+                        self.fail(f"cycle {u}: trim decrease of rail {rail} to VID {sample.req_vid} went on the "
+                                  f"channel ahead of the back-off raise of cluster {c} from cycle {w}")
+                    case["ahead"].append((u, rail, sample.req_vid))
+                if u - w > 4 * INTERVAL:
+                    self.fail(f"cycle {u}: back-off of cluster {c} from cycle {w} raised no request "
                               f"for VID {case['target']}")
                     continue
             still.append(case)
@@ -551,8 +565,9 @@ async def bring_up(dut, settings: MarginSettings | None = None, plant: RailPlant
     return env, bench
 
 
-async def commit_tables(env: TopEnv, clusters) -> None:
+async def commit_tables(env: TopEnv, bench: VtrBench, clusters) -> None:
     for c in clusters:
+        bench.committed[c] = True
         for entry, row in enumerate(TABLES[c]):
             word0, word1 = row.words()
             await write(env, regmap.PMC_PSTATE_W0(c, entry), word0)
@@ -586,11 +601,11 @@ async def settle_entries(env: TopEnv, entries: dict[int, int], limit: int = 200_
     raise AssertionError(f"domains {entries} did not settle within {limit} cycles")
 
 
-async def prepare(env: TopEnv, clusters, entry: int = ENTRY) -> int:
+async def prepare(env: TopEnv, bench: VtrBench, clusters, entry: int = ENTRY) -> int:
     """Thresholds, short intervals, tables, enable, and every named cluster settled on its entry."""
     await set_thresholds(env, [(WARNING_CODE, EMERGENCY_CODE)] * CLUSTERS)
     await write(env, "PWE_INTERVAL", INTERVAL)
-    await commit_tables(env, clusters)
+    await commit_tables(env, bench, clusters)
     await write(env, "CTRL", regmap.PMC_CTRL_ENABLE)
     return await settle_entries(env, {c: entry for c in clusters})
 
@@ -683,7 +698,7 @@ async def converge_from_reset_and_trimmed(dut):
     """
     env, bench = await bring_up(dut)
     clusters = list(range(CLUSTERS))
-    await prepare(env, clusters)
+    await prepare(env, bench, clusters)
     start = await enable_trim(env, clusters)
     predicted = {c: bench.margin.predicted_trim(c, ENTRY, LIMIT) for c in clusters}
     LOG.info("predicted trims at entry %d: %s", ENTRY, predicted)
@@ -734,7 +749,7 @@ async def temperature_rise_backs_off(dut):
     settings = MarginSettings(temperature=[COOL_C] * CLUSTERS)
     env, bench = await bring_up(dut, settings)
     clusters = list(range(CLUSTERS))
-    await prepare(env, clusters)
+    await prepare(env, bench, clusters)
     window = 1
     start = await enable_trim(env, clusters, window=window)
     cool = {c: bench.margin.predicted_trim(c, ENTRY, LIMIT) for c in clusters}
@@ -793,7 +808,7 @@ async def persisting_warning_walks_to_table(dut):
     """
     cluster = 4
     env, bench = await bring_up(dut)
-    await prepare(env, [cluster])
+    await prepare(env, bench, [cluster])
     window = 1
     start = await enable_trim(env, [cluster], window=window, holdoff=4)
     predicted = bench.margin.predicted_trim(cluster, ENTRY, LIMIT)
@@ -860,7 +875,7 @@ async def persisting_warning_walks_to_table(dut):
 
 async def idle_to_full(env: TopEnv, bench: VtrBench, plant: RailPlant, cluster: int, prediction: bool) -> dict:
     """Converge the cluster, step its hints from 0 to 15 and return the figures of the 1,024 cycles after."""
-    await prepare(env, [cluster])
+    await prepare(env, bench, [cluster])
     window = 1
     start = await enable_trim(env, [cluster], window=window, holdoff=8)
     predicted = bench.margin.predicted_trim(cluster, ENTRY, LIMIT)
@@ -956,7 +971,7 @@ async def backoff_latency(dut):
     env, bench = await bring_up(dut, regulator=regulator)
     generator = random.Random(seed * 131 + 7)
     clusters = list(range(CLUSTERS))
-    await prepare(env, clusters)
+    await prepare(env, bench, clusters)
     window = 1
     await enable_trim(env, clusters, window=window, holdoff=0)
     await run_windows(env, 34, window)
@@ -992,15 +1007,15 @@ def write_latency_lines(bench: VtrBench) -> None:
         cases = [case for case in bench.latency_cases if case["free"] == free]
         phases = Counter(case["phase"] for case in cases)
         worst = max((case["latency"] for case in cases), default=-1)
-        figure_line(f"vtr backoff latency: channel {label} worst {worst} cycles over {len(cases)} back-offs "
-                    f"(phases {dict(sorted(phases.items()))})")
+        figure_line(f"vtr backoff latency: channel {label} worst {worst} cycles over {len(cases)} back-offs, "
+                    f"bound {BACKOFF_FREE_CYCLES} on a free channel (phases {dict(sorted(phases.items()))})")
     busy = [case for case in bench.latency_cases if not case["free"]]
     if busy:
         case = max(busy, key=lambda item: item["latency"])
         figure_line(f"vtr backoff latency: busy worst case cluster {case['cluster']} cycle {case['cycle']} phase "
-                    f"{case['phase']}, channel empty at the edge {case['channel_empty']}, other requests "
-                    f"{case['busy_cycles']} cycles, ready low {case['ready_low']} cycles; {bench.superseded} "
-                    f"edges replaced by a newer one")
+                    f"{case['phase']}, bound {case['bound']} from {case['other_cycles']} cycles of other requests "
+                    f"and own acceptance {case['own_accepted']}, requests ahead {case['ahead'][:4]}; "
+                    f"{bench.superseded} edges replaced by a newer one")
 
 
 # =============================================================================
@@ -1047,7 +1062,7 @@ async def power_trim_off_and_on(dut):
     """
     cluster = POWER_CLUSTER
     env, bench = await bring_up(dut)
-    await prepare(env, [cluster])
+    await prepare(env, bench, [cluster])
     for event in range(16):
         for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
             await write(env, regmap.PMC_COEF(core, event), COEFFICIENT)

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 
 import regmap  # noqa: E402
 
-from . import ddt  # noqa: E402
+from . import ddt, vtr  # noqa: E402
 from .sequencer import HYSTERESIS_RESET  # noqa: E402
 
 RW, RO, W1C, W1S, WO = "RW", "RO", "W1C", "W1S", "WO"
@@ -216,6 +216,20 @@ def _build_map() -> list[Register]:
     for c in range(NUM_CLUSTERS):
         add(f"DDT_LEVEL[{c}]", r.PMC_DDT_LEVEL(c), RO, False, 0, _bits(2) | _bits(7, 4), live=True)
 
+    # voltage trimming
+    if hasattr(r, "PMC_VTR_CLEAR"):
+        for c in range(NUM_CLUSTERS):
+            add(f"VTR_CTRL[{c}]",     r.PMC_VTR_CTRL(c),     RW, True, r.PMC_VTR_CTRL_RESET, _bits(0))
+            add(f"VTR_LIMIT[{c}]",    r.PMC_VTR_LIMIT(c),    RW, True, r.PMC_VTR_LIMIT_RESET, _bits(4))
+            add(f"VTR_TARGET[{c}]",   r.PMC_VTR_TARGET(c),   RW, True, r.PMC_VTR_TARGET_RESET, _bits(15))
+            add(f"VTR_WINDOW[{c}]",   r.PMC_VTR_WINDOW(c),   RW, True, r.PMC_VTR_WINDOW_RESET,
+                _bits(8) | _bits(20, 16) | _bits(31, 24))
+            add(f"VTR_STATUS[{c}]",   r.PMC_VTR_STATUS(c),   RO, False, 0, _bits(4) | _bits(15, 8), live=True)
+            add(f"VTR_LOWERED[{c}]",  r.PMC_VTR_LOWERED(c),  RO, False, 0, MASK32, live=True)
+            add(f"VTR_RAISED[{c}]",   r.PMC_VTR_RAISED(c),   RO, False, 0, MASK32, live=True)
+            add(f"VTR_BACKOFFS[{c}]", r.PMC_VTR_BACKOFFS(c), RO, False, 0, MASK32, live=True)
+        add("VTR_CLEAR", r.PMC_VTR_CLEAR, WO, False, 0, _bits(NUM_CLUSTERS - 1))
+
     # tables; RAM shadows and the leakage table have no reset value
     for i in range(regmap.NUM_LEAK_POINTS):
         add(f"LEAK[{i}]", r.PMC_LEAK(i), RW, True, None, _bits(15), shadow=("TBL", 0), table="leak")
@@ -278,6 +292,8 @@ class RegisterModel:
         self.values = {reg.offset: reg.reset for reg in REGISTERS if reg.access != WO}
         self.irq = False
         self.committed_budget = [(0, 0, 0)] * NUM_DOMAINS
+        # seq_trim_t.untrimmed of each cluster in the setup cycle, kept by the bench
+        self.untrimmed = [True] * NUM_CLUSTERS
 
     # ---- helpers ------------------------------------------------------------
 
@@ -310,6 +326,16 @@ class RegisterModel:
             return "pending"
         if data is not None and reg.name.startswith("DDT_DETECT[") and ddt.detect_refused(data):
             return "range"
+        if data is not None and reg.name.startswith("VTR_TARGET[") and vtr.target_refused(data):
+            return "range"
+        if data is not None and reg.name.startswith("VTR_WINDOW[") and vtr.window_refused(data):
+            return "range"
+        if reg.name.startswith("VTR_LIMIT["):
+            cluster = vtr.split_name(reg.name)[1]
+            if self.get(f"VTR_CTRL[{cluster}]") & regmap.PMC_VTR_CTRL_ENABLE:
+                return "trimming"
+            if not self.untrimmed[cluster]:
+                return "trimmed"
         return None
 
     # ---- APB ---------------------------------------------------------------
@@ -346,8 +372,8 @@ class RegisterModel:
         elif reg.access == W1S:
             self.values[reg.offset] |= data & reg.mask
         elif reg.access == WO:
-            if reg.name == "DDT_CLEAR":
-                pulses += [f"DDT_CLEAR[{c}]" for c in range(NUM_CLUSTERS) if data >> c & 1]
+            if reg.name in ("DDT_CLEAR", "VTR_CLEAR"):
+                pulses += [f"{reg.name}[{c}]" for c in range(NUM_CLUSTERS) if data >> c & 1]
             elif data & 1:
                 pulses.append(reg.name)
         self.hardware_set(hardware_sets or {})
@@ -414,6 +440,7 @@ from .estimator import EstimatorModel  # noqa: E402
 from .evt import TelemetryModel  # noqa: E402
 from .limiter import LimiterModel  # noqa: E402
 from .thermal import ThermalModel  # noqa: E402
+from .vtr import TrimDecisionModel  # noqa: E402
 
 
 class TopModel:
@@ -433,6 +460,7 @@ class TopModel:
         self.monitor = self.droop_path.monitor
         self.droop = self.droop_path.response
         self.predictor = self.droop_path.predictor
+        self.trim = TrimDecisionModel()
 
     def reset(self) -> None:
         self.__init__()

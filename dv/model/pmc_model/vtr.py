@@ -5,10 +5,11 @@
 from __future__ import annotations
 
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import regmap
 
-from .sequencer import VID_MAX, make_row
+from .sequencer import VID_MAX
 
 CLUSTERS = 8
 MONITORS_PER_CLUSTER = 16
@@ -133,11 +134,16 @@ def status_word(trim: int, implied: int) -> int:
 
 
 class ClusterTrim:
-    __slots__ = ("strobes", "minimum", "holdoff", "warning", "lowered", "raised", "backoffs")
+    __slots__ = ("strobes", "minimum", "lower", "upper", "window", "holdoff", "warning", "lowered", "raised",
+                 "backoffs")
 
     def __init__(self) -> None:
         self.strobes = 0
         self.minimum = MINIMUM_RESET
+        # targets and K of the current window, copied at each restart
+        self.lower = 0
+        self.upper = 255
+        self.window = window_fields(WINDOW_RESET)[0]
         self.holdoff = 0
         self.warning = False
         self.lowered = 0
@@ -199,7 +205,7 @@ class TrimDecisionModel:
             trim = seq[c].trim
             minimum = min(state.minimum, cluster_min[c] & 0xFF)
             quiet = settings.enable and seq[c].settled and not droop_busy[c] and not warn and not emer
-            window_end = quiet and strobe and state.strobes + 1 >= settings.window
+            window_end = quiet and strobe and state.strobes == state.window - 1
 
             if not settings.enable:
                 decision = Decision(CLEAR, "disabled")
@@ -209,12 +215,12 @@ class TrimDecisionModel:
                 decision = Decision(BACKOFF, "warning_edge", count="backoffs")
             elif warn and seq[c].backoff_ack:
                 decision = Decision(BACKOFF, "backoff_ack", count="backoffs")
-            elif window_end and minimum > settings.upper:
+            elif window_end and minimum > state.upper:
                 if trim < settings.limit and state.holdoff == 0:
                     decision = Decision(LOWER, "above_upper", count="lowered")
                 else:
                     decision = Decision(KEEP, "held_off" if state.holdoff else "at_limit")
-            elif window_end and minimum < settings.lower:
+            elif window_end and minimum < state.lower:
                 if trim > 0:
                     decision = Decision(RAISE, "below_lower", count="raised")
                 else:
@@ -265,7 +271,9 @@ class TrimDecisionModel:
                     setattr(state, name, min(COUNT_MAX, getattr(state, name) + 1))
 
             # hold-off in windows
-            if decision.reason in ("emergency", "warning_edge", "backoff_ack"):
+            if not settings.enable:
+                state.holdoff = 0
+            elif decision.reason in ("emergency", "warning_edge", "backoff_ack"):
                 state.holdoff = settings.holdoff
             elif decision.window_end and state.holdoff:
                 state.holdoff -= 1
@@ -274,6 +282,7 @@ class TrimDecisionModel:
             if decision.restart:
                 state.strobes = 0
                 state.minimum = MINIMUM_RESET
+                state.lower, state.upper, state.window = settings.lower, settings.upper, settings.window
             else:
                 state.strobes += int(strobe)
                 state.minimum = decision.minimum
@@ -302,23 +311,28 @@ def wanted_vid(table_vid: int, trim: int) -> int:
     return max(0, table_vid - trim)
 
 
-def backoff_trim(table_vid: int, vid_high: int, backoff: int) -> int:
-    """t after a back-off: the rail goes B steps above the high end of its range."""
-    return max(0, table_vid - vid_high - backoff)
+def backoff_trim(table_vid: int, vid_high: int, backoff: int, base: int | None = None) -> int:
+    """t after a back-off: the rail at least B steps above the high end of its range, t at least one lower."""
+    wanted = max(0, table_vid - vid_high - backoff)
+    if base is None:
+        return wanted
+    return min(base - 1, wanted) if base > 0 else 0
 
 
 def apply_command(command: int, trim: int, settled: bool, limit: int, table_vid: int, vid_high: int,
-                  backoff: int) -> int:
-    """t of the next cycle for a command with no transition in the same cycle."""
+                  backoff: int, base: int | None = None) -> int:
+    """t at the end of the cycle: the command acting on the base (t unless a transition gave another)."""
+    if base is None:
+        base = trim
     if command == LOWER:
-        return trim + 1 if trim < limit and settled else trim
+        return trim + 1 if settled and trim < limit and trim < table_vid else base
     if command == RAISE:
-        return trim - 1 if trim > 0 else trim
+        return base - 1 if base > 0 else 0
     if command == BACKOFF:
-        return backoff_trim(table_vid, vid_high, backoff)
+        return backoff_trim(table_vid, vid_high, backoff, base)
     if command == CLEAR:
         return 0
-    return trim
+    return base
 
 
 def slower_entry_trim(trim: int, old_vid: int, new_vid: int) -> int:
@@ -326,17 +340,38 @@ def slower_entry_trim(trim: int, old_vid: int, new_vid: int) -> int:
     return max(0, trim - (old_vid - new_vid))
 
 
+def sequencer_trim(command: int, trim: int, settled: bool, limit: int, table_vid: int, vid_high: int, backoff: int,
+                   forced_zero: bool = False, old_entry: int | None = None, new_entry: int | None = None,
+                   old_vid: int | None = None) -> int:
+    """t of a domain at the end of a cycle by the sequencer's trim rules, first rule winning.
+
+    forced_zero covers rule 1 (trimming disabled, point not known, checked
+    commit, divider timeout, goal divider above div_high). old_entry and
+    new_entry are given for a cycle in which the goal entry changes, a first
+    goal after reset having old_entry None; table_vid is then the new row's.
+    """
+    if forced_zero:
+        return 0
+    if new_entry is not None and (old_entry is None or new_entry > old_entry):
+        return apply_command(command, 0, False, limit, table_vid, vid_high, backoff, base=0)
+    if new_entry is not None:
+        base = slower_entry_trim(trim, old_vid, table_vid)
+        return apply_command(command, trim, False, limit, table_vid, vid_high, backoff, base=base)
+    return apply_command(command, trim, settled, limit, table_vid, vid_high, backoff)
+
+
 def implied_trim(table_vid: int, vid_low: int, known: bool) -> int:
     """VTR_STATUS.IMPLIED: the trim that the rail range implies."""
     return max(0, table_vid - vid_low) if known else 0
 
 
-def trimmed_row(vid: int):
-    """V squared and 1/V of a trimmed VID from the constant table over the valid VIDs."""
+def trimmed_values(vid: int) -> tuple[int, int]:
+    """V squared (U1.15) and 1/V (U2.14) of a VID, rounded from the exact decimal voltage."""
     if not 0 <= vid <= VID_MAX:
         raise ValueError(f"VID {vid} outside 0 to {VID_MAX}")
-    return make_row(vid, 1, 0)
+    volts = Fraction(450 + 5 * vid, 1000)
+    return round(volts * volts * 2 ** 15), round(Fraction(2 ** 14) / volts)
 
 
-VSQ_TABLE = [trimmed_row(vid).vsq for vid in range(VID_MAX + 1)]
-VINV_TABLE = [trimmed_row(vid).vinv for vid in range(VID_MAX + 1)]
+VSQ_TABLE = [trimmed_values(vid)[0] for vid in range(VID_MAX + 1)]
+VINV_TABLE = [trimmed_values(vid)[1] for vid in range(VID_MAX + 1)]
