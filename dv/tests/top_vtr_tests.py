@@ -891,11 +891,11 @@ async def idle_to_full(env: TopEnv, bench: VtrBench, plant: RailPlant, cluster: 
     await bench.settle()
     trim = bench.trim_now(cluster)
     plant.deepest_mv = [0.0] * CLUSTERS
-    step = env.cycle + 2
     warning_before = bench.warning_cycles[cluster]
     emergency_before = bench.emergency_cycles[cluster]
     decisions_before = len(bench.decisions[cluster])
     await write(env, "CPM_MIN_CLEAR", 1)
+    step = env.cycle + 2
     bench.schedule_hints(step, {core: 15 for core in range(CORES_PER_CLUSTER * cluster,
                                                              CORES_PER_CLUSTER * (cluster + 1))})
     await env.cycles(1024 + 8)
@@ -1028,15 +1028,14 @@ DELTA = 200
 
 
 async def feed_records(env: TopEnv, cluster: int, stop: list[bool]) -> None:
-    """One record per core of the cluster in every interval, tagged with the interval being collected."""
+    """At each interval broadcast every core of the cluster sends its record of the interval that ended."""
     cores = range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1))
-    collecting = 0
     while not stop[0]:
         await FallingEdge(env.dut.clk_i)
         if as_int(env.dut.interval_strobe_o) == 1:
-            collecting = (as_int(env.dut.interval_number_o) + 1) & 0xFF
+            number = as_int(env.dut.interval_number_o)
             for core in cores:
-                env.telemetry.send_nowait(core, collecting, [DELTA] * 16)
+                env.telemetry.send_nowait(core, number, [DELTA] * 16)
 
 
 def expected_power(vsq: int) -> int:
