@@ -523,8 +523,10 @@ class VtrBench(DroopBench):
                     if u == w + 3:
                         case["loaded_other"] = True
                     rail = sample.req_rail
-                    # a trim decrease must not pass a queued back-off raise
-                    if rail < CLUSTERS and sample.seq[rail].trim > 0 and sample.req_vid < sample.vid_high[rail]:
+                    # a trim decrease must not pass a back-off raise queued from w+2
+                    queued = not case["own_on_channel"] and case["own_accepted"] is None
+                    if queued and rail < CLUSTERS and sample.seq[rail].trim > 0 \
+                            and sample.req_vid < sample.vid_high[rail]:
                         self.fail(f"cycle {u}: trim decrease of rail {rail} to VID {sample.req_vid} went on the "
                                   f"channel ahead of the back-off raise of cluster {c} from cycle {w}")
                     case["ahead"].append((u, rail, sample.req_vid))
