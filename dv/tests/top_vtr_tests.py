@@ -351,9 +351,9 @@ class VtrBench(DroopBench):
         expected = {
             "strobe_i": int(strobe),
             "cluster_min_i": list(monitor.cluster_live),
-            "warning_i": sum(int(flag) << index for index, flag in enumerate(monitor.warning_flags)),
-            "emergency_i": sum(int(flag) << index for index, flag in enumerate(monitor.emergency_flags)),
-            "droop_busy_i": sum(int(flag) << c for c, flag in enumerate(busy)),
+            "warning_i": sum(1 << index for index, flag in enumerate(monitor.warning_flags) if flag),
+            "emergency_i": sum(1 << index for index, flag in enumerate(monitor.emergency_flags) if flag),
+            "droop_busy_i": sum(1 << c for c, flag in enumerate(busy) if flag),
         }
         for name in seen:
             if seen[name] != expected[name]:

@@ -88,18 +88,21 @@ class MarginModel:
                       for _ in range(NOISE_PERIOD)]
         self.droop_mv = [0.0] * CLUSTERS
         self._keys: list[tuple | None] = [None] * CLUSTERS
+        self._entries: dict[tuple[int, int], int] = {}
         self._base: list[list[float]] = [[] for _ in range(CLUSTERS)]
 
     # ---- closed form ---------------------------------------------------------
 
     def entry_of(self, cluster: int, divider: int) -> int:
         """Entry whose frequency is applied: the highest row at or below the divider, else entry 0."""
-        rows = self.tables[cluster]
-        entry = 0
-        for index, row in enumerate(rows):
-            if row.divider <= divider:
-                entry = index
-        return entry
+        key = (cluster, divider)
+        if key not in self._entries:
+            entry = 0
+            for index, row in enumerate(self.tables[cluster]):
+                if row.divider <= divider:
+                    entry = index
+            self._entries[key] = entry
+        return self._entries[key]
 
     def margin_steps(self, cluster: int, entry: int, temperature: float | None = None) -> float:
         """VID steps between the table VID of the entry and the cluster's critical VID."""
