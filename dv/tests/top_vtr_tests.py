@@ -77,14 +77,16 @@ def figure_line(text: str) -> None:
             handle.write(text + "\n")
 
 
-def window_bound(steps: int, window: int, holdoff: int = 0) -> tuple[int, int]:
+def window_bound(steps: int, window: int, extra: int = 0) -> tuple[int, int]:
     """Counted windows and cycles that a convergence over the given number of steps may take.
 
-    Every step takes one counted window and the last value is confirmed by
-    one more. A window starts again once the move before it has settled,
-    which takes at most MOVE_CYCLES, and lasts at most K intervals from there.
+    Every step takes one counted window, and one more is allowed for the
+    noise of the last step (within one step of the prediction). A window
+    starts again once the move before it has settled, which takes at most
+    MOVE_CYCLES, and lasts at most K intervals from there. extra adds
+    windows that end before the convergence starts, or hold-off windows.
     """
-    windows = steps + 1 + holdoff
+    windows = steps + 1 + extra
     return windows, windows * (window * INTERVAL + MOVE_CYCLES)
 
 
@@ -651,15 +653,22 @@ async def read_trims(env: TopEnv, bench: VtrBench, clusters) -> dict[int, int]:
 
 
 def check_converged(bench: VtrBench, clusters, predicted: dict[int, int], trims: dict[int, int], since: int,
-                    start: dict[int, int], window: int, label: str) -> list[str]:
-    """Every cluster within one step of its prediction, its last move inside the window bound."""
+                    start: dict[int, int], window: int, label: str, extra: int = 0) -> list[str]:
+    """Every cluster within one step of its prediction, its last move inside the window bound.
+
+    extra counts windows that may end between since and the start of the
+    convergence, such as one still at the old entry before a transition.
+    """
     problems = []
     for c in clusters:
         steps = abs(predicted[c] - start[c])
-        bound, cycles = window_bound(steps, window)
+        bound, cycles = window_bound(steps, window, extra)
         total, last = counted_windows(bench, c, since)
         moved = [cycle for cycle, _ in bench.trims[c] if cycle >= since]
         elapsed = (moved[-1] - since) if moved else 0
+        marks = "".join("klrbc"[command] for cycle, _, command in bench.window_ends[c] if cycle >= since)
+        LOG.info("cluster %d window ends since cycle %d: %s, minima %s", c, since, marks,
+                 [minimum for cycle, minimum, _ in bench.window_ends[c] if cycle >= since][:8])
         figure_line(f"vtr convergence: {label} cluster {c} t {trims[c]} predicted {predicted[c]} from {start[c]}, "
                     f"last move in counted window {last or 0} of bound {bound}, {elapsed} cycles of bound {cycles}")
         if abs(trims[c] - predicted[c]) > 1:
@@ -719,10 +728,11 @@ async def converge_from_reset_and_trimmed(dut):
     start_trims = {c: max(0, before[c] - drop) for c in clusters}
     predicted = {c: bench.margin.predicted_trim(c, SLOWER_ENTRY, LIMIT) for c in clusters}
     LOG.info("predicted trims at entry %d: %s from %s", SLOWER_ENTRY, predicted, start_trims)
-    most = max(window_bound(abs(predicted[c] - start_trims[c]), WINDOW_K)[0] for c in clusters)
+    most = max(window_bound(abs(predicted[c] - start_trims[c]), WINDOW_K, 1)[0] for c in clusters)
     await run_windows(env, most + 3)
     trims = await read_trims(env, bench, clusters)
-    problems += check_converged(bench, clusters, predicted, trims, since, start_trims, WINDOW_K, "trimmed start")
+    problems += check_converged(bench, clusters, predicted, trims, since, start_trims, WINDOW_K, "trimmed start",
+                                extra=1)
     for c in clusters:
         first_window = next((end[0] for end in bench.window_ends[c] if end[0] >= since), env.cycle)
         raised = [(cycle, rail, vid) for cycle, rail, vid in bench.requests
