@@ -512,6 +512,13 @@ class VtrBench(DroopBench):
                     if case["latency"] > case["bound"]:
                         self.fail(f"cycle {u}: back-off of cluster {c} in cycle {w} reached the channel after "
                                   f"{case['latency']} cycles, bound {case['bound']} ({case})")
+                    # queued from w+2, or two cycles after a request of the domain that went first was accepted
+                    queued = w + 2 if case["own_accepted"] is None else case["own_accepted"] + 2
+                    for cycle, rail, vid, decrease in case["ahead"]:
+                        if decrease and cycle > queued:
+                            self.fail(f"cycle {cycle}: trim decrease of rail {rail} to VID {vid} went on the "
+                                      f"channel ahead of the back-off raise of cluster {c} queued from cycle "
+                                      f"{queued} (warning edge in cycle {w})")
                     continue
                 accepted = on_channel and sample.req_ready == 1
                 if on_channel and sample.req_rail == c and accepted:
@@ -525,13 +532,8 @@ class VtrBench(DroopBench):
                     if u == w + 3:
                         case["loaded_other"] = True
                     rail = sample.req_rail
-                    # a trim decrease must not pass a back-off raise queued from w+2
-                    queued = not case["own_on_channel"] and case["own_accepted"] is None
-                    if queued and rail < CLUSTERS and sample.seq[rail].trim > 0 \
-                            and sample.req_vid < sample.vid_high[rail]:
-                        self.fail(f"cycle {u}: trim decrease of rail {rail} to VID {sample.req_vid} went on the "
-                                  f"channel ahead of the back-off raise of cluster {c} from cycle {w}")
-                    case["ahead"].append((u, rail, sample.req_vid))
+                    decrease = rail < CLUSTERS and sample.seq[rail].trim > 0 and sample.req_vid < sample.vid_high[rail]
+                    case["ahead"].append((u, rail, sample.req_vid, decrease))
                 if u - w > 4 * INTERVAL:
                     self.fail(f"cycle {u}: back-off of cluster {c} from cycle {w} raised no request "
                               f"for VID {case['target']}")
@@ -1026,7 +1028,7 @@ def write_latency_lines(bench: VtrBench) -> None:
         case = max(busy, key=lambda item: item["latency"])
         figure_line(f"vtr backoff latency: busy worst case cluster {case['cluster']} cycle {case['cycle']} phase "
                     f"{case['phase']}, bound {case['bound']} from {case['other_cycles']} cycles of other requests "
-                    f"and own acceptance {case['own_accepted']}, requests ahead {case['ahead'][:4]}; "
+                    f"and own acceptance {case['own_accepted']}, requests ahead {[item[:3] for item in case['ahead'][:4]]}; "
                     f"{bench.superseded} edges replaced by a newer one")
 
 
