@@ -1,5 +1,5 @@
 # =============================================================================
-# vtr.py : voltage trimming model (pmc_vtr and the trim rules of pmc_seq)
+# vtr.py : trim decisions of pmc_vtr and trim rules of pmc_seq
 # =============================================================================
 
 from __future__ import annotations
