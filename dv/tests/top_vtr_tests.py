@@ -788,8 +788,9 @@ async def temperature_rise_backs_off(dut):
     for c in clusters:
         raised = sum(1 for cycle, command, _ in bench.decisions[c] if cycle >= since and command == vtr.RAISE)
         backoffs = sum(1 for cycle, command, _ in bench.decisions[c] if cycle >= since and command == vtr.BACKOFF)
+        above = bench.margin.trim_from_above(c, ENTRY, cool[c], temperature=HOT_C)
         figure_line(f"vtr temperature: cluster {c} t {cool[c]} at 60 degC to {trims[c]} at 100 degC, predicted "
-                    f"{hot[c]}, {raised} raises, {backoffs} back-offs, "
+                    f"{hot[c]} (from above {above}), {raised} raises, {backoffs} back-offs, "
                     f"{bench.emergency_cycles[c] - emergencies_before[c]} emergency cycles")
         if abs(trims[c] - hot[c]) > 1:
             problems.append(f"cluster {c} rests at t {trims[c]} at 100 degC, predicted {hot[c]}")

@@ -141,6 +141,14 @@ class MarginModel:
                 return trim
         return min(limit, table_vid)
 
+    def trim_from_above(self, cluster: int, entry: int, start: int, lower: int = LOWER_TARGET,
+                        temperature: float | None = None) -> int:
+        """Trim at which a loop lowering t from start rests: the first t whose minimum is at or above LOWER."""
+        for trim in range(start, -1, -1):
+            if self.settled_minimum(cluster, entry, trim, temperature) >= lower:
+                return trim
+        return 0
+
     # ---- per cycle -------------------------------------------------------------
 
     def drive(self, cycle: int, codes: list[int], rail_vids: list[float], dividers: list[int]) -> None:
