@@ -55,6 +55,15 @@ POINTS = {
                                "refused_window", "refused_rise", "locked", "clear_locked"],
     "top.ddt.reset":          ["mid_storm", "first_cycle_access", "first_cycle_hint"],
     "top.ddt.residency":      ["snapshot"],
+    "top.vtr.warning":        ["waiting", "raised", "accepted", "acknowledged", "persisting"],
+    "top.vtr.window":         ["lower", "raise", "keep", "keep_at_upper", "keep_at_lower", "hunting"],
+    "top.vtr.restart":        ["transition", "commit", "emergency"],
+    "top.vtr.transition":     ["slower_carry", "slower_lowered", "faster_untrimmed", "first_after_reset"],
+    "top.vtr.backoff":        ["ahead_of_decrease", "dropped_decrease"],
+    "top.vtr.limit":          ["enabled", "disabled_trimmed", "disabled_untrimmed", "locked", "with_trim_request"],
+    "top.vtr.register":       ["refused_target", "refused_window", "clear_locked", "clear_with_count", "saturated"],
+    "top.vtr.error":          ["backoff_timeout", "trim_timeout", "resumed"],
+    "top.vtr.reset":          ["mid_trim", "first_cycle_access"],
 }
 
 
