@@ -427,3 +427,145 @@ in the cycle of the case and from the APB completions. They are listed below.
    * - top.ddt.residency
      - snapshot
      - a read of ACC_RESIDENCY_LO[8] is nonzero and matches the model
+
+Voltage trimming cases
+----------------------
+
+The design review cases of voltage trimming, its registers and its reset are
+checked at the top level by ``top_vtr_cases_tests.py``. The tests drive the
+monitor codes of each cluster directly, so every window minimum is known, and
+use a table with entry 12 at VID 90 and entry 11 at VID 80. Expected trims,
+back-off steps and implied trims come from the trim rules of the reference
+model, and every register access is checked for its error. A port log keeps
+the range of every rail from the acceptances and matching acknowledges and
+checks both parts of the voltage safety property of section `Assertions`_ in
+every cycle in which the point of the domain is known. The tests are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - vtr_cut_on_trimmed_rail
+     - a budget cut from entry 12 to entry 11 at t = 31 and at t = 5. No
+       regulator request of the domain is above the rail before the cut, the
+       divider of entry 11 is the only divider request, and TRIM and IMPLIED
+       read max(0, t - 10). Restoring the budget requests the untrimmed VID
+       90, and its acknowledge comes before the divider request of entry 12
+   * - vtr_warning_phases
+     - a warning while a trim decrease waits behind a regulator that is not
+       ready, while it is on the channel, after its acceptance and after its
+       acknowledge. The waiting decrease is dropped, its back-off raise is
+       accepted ahead of another cluster's decrease that the round robin
+       would take first, every back-off raise goes B steps above the high
+       end of the range, and each warning counts one back-off. A held
+       warning then walks the rail to VID 90 by one raise per acknowledge
+   * - vtr_backoff_raise_timeout
+     - a back-off raise from t = 20 with B = 4 whose acknowledge is withheld.
+       After the timeout no rail request follows, the divider goes to entry
+       9, TRIM reads 0 and IMPLIED 20 with the goal still at entry 12. After
+       the error clear the rail is acknowledged at VID 90 before the divider
+       of entry 12 is requested
+   * - vtr_trim_move_timeout
+     - a trim decrease from VID 90 to 89 whose acknowledge is withheld. The
+       divider goes to entry 11, IMPLIED reads 1, and the error clear resumes
+       as above
+   * - vtr_reset_mid_trim
+     - controller reset while a trim decrease ramps, with the regulator and
+       clock generator models keeping the rail and divider. A read of
+       VTR_STATUS set up in cycle 0 completes in cycle 1 with 0, every VTR
+       register reads its reset value, and the first transition after enable
+       requests the divider of entry 0 first, then the untrimmed VID, whose
+       acknowledge comes before the divider of the goal entry
+   * - vtr_window_restart
+     - a transition, a commit and an emergency in the third interval of a
+       window of K = 4. The window in progress ends without a decision, and
+       the next TrimLower comes at the K-th strobe after the cluster is quiet
+       again. The commit requests the untrimmed VID and leaves t at 0, and
+       the emergency clears t
+   * - vtr_window_decisions
+     - codes above UPPER, at UPPER, inside the band, at LOWER and below LOWER,
+       each held for four windows of K = 1. Only the codes outside the band
+       move t and the counts
+   * - vtr_narrow_band
+     - codes that follow the newest accepted VID of the rail at 4 codes per
+       step, with LOWER 170 and UPPER 171. t alternates between 6 and 7 at
+       every window end, and both counts grow together
+   * - vtr_register_rules
+     - reset values, RO writes, VTR_WINDOW with K of 0, 257 and 511 or B of 0
+       and VTR_TARGET with LOWER above UPPER refused and unchanged, VTR_LIMIT
+       refused while enabled, in the cycle of a TrimLower, while disabled
+       with the raise back to the table VID not yet acknowledged and under
+       lock, and accepted once disabled and untrimmed. VTR_CLEAR completing
+       in the cycle of a count, one cycle before and one cycle after it
+       leaves 1, 1 and 0, and VTR_CLEAR works under lock
+   * - vtr_count_saturation
+     - VTR_LOWERED preloaded to 2^32 - 2 and saturating, then a clear in the
+       cycle of a count, which leaves 1
+
+The count flop used by the preload of ``vtr_count_saturation`` is found by
+name below the pmc_vtr instance, because 2^32 windows cannot be simulated.
+
+The trimming points are sampled by the test bench when a case has been
+checked. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.vtr.warning
+     - waiting, raised, accepted, acknowledged
+     - a warning meets a trim decrease in that phase and the back-off raise
+       is the expected one
+   * -
+     - persisting
+     - a held warning walks the rail to the table VID
+   * - top.vtr.window
+     - lower, raise, keep
+     - a window ends with TrimLower, TrimRaise or TrimKeep
+   * -
+     - keep_at_upper, keep_at_lower
+     - a window minimum exactly at UPPER or at LOWER keeps t
+   * -
+     - hunting
+     - t alternates between two values with a band narrower than one step
+   * - top.vtr.restart
+     - transition, commit, emergency
+     - the event cuts a window, which ends without a decision
+   * - top.vtr.transition
+     - slower_carry, slower_lowered
+     - a move to a slower entry keeps the rail with a carried trim, or
+       lowers it to the untrimmed VID
+   * -
+     - faster_untrimmed, first_after_reset
+     - a move to a faster entry, or the first transition after reset, sets
+       the untrimmed VID before the divider
+   * - top.vtr.backoff
+     - ahead_of_decrease, dropped_decrease
+     - a back-off raise is accepted ahead of a queued trim decrease of
+       another cluster, and the warned cluster's queued decrease never goes
+       out
+   * - top.vtr.limit
+     - enabled, disabled_trimmed, disabled_untrimmed, locked,
+       with_trim_request
+     - VTR_LIMIT is written in that state, or in the cycle of a TrimLower
+   * - top.vtr.register
+     - refused_target, refused_window
+     - a VTR_TARGET or VTR_WINDOW write is refused
+   * -
+     - clear_locked, clear_with_count, saturated
+     - VTR_CLEAR works under lock, completes in the cycle of a count, or a
+       count stays at 2^32 - 1
+   * - top.vtr.error
+     - backoff_timeout, trim_timeout, resumed
+     - a back-off raise or a trim decrease times out, and the error clear
+       resumes with the rail ahead of the divider
+   * - top.vtr.reset
+     - mid_trim, first_cycle_access
+     - reset is asserted with a trim decrease in flight, an access completes
+       in cycle 1

@@ -23,6 +23,8 @@ import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
 from pmc_model.sequencer import ENTRIES, Row, make_row, minimum_vid  # noqa: E402
+from pmc_model.vtr import backoff_trim as model_backoff_trim  # noqa: E402
+from pmc_model.vtr import implied_trim, slower_entry_trim, target_refused, window_refused  # noqa: E402
 from top_reg_tests import raw_apb  # noqa: E402
 
 R = regmap
@@ -71,13 +73,13 @@ def trim_rows(nominal: bool) -> list[Row]:
 
 
 def carried(trim: int, old: int, new: int) -> int:
-    """Trim kept on a move to a slower entry: max(0, t - (VID_e - VID_n))."""
-    return max(0, trim - (VIDS[old] - VIDS[new]))
+    """Trim kept on a move to a slower entry."""
+    return slower_entry_trim(trim, VIDS[old], VIDS[new])
 
 
-def backoff_trim(entry: int, high: int, step: int) -> int:
-    """Trim after a back-off: max(0, VID_e - R - B)."""
-    return max(0, VIDS[entry] - high - step)
+def backoff_trim(entry: int, high: int, step: int, trim: int) -> int:
+    """Trim after a back-off from t with the rail range's high end at the given VID."""
+    return model_backoff_trim(VIDS[entry], high, step, trim)
 
 
 def supported_entry(vid: int) -> int:
@@ -635,7 +637,7 @@ async def warning_waiting(bench: TrimBench, backoff: int) -> None:
         await bench.wait_idle(cluster, FAST)
 
     accepted = [(r.rail, r.vid) for r in bench.log.accepted_since(start)][:3]
-    raise_vid = VIDS[FAST] - backoff_trim(FAST, levels[warned], backoff)
+    raise_vid = VIDS[FAST] - backoff_trim(FAST, levels[warned], backoff, trims[warned] + 1)
     expected = [(first, levels[first] - 1), (warned, raise_vid), (second, levels[second] - 1)]
     bench.expect(accepted == expected, f"waiting: accepted {accepted}, expected {expected} (back-off raise of "
                                        f"rail {warned} ahead of the decrease of rail {second})")
@@ -686,7 +688,7 @@ async def warning_in_move(bench: TrimBench, phase: str, backoff: int) -> None:
         await bench.wait_for(lambda: len([r for r in bench.log.rail_requests(cluster, start) if r.accepted]) >= 2,
                              200, "the back-off raise")
         regulator.withhold_ack.discard(cluster)
-    expected_trim = backoff_trim(FAST, high, backoff)
+    expected_trim = backoff_trim(FAST, high, backoff, trims[cluster] + 1)
     await bench.wait_for(lambda: any(r.acked for r in bench.log.rail_requests(cluster, start)[1:]),
                          400, "the acknowledge of the back-off raise")
     trim, _ = await bench.status(cluster)
@@ -802,9 +804,12 @@ async def rail_timeout(bench: TrimBench, trim: int, backoff: int, warn: bool) ->
                  f"{label} timeout: divider requests {dividers}, applied "
                  f"{bench.env.clock_generator.applied[cluster]}, expected entry {entry} divider {DIVIDERS[entry]}")
     goal = state["target"]
-    expected_implied = max(0, VIDS[goal] - low)
+    expected_implied = implied_trim(VIDS[goal], low, True)
+    bench.expect(goal == FAST, f"{label} timeout: goal entry {goal}, expected {FAST} kept")
     bench.expect(implied == expected_implied, f"{label} timeout: IMPLIED {implied}, expected {expected_implied} "
                                               f"from goal entry {goal} and low end {low}")
+    bench.expect(trim_now == 0, f"{label} timeout: TRIM {trim_now} with the divider on the floor entry, "
+                                f"expected 0")
     LOG.info("%s timeout: SEQ_STATE %s, TRIM %d, IMPLIED %d", label, state, trim_now, implied)
     hit("top.vtr.error", "backoff_timeout" if warn else "trim_timeout")
 
@@ -1185,17 +1190,17 @@ async def vtr_register_rules(dut):
     window = window_word(8, 3, 7)
     await bench.write(R.PMC_VTR_WINDOW(cluster), window)
     for bad in (window_word(0, 3, 7), window_word(257, 3, 7), window_word(511, 3, 7), window_word(8, 0, 7)):
-        await bench.write(R.PMC_VTR_WINDOW(cluster), bad, error=True)
+        await bench.write(R.PMC_VTR_WINDOW(cluster), bad, error=window_refused(bad))
         hit("top.vtr.register", "refused_window")
     for good in (window_word(256, 31, 255), window_word(1, 1, 0)):
-        await bench.write(R.PMC_VTR_WINDOW(cluster), good)
+        await bench.write(R.PMC_VTR_WINDOW(cluster), good, error=window_refused(good))
         seen = await bench.read(R.PMC_VTR_WINDOW(cluster))
         bench.expect(seen == good, f"VTR_WINDOW reads 0x{seen:08X} after 0x{good:08X}")
     await bench.write(R.PMC_VTR_WINDOW(cluster), window)
     seen = await bench.read(R.PMC_VTR_WINDOW(cluster))
     bench.expect(seen == window, f"VTR_WINDOW reads 0x{seen:08X}, expected 0x{window:08X}")
     await bench.write(R.PMC_VTR_TARGET(cluster), target_word(120, 121))
-    await bench.write(R.PMC_VTR_TARGET(cluster), target_word(122, 121), error=True)
+    await bench.write(R.PMC_VTR_TARGET(cluster), target_word(122, 121), error=target_refused(target_word(122, 121)))
     hit("top.vtr.register", "refused_target")
     seen = await bench.read(R.PMC_VTR_TARGET(cluster))
     bench.expect(seen == target_word(120, 121), f"VTR_TARGET reads 0x{seen:08X} after a refused write")
