@@ -1001,7 +1001,8 @@ async def restart_case(bench: TrimBench, counts: StrobeCounts, kind: str, window
                  f"{kind}: window ends {baseline} not {window} intervals apart")
     last = baseline[1]
     partial_end = last + window * INTERVAL
-    event_at = last + 2 * INTERVAL + (20 if kind == "commit" else 100)
+    # a new request is selected at the pass after the next strobe, so it is written one interval earlier
+    event_at = last + (INTERVAL if kind == "transition" else 2 * INTERVAL) + (20 if kind == "commit" else 100)
     await bench.env.clock_reset.to_cycle(event_at)
     event = bench.now
 
@@ -1021,7 +1022,7 @@ async def restart_case(bench: TrimBench, counts: StrobeCounts, kind: str, window
                      f"commit: rail requests {requests}, expected the untrimmed VID {VIDS[entry]} first")
         await bench.wait_idle(cluster, entry)
         trim, _ = await bench.status(cluster)
-        bench.expect(trim == 0 or bench.now > partial_end, f"commit: TRIM {trim} after the commit, expected 0")
+        bench.expect(trim == 0, f"commit: TRIM {trim} after the commit, expected 0")
     else:
         await bench.pulse_codes(cluster, EMERGENCY, 2, MARGIN)
         await bench.cycles(4)
@@ -1029,11 +1030,12 @@ async def restart_case(bench: TrimBench, counts: StrobeCounts, kind: str, window
         bench.expect(trim == 0, f"emergency: TRIM {trim} after the emergency, expected 0")
         while (await bench.read(R.PMC_DRP_STATUS)) >> (2 * cluster) & 3:
             await bench.cycles(4)
+        idle_seen = bench.now
         await bench.wait_idle(cluster, (await bench.seq_state(cluster))["target"])
 
     quiet_from = max(event, bench.log.last_handshake(cluster, event)) + 1
     if kind == "emergency":
-        quiet_from = max(quiet_from, bench.now - 8)
+        quiet_from = max(quiet_from, idle_seen - 8)
     expected = bench.strobe_after(quiet_from, window)
     near = any(quiet_from <= s <= quiet_from + SETTLE_SLACK for s in range(expected - window * INTERVAL, expected,
                                                                            INTERVAL))
@@ -1243,16 +1245,24 @@ async def vtr_register_rules(dut):
         bench.expect(seen == expected_count, f"VTR_LOWERED {seen} after a clear completing {shift:+d} cycles from "
                                              f"the count in cycle {strobe} (was {lowered}), expected "
                                              f"{expected_count}")
+        others = [await bench.read(R.PMC_VTR_RAISED(cluster)), await bench.read(R.PMC_VTR_BACKOFFS(cluster))]
+        bench.expect(others == [0, 0], f"VTR_RAISED and VTR_BACKOFFS read {others} after the clear")
         if shift == 0 and seen == 1:
             hit("top.vtr.register", "clear_with_count")
 
-    # L while disabled with the rail still trimmed, up to the acknowledge of the raise
-    bench.set_codes(cluster, INBAND)
-    await bench.wait_idle(cluster, FAST)
-    trim, _ = await bench.status(cluster)
+    # disable in the cycle of a TrimLower with the regulator not ready, then L while the rail is trimmed
+    await bench.cycles(INTERVAL // 2)
+    lowered = await bench.read(R.PMC_VTR_LOWERED(cluster))
     bench.env.regulator.hold_ready = True
-    await bench.enable(cluster, False)
-    completion = await bench.write(R.PMC_VTR_LIMIT(cluster), 7, error=trim > 0)
+    _, error, strobe = await write_at_strobe(bench, R.PMC_VTR_CTRL(cluster), 0)
+    bench.set_codes(cluster, INBAND)
+    await bench.cycles(4)
+    trim, _ = await bench.status(cluster)
+    seen = await bench.read(R.PMC_VTR_LOWERED(cluster))
+    bench.expect(error == 0 and seen == lowered + 1 and trim == 0,
+                 f"disable in the TrimLower cycle {strobe}: PSLVERR {error}, LOWERED {lowered} to {seen}, TRIM {trim}, "
+                 f"expected the decision counted and TRIM 0")
+    await bench.write(R.PMC_VTR_LIMIT(cluster), 7, error=True)
     hit("top.vtr.limit", "disabled_trimmed")
     bench.env.regulator.hold_ready = False
     accepted_at = None
