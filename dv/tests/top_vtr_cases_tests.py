@@ -550,6 +550,8 @@ async def vtr_cut_on_trimmed_rail(dut):
                          f"t = {limit}: cut requests {[r.vid for r in requests]}, expected one to {wanted}")
             hit("top.vtr.transition", "slower_lowered")
         dividers = [v for _, v in bench.log.divider_requests(cluster, start)]
+        LOG.info("t = %d: cut from VID %d, rail requests %s, divider requests %s", limit, level,
+                 [r.vid for r in requests], dividers)
         bench.expect(dividers == [DIVIDERS[SLOW]], f"t = {limit}: divider requests {dividers} on the cut, "
                                                    f"expected [{DIVIDERS[SLOW]}]")
         trim, implied = await bench.status(cluster)
@@ -562,6 +564,8 @@ async def vtr_cut_on_trimmed_rail(dut):
         await bench.wait_idle(cluster, FAST, 0)
         requests = bench.log.rail_requests(cluster, start)
         dividers = bench.log.divider_requests(cluster, start)
+        LOG.info("t = %d: raise, rail requests %s, divider requests %s", limit,
+                 [(r.vid, r.raised, r.acked) for r in requests], dividers)
         bench.expect([r.vid for r in requests] == [VIDS[FAST]],
                      f"t = {limit}: raise requests {[r.vid for r in requests]}, expected [{VIDS[FAST]}] untrimmed")
         bench.expect([v for _, v in dividers] == [DIVIDERS[FAST]],
@@ -637,6 +641,8 @@ async def warning_waiting(bench: TrimBench, backoff: int) -> None:
         await bench.wait_idle(cluster, FAST)
 
     accepted = [(r.rail, r.vid) for r in bench.log.accepted_since(start)][:3]
+    LOG.info("waiting: t %s, channel %d, round robin %d, warned %d, accepted %s", trims, first, second, warned,
+             [(r.rail, r.vid, r.accepted) for r in bench.log.accepted_since(start)][:5])
     raise_vid = VIDS[FAST] - backoff_trim(FAST, levels[warned], backoff, trims[warned] + 1)
     expected = [(first, levels[first] - 1), (warned, raise_vid), (second, levels[second] - 1)]
     bench.expect(accepted == expected, f"waiting: accepted {accepted}, expected {expected} (back-off raise of "
@@ -695,6 +701,8 @@ async def warning_in_move(bench: TrimBench, phase: str, backoff: int) -> None:
 
     vids = [r.vid for r in bench.log.rail_requests(cluster, start)]
     expected = [level - 1, VIDS[FAST] - expected_trim]
+    LOG.info("%s: level %d, requests %s, TRIM %d", phase, level,
+             [(r.vid, r.raised, r.accepted, r.acked) for r in bench.log.rail_requests(cluster, start)], trim)
     bench.expect(vids[:2] == expected and decrease and decrease[0].vid == level - 1,
                  f"{phase}: rail {cluster} requests {vids}, expected {expected} first")
     bench.expect(trim == expected_trim, f"{phase}: VTR_STATUS TRIM {trim} after the back-off, "
@@ -724,6 +732,7 @@ async def warning_persisting(bench: TrimBench, backoff: int) -> None:
         vid = min(VIDS[FAST], vid + backoff)
         expected.append(vid)
     backoffs = await bench.read(R.PMC_VTR_BACKOFFS(cluster))
+    LOG.info("persisting: from %d, requests %s, back-offs %d to %d", level, vids, count, backoffs)
     bench.expect(vids == expected, f"persisting: rail {cluster} requests {vids}, expected {expected}")
     bench.expect(backoffs == count + len(expected) + 1,
                  f"persisting: VTR_BACKOFFS {backoffs}, expected {count + len(expected) + 1} (one per raise "
@@ -810,7 +819,8 @@ async def rail_timeout(bench: TrimBench, trim: int, backoff: int, warn: bool) ->
                                               f"from goal entry {goal} and low end {low}")
     bench.expect(trim_now == 0, f"{label} timeout: TRIM {trim_now} with the divider on the floor entry, "
                                 f"expected 0")
-    LOG.info("%s timeout: SEQ_STATE %s, TRIM %d, IMPLIED %d", label, state, trim_now, implied)
+    LOG.info("%s timeout: SEQ_STATE %s, TRIM %d, IMPLIED %d, rail requests %s, divider requests %s", label, state,
+             trim_now, implied, requests, dividers)
     hit("top.vtr.error", "backoff_timeout" if warn else "trim_timeout")
 
     # clear the error; the rail must reach the untrimmed VID before the divider goes back up
@@ -826,6 +836,8 @@ async def rail_timeout(bench: TrimBench, trim: int, backoff: int, warn: bool) ->
                  f"{[(r.vid, r.acked) for r in bench.log.rail_requests(cluster, clear)]}")
     trim_now, implied = await bench.status(cluster)
     state = await bench.seq_state(cluster)
+    LOG.info("%s resume: divider raises %s, rail requests %s, SEQ_STATE %s", label, raises,
+             [(r.vid, r.raised, r.acked) for r in bench.log.rail_requests(cluster, clear)], state)
     bench.expect(state["low"] == VIDS[FAST] - trim_now and implied == trim_now,
                  f"{label} resume: rail at {state['low']} with TRIM {trim_now} IMPLIED {implied}")
     if raises and reached:
@@ -935,6 +947,8 @@ async def vtr_reset_mid_trim(dut):
     await bench.bring_up()
     dividers = bench.log.divider_requests(cluster, restart)
     requests = bench.log.rail_requests(cluster, restart)
+    LOG.info("reset with %s in flight, rail kept at %d, divider %d; first transition dividers %s, rail %s",
+             moving, rail.level, kept_divider, dividers, [(r.vid, r.raised, r.acked) for r in requests])
     bench.expect(len(dividers) >= 2 and dividers[0][1] == DIVIDERS[0] and dividers[-1][1] == DIVIDERS[FAST],
                  f"first transition: divider requests {dividers} from {kept_divider}, expected entry 0 "
                  f"({DIVIDERS[0]}) first and entry {FAST} last")
@@ -1040,6 +1054,8 @@ async def restart_case(bench: TrimBench, counts: StrobeCounts, kind: str, window
     near = any(quiet_from <= s <= quiet_from + SETTLE_SLACK for s in range(expected - window * INTERVAL, expected,
                                                                            INTERVAL))
     found = await counts.until_decisions(1, event)
+    LOG.info("%s at %d: window ends before %s, partial end %d, quiet from %d, next TrimLower %s, expected %d",
+             kind, event, baseline, partial_end, quiet_from, found[:2], expected)
     bench.expect(partial_end not in found, f"{kind}: TrimLower at {partial_end}, the end of the window cut at "
                                            f"{event}")
     allowed = (expected, expected + INTERVAL) if near or kind == "emergency" else (expected,)
@@ -1112,6 +1128,7 @@ async def vtr_window_decisions(dut):
             ok = change in ((-3, 0, 3), (-4, 0, 4), (-2, 0, 2))
         else:
             ok = change == expected
+        LOG.info("%s (code %d): t, LOWERED, RAISED changed by %s", label, code, change)
         bench.expect(ok, f"{label} (code {code}): t, LOWERED, RAISED changed by {change}, expected {expected}")
         if ok:
             hit("top.vtr.window", name)
@@ -1137,16 +1154,19 @@ async def vtr_narrow_band(dut):
     await bench.enable(cluster, True)
     await bench.wait_trim(cluster, 7, limit=40 * INTERVAL)
 
-    trims = []
+    trims, counts = [], []
     for _ in range(12):
         await bench.next_strobe()
         await bench.cycles(40)
         trims.append((await bench.status(cluster))[0])
-    counts = (await bench.read(R.PMC_VTR_LOWERED(cluster)), await bench.read(R.PMC_VTR_RAISED(cluster)))
+        counts.append((await bench.read(R.PMC_VTR_LOWERED(cluster)), await bench.read(R.PMC_VTR_RAISED(cluster))))
+    LOG.info("narrow band: t %s, LOWERED and RAISED %s", trims, counts)
     alternating = all(a != b for a, b in zip(trims, trims[1:])) and set(trims) == {6, 7}
     bench.expect(alternating, f"narrow band: t after each window {trims}, expected 6 and 7 alternating")
-    bench.expect(counts[0] - counts[1] in (0, 1),
-                 f"narrow band: LOWERED {counts[0]} and RAISED {counts[1]} do not grow together")
+    for (lowered, raised), (next_lowered, next_raised), trim in zip(counts, counts[1:], trims[1:]):
+        step = (next_lowered - lowered, next_raised - raised)
+        bench.expect(step == ((1, 0) if trim == 7 else (0, 1)),
+                     f"narrow band: counts moved by {step} in a window that ended at t = {trim}")
     if alternating:
         hit("top.vtr.window", "hunting")
     stop[0] = True
@@ -1220,6 +1240,7 @@ async def vtr_register_rules(dut):
     hit("top.vtr.limit", "enabled")
     await settle_clusters(bench, [cluster], 4)
     bench.set_codes(cluster, MARGIN)
+    await bench.next_strobe()
 
     # L in the cycle of a TrimLower, and a clear in, before and after the cycle of a count
     for shift, expected_count in ((0, None), (0, 1), (-1, 1), (1, 0)):
