@@ -378,10 +378,12 @@ class TrimBench:
         return last + INTERVAL * (count - 1)
 
     async def wait_for(self, predicate, limit: int, text: str) -> None:
+        """Return in the cycle in which the predicate holds, after the port log has sampled it."""
         for _ in range(limit):
             if predicate():
                 return
             await FallingEdge(self.dut.clk_i)
+            await Timer(1, unit="ps")
         raise AssertionError(f"{text} not seen within {limit} cycles")
 
     # ---- settings
@@ -746,14 +748,52 @@ async def warning_persisting(bench: TrimBench, backoff: int) -> None:
         hit("top.vtr.warning", "persisting")
 
 
+async def warning_raise_pending(bench: TrimBench) -> None:
+    """A warning edge in the cycle after a TrimRaise, before its raise is on the range, with B = 1.
+
+    The back-off then meets R = VID_e - t of the old trim, so max(0, VID_e - R
+    - B) equals the base t - 1. The sequencer's rule takes at least one step
+    and gives t - 2.
+    """
+    cluster = 0
+    await bench.write(R.PMC_VTR_WINDOW(cluster), window_word(1, 1, 0))
+    trims = await settle_clusters(bench, [cluster], 4)
+    old = trims[cluster]
+    counts = [await bench.read(R.PMC_VTR_RAISED(cluster)), await bench.read(R.PMC_VTR_BACKOFFS(cluster))]
+    strobe = await bench.next_strobe()
+    bench.set_codes(cluster, BELOW_BAND)
+
+    # the window ending at the next strobe w gives TrimRaise, and the flag rises in w+1
+    end = strobe + INTERVAL
+    await bench.env.clock_reset.to_cycle(end - 1)
+    bench.set_codes(cluster, WARN)
+    await bench.cycles(4)
+    bench.set_codes(cluster, INBAND)
+    await bench.cycles(40)
+    trim, _ = await bench.status(cluster)
+    after = [await bench.read(R.PMC_VTR_RAISED(cluster)), await bench.read(R.PMC_VTR_BACKOFFS(cluster))]
+    expected = backoff_trim(FAST, VIDS[FAST] - old, 1, old - 1)
+    LOG.info("raise pending: t %d, TrimRaise at %d, TRIM %d after the back-off, RAISED and BACKOFFS %s to %s",
+             old, end, trim, counts, after)
+    bench.expect(after == [counts[0] + 1, counts[1] + 1],
+                 f"raise pending: RAISED and BACKOFFS {counts} to {after}, expected one of each")
+    bench.expect(trim == expected, f"raise pending: TRIM {trim} after a back-off on the TrimRaise of t = {old} "
+                                   f"with B = 1, expected {expected}")
+    if trim == expected and after == [counts[0] + 1, counts[1] + 1]:
+        hit("top.vtr.warning", "raise_pending")
+    await bench.wait_idle(cluster, FAST)
+    await bench.write(R.PMC_VTR_WINDOW(cluster), window_word(1, 2, 0))
+
+
 @cocotb.test()
 async def vtr_warning_phases(dut):
     """A warning in every phase of a trim decrease: waiting, raised, accepted and acknowledged.
 
     The queued decrease is dropped, and the back-off raise, taken from the
     high end of the rail range, goes out ahead of another cluster's decrease
-    that the round robin would serve first. A held warning then walks the rail
-    to its table VID, one back-off per acknowledged raise.
+    that the round robin would serve first. A warning edge in the cycle after
+    a TrimRaise with B = 1 still lowers t by one step more. A held warning then
+    walks the rail to its table VID, one back-off per acknowledged raise.
     """
     bench = await trim_bench(dut, seed=26)
     backoff = 2
@@ -762,6 +802,7 @@ async def vtr_warning_phases(dut):
     await warning_waiting(bench, backoff)
     for phase in ("raised", "accepted", "acknowledged"):
         await warning_in_move(bench, phase, backoff)
+    await warning_raise_pending(bench)
     await warning_persisting(bench, backoff)
     bench.finish()
 
@@ -1315,6 +1356,67 @@ async def vtr_register_rules(dut):
         seen = await bench.read(offset(cluster))
         bench.expect(seen == 0, f"{name}[{cluster}] reads {seen} after VTR_CLEAR under lock")
     hit("top.vtr.register", "clear_locked")
+    bench.finish()
+
+
+async def limit_at_acknowledge(bench: TrimBench, cluster: int, offset: int, value: int) -> tuple[int, int, int]:
+    """Disable a trimmed cluster with the raise withheld, then write L set up at the raise's acknowledge plus offset.
+
+    Returns the acknowledge cycle, the setup cycle and PSLVERR.
+    """
+    env = bench.env
+    await settle_clusters(bench, [cluster], 3)
+    env.regulator.withhold_ack.add(cluster)
+    start = bench.now
+    await bench.enable(cluster, False)
+    await bench.wait_for(lambda: any(r.accepted for r in bench.log.rail_requests(cluster, start)), 200,
+                         "the raise to the table VID")
+    await bench.cycles(20)
+    await bench.write(R.PMC_VTR_LIMIT(cluster), value, error=True)
+
+    async with bench.lock:
+        await env.apb.idle()
+        env.regulator.withhold_ack.discard(cluster)
+        raise_request = [r for r in bench.log.rail_requests(cluster, start) if r.accepted][-1]
+        await bench.wait_for(lambda: raise_request.acked is not None, 200, "the acknowledge of the raise")
+        acked = raise_request.acked
+        setup = acked + offset
+        if bench.now > setup:
+            raise AssertionError(f"acknowledge seen in cycle {acked}, setup {setup} already passed")
+        completion, error, _ = await raw_apb(env, setup, R.PMC_VTR_LIMIT(cluster), True, value)
+    if completion != setup + 1:
+        raise AssertionError(f"VTR_LIMIT write set up in {setup} completed in {completion}")
+    return acked, setup, error
+
+
+@cocotb.test()
+async def vtr_limit_at_untrimmed_edge(dut):
+    """VTR_LIMIT decided on the untrimmed state of its setup cycle, around the raise's acknowledge.
+
+    A disabled cluster's raise back to the table VID is acknowledged in cycle
+    a. The trim in force becomes zero at the end of cycle a, so a write set up
+    in cycle a is refused and one set up in cycle a + 1 is accepted.
+    """
+    bench = await trim_bench(dut, seed=35)
+    cluster = 0
+    await bench.start_trim(cluster, 31)
+    results = []
+    for offset, refused in ((0, 1), (1, 0)):
+        await bench.enable(cluster, True)
+        acked, setup, error = await limit_at_acknowledge(bench, cluster, offset, 5 + offset)
+        limit = await bench.read(R.PMC_VTR_LIMIT(cluster))
+        expected_limit = 5 + offset if not refused else 31
+        results.append((acked, setup, error, limit))
+        bench.expect(error == refused and limit == expected_limit,
+                     f"VTR_LIMIT set up {offset} cycles after the acknowledge in cycle {acked}: PSLVERR {error}, "
+                     f"reads {limit}, expected PSLVERR {refused} and {expected_limit}")
+        if not error:
+            bench.limits[cluster] = limit
+        await bench.write(R.PMC_VTR_LIMIT(cluster), 31)
+        bench.limits[cluster] = 31
+    LOG.info("VTR_LIMIT around the acknowledge (acknowledge, setup, PSLVERR, LIMIT): %s", results)
+    if [error for _, _, error, _ in results] == [1, 0]:
+        hit("top.vtr.limit", "at_untrimmed_edge")
     bench.finish()
 
 
