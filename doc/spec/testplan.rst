@@ -460,7 +460,9 @@ below.
        acknowledge. The waiting decrease is dropped, its back-off raise is
        accepted ahead of another cluster's decrease that the round robin
        would take first, every back-off raise goes B steps above the high
-       end of the range, and each warning counts one back-off. A held
+       end of the range, and each warning counts one back-off. A warning
+       edge in the cycle after a TrimRaise with B = 1 lowers t by two steps
+       in all, one for the TrimRaise and one for the back-off. A held
        warning then walks the rail to VID 90 by one raise per acknowledge
    * - vtr_backoff_raise_timeout
      - a back-off raise from t = 20 with B = 4 whose acknowledge is withheld.
@@ -501,6 +503,10 @@ below.
        lock, and accepted once disabled and untrimmed. VTR_CLEAR completing
        in the cycle of a count, one cycle before and one cycle after it
        leaves 1, 1 and 0, and VTR_CLEAR works under lock
+   * - vtr_limit_at_untrimmed_edge
+     - a disabled cluster whose raise back to the table VID is acknowledged
+       in cycle a. A VTR_LIMIT write set up in cycle a is refused, and one
+       set up in cycle a + 1 is accepted
    * - vtr_count_saturation
      - VTR_LOWERED preloaded to 2^32 - 2 and saturating, then a clear in the
        cycle of a count, which leaves 1
@@ -522,6 +528,9 @@ checked. They are listed below.
      - waiting, raised, accepted, acknowledged
      - a warning meets a trim decrease in that phase and the back-off raise
        is the expected one
+   * -
+     - raise_pending
+     - a warning edge comes in the cycle after a TrimRaise
    * -
      - persisting
      - a held warning walks the rail to the table VID
@@ -554,6 +563,10 @@ checked. They are listed below.
      - enabled, disabled_trimmed, disabled_untrimmed, locked,
        with_trim_request
      - VTR_LIMIT is written in that state, or in the cycle of a TrimLower
+   * -
+     - at_untrimmed_edge
+     - VTR_LIMIT writes set up in the cycle of the acknowledge that ends the
+       trim in force and in the cycle after it
    * - top.vtr.register
      - refused_target, refused_window
      - a VTR_TARGET or VTR_WINDOW write is refused
