@@ -1146,7 +1146,8 @@ async def vtr_window_decisions(dut):
 
     UPPER + 1 lowers the rail by one step per window, LOWER - 1 raises it, and
     inside the band t stays. Each case holds its codes for four windows and
-    compares t and the two counts.
+    compares t and the two counts. A back-off with HOLDOFF 2 then blocks
+    TrimLower at the next two window ends.
     """
     bench = await trim_bench(dut, seed=31)
     cluster = 0
@@ -1174,6 +1175,25 @@ async def vtr_window_decisions(dut):
         if ok:
             hit("top.vtr.window", name)
         await bench.wait_idle(cluster, FAST)
+
+    # hold-off of two windows after a back-off, with margin throughout
+    await bench.write(R.PMC_VTR_WINDOW(cluster), window_word(1, 2, 2))
+    await settle_clusters(bench, [cluster], 3)
+    strobe = await bench.next_strobe()
+    bench.set_codes(cluster, MARGIN)
+    await bench.env.clock_reset.to_cycle(strobe + 50)
+    await bench.pulse_codes(cluster, WARN, 4, MARGIN)
+    counts = [await bench.read(R.PMC_VTR_LOWERED(cluster))]
+    for _ in range(4):
+        await bench.next_strobe()
+        await bench.cycles(40)
+        counts.append(await bench.read(R.PMC_VTR_LOWERED(cluster)))
+    steps = [b - a for a, b in zip(counts, counts[1:])]
+    LOG.info("hold-off 2: LOWERED before and after the next four window ends %s", counts)
+    bench.expect(steps == [0, 0, 1, 1], f"hold-off 2: LOWERED after the window ends following a back-off {counts}, "
+                                     f"expected no TrimLower at the first two ends")
+    if steps == [0, 0, 1, 1]:
+        hit("top.vtr.window", "held_off")
     bench.finish()
 
 

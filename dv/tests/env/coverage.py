@@ -56,7 +56,7 @@ POINTS = {
     "top.ddt.reset":          ["mid_storm", "first_cycle_access", "first_cycle_hint"],
     "top.ddt.residency":      ["snapshot"],
     "top.vtr.warning":        ["waiting", "raised", "accepted", "acknowledged", "raise_pending", "persisting"],
-    "top.vtr.window":         ["lower", "raise", "keep", "keep_at_upper", "keep_at_lower", "hunting"],
+    "top.vtr.window":         ["lower", "raise", "keep", "keep_at_upper", "keep_at_lower", "held_off", "hunting"],
     "top.vtr.restart":        ["transition", "commit", "emergency"],
     "top.vtr.transition":     ["slower_carry", "slower_lowered", "faster_untrimmed", "first_after_reset"],
     "top.vtr.backoff":        ["ahead_of_decrease", "dropped_decrease"],
