@@ -470,6 +470,16 @@ below.
        9, TRIM reads 0 and IMPLIED 20 with the goal still at entry 12. After
        the error clear the rail is acknowledged at VID 90 before the divider
        of entry 12 is requested
+   * - vtr_divider_timeout
+     - a cut from entry 12 at t = 15 whose divider acknowledge is withheld
+       until the divider timeout. TRIM reads 0, the rail is raised to the
+       untrimmed VID 80 of entry 11, the cluster runs at its fallback skip
+       ratio, and after the clear the domain settles untrimmed on entry 11
+       with no divider raise
+   * - vtr_cut_with_slow_divider
+     - a cut from entry 12 at t = 15 with the divider acknowledge 300 cycles
+       late, and trimming disabled while it is awaited. The rail is raised
+       once, to the untrimmed VID 80, and the voltage safety assertions hold
    * - vtr_trim_move_timeout
      - a trim decrease from VID 90 to 89 whose acknowledge is withheld. The
        divider goes to entry 11, IMPLIED reads 1, and the error clear resumes
@@ -551,6 +561,10 @@ checked. They are listed below.
      - a move to a slower entry keeps the rail with a carried trim, or
        lowers it to the untrimmed VID
    * -
+     - slower_slow_divider
+     - trimming is disabled while the divider of a move to a slower entry
+       on a trimmed rail waits for its acknowledge
+   * -
      - faster_untrimmed, first_after_reset
      - a move to a faster entry, or the first transition after reset, sets
        the untrimmed VID before the divider
@@ -578,6 +592,10 @@ checked. They are listed below.
      - backoff_timeout, trim_timeout, resumed
      - a back-off raise or a trim decrease times out, and the error clear
        resumes with the rail ahead of the divider
+   * -
+     - divider_timeout
+     - a divider timeout on a trimmed rail clears t and the domain settles
+       untrimmed after the clear
    * - top.vtr.reset
      - mid_trim, first_cycle_access
      - reset is asserted with a trim decrease in flight, an access completes

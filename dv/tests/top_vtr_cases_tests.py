@@ -5,6 +5,7 @@
 from __future__ import annotations
 
 import logging
+import os
 import random
 import sys
 from dataclasses import dataclass
@@ -135,7 +136,14 @@ class PortLog:
         self.div_high = [1] * DOMAINS
         self.div_pending: list[list[int]] = [[] for _ in range(DOMAINS)]
         self.violations: list[str] = []
+        # PMC_VTR_TRACE=0,1 logs every handshake of those domains as it happens, which survives an RTL $stop
+        traced = os.environ.get("PMC_VTR_TRACE", "")
+        self.traced = {int(d) for d in traced.split(",") if d.strip()}
         self.task = cocotb.start_soon(self._run())
+
+    def trace(self, domain: int, text: str) -> None:
+        if domain in self.traced:
+            LOG.info("cycle %d: domain %d %s", self.env.cycle, domain, text)
 
     async def _run(self) -> None:
         dut = self.dut
@@ -156,6 +164,7 @@ class PortLog:
         if as_int(dut.vr_ack_valid_i) == 1:
             rail, tag = as_int(dut.vr_ack_rail_i), as_int(dut.vr_ack_tag_i)
             self.acks.append((cycle, rail, tag))
+            self.trace(rail, f"rail acknowledge tag {tag}")
             newest = self.newest.get(rail)
             if newest is not None and newest.tag == tag and newest.acked is None:
                 newest.acked = cycle
@@ -165,9 +174,11 @@ class PortLog:
             if self.waiting is None or (self.waiting.rail, self.waiting.vid, self.waiting.tag) != fields:
                 self.waiting = RailRequest(*fields, raised=cycle)
                 self.requests.append(self.waiting)
+                self.trace(fields[0], f"rail request VID {fields[1]} tag {fields[2]}")
             if as_int(dut.vr_req_ready_i) == 1:
                 request = self.waiting
                 request.accepted = cycle
+                self.trace(request.rail, f"rail VID {request.vid} accepted")
                 self.newest[request.rail] = request
                 self.low[request.rail] = min(self.low[request.rail], request.vid)
                 self.high[request.rail] = max(self.high[request.rail], request.vid)
@@ -183,6 +194,7 @@ class PortLog:
             if acks > 0 and acks >> domain & 1:
                 value = ack_values >> (8 * domain) & 0xFF
                 self.div_acks.append((cycle, domain, value))
+                self.trace(domain, f"divider acknowledge {value}")
                 pending = self.div_pending[domain]
                 if value in pending:
                     del pending[:pending.index(value) + 1]
@@ -190,6 +202,7 @@ class PortLog:
             if requests > 0 and requests >> domain & 1:
                 value = values >> (8 * domain) & 0xFF
                 self.div_requests.append((cycle, domain, value))
+                self.trace(domain, f"divider request {value}")
                 if value > self.div_high[domain]:
                     self._check_raise(cycle, domain, value)
                 self.div_pending[domain].append(value)
@@ -915,6 +928,97 @@ async def vtr_trim_move_timeout(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def vtr_divider_timeout(dut):
+    """A divider timeout on a cut from entry 12 at t = 15 clears t.
+
+    The cut keeps the rail at VID 75 with a carried trim of 5 and lowers the
+    divider, whose acknowledge is withheld. After the divider timeout TRIM
+    reads 0, the rail goes to the untrimmed VID 80 of entry 11 by an ordinary
+    raise, the cluster runs at its fallback skip ratio, and after the clear
+    the domain settles on entry 11 untrimmed with no divider raise.
+    """
+    bench = await trim_bench(dut, seed=36, nominal_domain=0)
+    cluster, limit = 0, 15
+    await bench.start_trim(cluster, limit)
+    await bench.wait_trim(cluster, limit)
+    bench.set_codes(cluster, INBAND)
+    await bench.cycles(2 * INTERVAL)
+    await bench.write(R.PMC_SEQ_DIV_TIMEOUT, 64)
+    bench.env.clock_generator.withhold.add(cluster)
+    start = bench.now
+    await bench.budget(CUT_BUDGET)
+    await bench.poll(R.PMC_SEQ_ERROR, 1 << (R.PMC_SEQ_ERR_DIV_LSB + cluster), "the divider timeout")
+    await bench.cycles(100)
+
+    trim, implied = await bench.status(cluster)
+    state = await bench.seq_state(cluster)
+    skip = await bench.read(R.PMC_DRP_SKIP(cluster))
+    fallback = await bench.read(R.PMC_DRP_FALLBACK)
+    requests = [(r.vid, r.acked) for r in bench.log.rail_requests(cluster, start)]
+    dividers = [v for _, v in bench.log.divider_requests(cluster, start)]
+    LOG.info("divider timeout: TRIM %d IMPLIED %d, SEQ_STATE %s, rail requests %s, divider requests %s, skip %d",
+             trim, implied, state, requests, dividers, skip)
+    bench.expect(dividers == [DIVIDERS[SLOW]], f"divider timeout: divider requests {dividers}, "
+                                               f"expected [{DIVIDERS[SLOW]}]")
+    bench.expect(trim == 0, f"divider timeout: TRIM {trim}, expected 0")
+    bench.expect([vid for vid, _ in requests] == [VIDS[SLOW]] and requests[0][1] is not None,
+                 f"divider timeout: rail requests {requests}, expected one acknowledged raise to {VIDS[SLOW]}")
+    bench.expect(skip == fallback, f"divider timeout: DRP_SKIP {skip}, expected the fallback ratio {fallback}")
+
+    clear = bench.now
+    bench.env.clock_generator.withhold.discard(cluster)
+    await bench.cycles(20)
+    await bench.write(R.PMC_SEQ_ERROR, 1 << (R.PMC_SEQ_ERR_DIV_LSB + cluster))
+    await bench.wait_idle(cluster, SLOW, 0)
+    raises = [v for _, v in bench.log.divider_requests(cluster, clear) if v > DIVIDERS[SLOW]]
+    above = [r.vid for r in bench.log.rail_requests(cluster, clear) if r.vid > VIDS[SLOW]]
+    bench.expect(not raises and not above, f"after the divider clear: divider raises {raises}, rail requests above "
+                                           f"{VIDS[SLOW]} {above}")
+    trim, implied = await bench.status(cluster)
+    bench.expect(trim == 0 and implied == 0, f"after the divider clear: TRIM {trim} IMPLIED {implied}")
+    if not raises and not above and trim == 0:
+        hit("top.vtr.error", "divider_timeout")
+    await bench.write(R.PMC_SEQ_DIV_TIMEOUT, 0xFFFF)
+    bench.finish()
+
+
+@cocotb.test()
+async def vtr_cut_with_slow_divider(dut):
+    """A cut from entry 12 at t = 15 with a slow divider acknowledge, and trimming disabled meanwhile.
+
+    The cut keeps the rail at VID 75 and requests the divider of entry 11,
+    which the clock generator applies 300 cycles later. Trimming is disabled
+    20 cycles after the divider request, so t falls to 0 and the rail is
+    raised to the untrimmed VID 80 of entry 11 before the divider acknowledge.
+    The voltage safety assertions of the sequencer and the port log must hold
+    throughout, and the domain settles untrimmed on entry 11.
+    """
+    bench = await trim_bench(dut, seed=37, nominal_domain=0)
+    cluster, limit = 0, 15
+    await bench.start_trim(cluster, limit)
+    await bench.wait_trim(cluster, limit)
+    bench.set_codes(cluster, INBAND)
+    await bench.cycles(2 * INTERVAL)
+    bench.env.clock_generator.delay[cluster] = 300
+    start = bench.now
+    await bench.budget(CUT_BUDGET)
+    await bench.wait_for(lambda: bench.log.divider_requests(cluster, start), 4 * INTERVAL, "the divider request")
+    await bench.cycles(20)
+    await bench.enable(cluster, False)
+    await bench.wait_idle(cluster, SLOW, 0)
+    requests = [(r.vid, r.accepted, r.acked) for r in bench.log.rail_requests(cluster, start)]
+    dividers = bench.log.divider_requests(cluster, start)
+    acks = [(c, v) for c, d, v in bench.log.div_acks if d == cluster and c >= start]
+    LOG.info("slow divider: rail requests %s, divider requests %s, acknowledges %s", requests, dividers, acks)
+    bench.expect([vid for vid, _, _ in requests] == [VIDS[SLOW]],
+                 f"slow divider: rail requests {requests}, expected one raise to {VIDS[SLOW]}")
+    if [vid for vid, _, _ in requests] == [VIDS[SLOW]]:
+        hit("top.vtr.transition", "slower_slow_divider")
+    bench.env.clock_generator.delay[cluster] = bench.env.config.divider_delay
+    bench.finish()
+
+
 # =============================================================================
 # Finding 28: controller reset in mid-trim
 # =============================================================================
@@ -1079,10 +1183,15 @@ async def restart_case(bench: TrimBench, counts: StrobeCounts, kind: str, window
         trim, _ = await bench.status(cluster)
         bench.expect(trim == 0, f"commit: TRIM {trim} after the commit, expected 0")
     else:
-        await bench.pulse_codes(cluster, EMERGENCY, 2, MARGIN)
-        await bench.cycles(4)
+        # the codes cross both thresholds, and the warning outlasts the emergency
+        backoffs = await bench.read(R.PMC_VTR_BACKOFFS(cluster))
+        await bench.pulse_codes(cluster, EMERGENCY, 2, WARN)
+        await bench.pulse_codes(cluster, WARN, 4, MARGIN)
         trim, _ = await bench.status(cluster)
         bench.expect(trim == 0, f"emergency: TRIM {trim} after the emergency, expected 0")
+        seen = await bench.read(R.PMC_VTR_BACKOFFS(cluster))
+        bench.expect(seen == backoffs, f"emergency with a warning edge: VTR_BACKOFFS {backoffs} to {seen}, "
+                                       f"expected no back-off")
         while (await bench.read(R.PMC_DRP_STATUS)) >> (2 * cluster) & 3:
             await bench.cycles(4)
         idle_seen = bench.now
@@ -1335,6 +1444,7 @@ async def vtr_register_rules(dut):
     # disable in the cycle of a TrimLower with the regulator not ready, then L while the rail is trimmed
     await bench.cycles(INTERVAL // 2)
     lowered = await bench.read(R.PMC_VTR_LOWERED(cluster))
+    trim_before_disable, _ = await bench.status(cluster)
     bench.env.regulator.hold_ready = True
     _, error, strobe = await write_at_strobe(bench, R.PMC_VTR_CTRL(cluster), 0)
     bench.set_codes(cluster, INBAND)
@@ -1347,6 +1457,13 @@ async def vtr_register_rules(dut):
     await bench.write(R.PMC_VTR_LIMIT(cluster), 7, error=True)
     hit("top.vtr.limit", "disabled_trimmed")
     bench.env.regulator.hold_ready = False
+    await bench.wait_idle(cluster, FAST, 0)
+    level = VIDS[FAST] - trim_before_disable
+    vids = [r.vid for r in bench.log.rail_requests(cluster, strobe)]
+    LOG.info("disable in the TrimLower cycle from VID %d: rail requests %s", level, vids)
+    bench.expect(vids in ([VIDS[FAST]], [level - 1, VIDS[FAST]]),
+                 f"disable in the TrimLower cycle from VID {level}: rail requests {vids}, expected the table VID "
+                 f"last, after the decrease if it was raised")
     accepted_at = None
     for _ in range(200):
         rail_low = bench.env.regulator.rails[cluster].vid

@@ -58,12 +58,13 @@ POINTS = {
     "top.vtr.warning":        ["waiting", "raised", "accepted", "acknowledged", "raise_pending", "persisting"],
     "top.vtr.window":         ["lower", "raise", "keep", "keep_at_upper", "keep_at_lower", "held_off", "hunting"],
     "top.vtr.restart":        ["transition", "commit", "emergency"],
-    "top.vtr.transition":     ["slower_carry", "slower_lowered", "faster_untrimmed", "first_after_reset"],
+    "top.vtr.transition":     ["slower_carry", "slower_lowered", "slower_slow_divider", "faster_untrimmed",
+                               "first_after_reset"],
     "top.vtr.backoff":        ["ahead_of_decrease", "dropped_decrease"],
     "top.vtr.limit":          ["enabled", "disabled_trimmed", "disabled_untrimmed", "locked", "with_trim_request",
                                "at_untrimmed_edge"],
     "top.vtr.register":       ["refused_target", "refused_window", "clear_locked", "clear_with_count", "saturated"],
-    "top.vtr.error":          ["backoff_timeout", "trim_timeout", "resumed"],
+    "top.vtr.error":          ["backoff_timeout", "trim_timeout", "divider_timeout", "resumed"],
     "top.vtr.reset":          ["mid_trim", "first_cycle_access"],
 }
 
