@@ -476,10 +476,11 @@ below.
        untrimmed VID 80 of entry 11, the cluster runs at its fallback skip
        ratio, and after the clear the domain settles untrimmed on entry 11
        with no divider raise
-   * - vtr_cut_with_slow_divider
+   * - vtr_cut_with_slow_divider, vtr_cut_with_slow_divider_emergency
      - a cut from entry 12 at t = 15 with the divider acknowledge 300 cycles
-       late, and trimming disabled while it is awaited. The rail is raised
-       once, to the untrimmed VID 80, and the voltage safety assertions hold
+       late, and trimming disabled, or an emergency of the cluster, while it
+       is awaited. The rail is raised once, to the untrimmed VID 80, and the
+       voltage safety assertions hold
    * - vtr_trim_move_timeout
      - a trim decrease from VID 90 to 89 whose acknowledge is withheld. The
        divider goes to entry 11, IMPLIED reads 1, and the error clear resumes

@@ -983,6 +983,37 @@ async def vtr_divider_timeout(dut):
     bench.finish()
 
 
+async def cut_with_slow_divider(dut, seed: int, cause: str) -> None:
+    """A cut from entry 12 at t = 15 whose divider acknowledge comes 300 cycles late, and t cleared meanwhile."""
+    bench = await trim_bench(dut, seed=seed, nominal_domain=0)
+    cluster, limit = 0, 15
+    await bench.start_trim(cluster, limit)
+    await bench.wait_trim(cluster, limit)
+    bench.set_codes(cluster, INBAND)
+    await bench.cycles(2 * INTERVAL)
+    bench.env.clock_generator.delay[cluster] = 300
+    start = bench.now
+    await bench.budget(CUT_BUDGET)
+    await bench.wait_for(lambda: bench.log.divider_requests(cluster, start), 4 * INTERVAL, "the divider request")
+    await bench.cycles(20)
+    if cause == "disable":
+        await bench.enable(cluster, False)
+    else:
+        await bench.pulse_codes(cluster, EMERGENCY, 2, INBAND)
+    await bench.wait_idle(cluster, SLOW, 0)
+    requests = [(r.vid, r.accepted, r.acked) for r in bench.log.rail_requests(cluster, start)]
+    dividers = bench.log.divider_requests(cluster, start)
+    acks = [(c, v) for c, d, v in bench.log.div_acks if d == cluster and c >= start]
+    LOG.info("slow divider, %s: rail requests %s, divider requests %s, acknowledges %s", cause, requests,
+             dividers, acks)
+    bench.expect([vid for vid, _, _ in requests] == [VIDS[SLOW]],
+                 f"slow divider, {cause}: rail requests {requests}, expected one raise to {VIDS[SLOW]}")
+    if [vid for vid, _, _ in requests] == [VIDS[SLOW]]:
+        hit("top.vtr.transition", "slower_slow_divider")
+    bench.env.clock_generator.delay[cluster] = bench.env.config.divider_delay
+    bench.finish()
+
+
 @cocotb.test()
 async def vtr_cut_with_slow_divider(dut):
     """A cut from entry 12 at t = 15 with a slow divider acknowledge, and trimming disabled meanwhile.
@@ -994,29 +1025,13 @@ async def vtr_cut_with_slow_divider(dut):
     The voltage safety assertions of the sequencer and the port log must hold
     throughout, and the domain settles untrimmed on entry 11.
     """
-    bench = await trim_bench(dut, seed=37, nominal_domain=0)
-    cluster, limit = 0, 15
-    await bench.start_trim(cluster, limit)
-    await bench.wait_trim(cluster, limit)
-    bench.set_codes(cluster, INBAND)
-    await bench.cycles(2 * INTERVAL)
-    bench.env.clock_generator.delay[cluster] = 300
-    start = bench.now
-    await bench.budget(CUT_BUDGET)
-    await bench.wait_for(lambda: bench.log.divider_requests(cluster, start), 4 * INTERVAL, "the divider request")
-    await bench.cycles(20)
-    await bench.enable(cluster, False)
-    await bench.wait_idle(cluster, SLOW, 0)
-    requests = [(r.vid, r.accepted, r.acked) for r in bench.log.rail_requests(cluster, start)]
-    dividers = bench.log.divider_requests(cluster, start)
-    acks = [(c, v) for c, d, v in bench.log.div_acks if d == cluster and c >= start]
-    LOG.info("slow divider: rail requests %s, divider requests %s, acknowledges %s", requests, dividers, acks)
-    bench.expect([vid for vid, _, _ in requests] == [VIDS[SLOW]],
-                 f"slow divider: rail requests {requests}, expected one raise to {VIDS[SLOW]}")
-    if [vid for vid, _, _ in requests] == [VIDS[SLOW]]:
-        hit("top.vtr.transition", "slower_slow_divider")
-    bench.env.clock_generator.delay[cluster] = bench.env.config.divider_delay
-    bench.finish()
+    await cut_with_slow_divider(dut, 37, "disable")
+
+
+@cocotb.test()
+async def vtr_cut_with_slow_divider_emergency(dut):
+    """As vtr_cut_with_slow_divider, with an emergency of the cluster clearing t instead of the disable."""
+    await cut_with_slow_divider(dut, 38, "emergency")
 
 
 # =============================================================================
