@@ -77,14 +77,16 @@ def figure_line(text: str) -> None:
             handle.write(text + "\n")
 
 
-def window_bound(steps: int, window: int, holdoff: int = 0) -> tuple[int, int]:
+def window_bound(steps: int, window: int, extra: int = 0) -> tuple[int, int]:
     """Counted windows and cycles that a convergence over the given number of steps may take.
 
-    Every step takes one counted window and the last value is confirmed by
-    one more. A window starts again once the move before it has settled,
-    which takes at most MOVE_CYCLES, and lasts at most K intervals from there.
+    Every step takes one counted window, and one more is allowed for the
+    noise of the last step (within one step of the prediction). A window
+    starts again once the move before it has settled, which takes at most
+    MOVE_CYCLES, and lasts at most K intervals from there. extra adds
+    windows that end before the convergence starts, or hold-off windows.
     """
-    windows = steps + 1 + holdoff
+    windows = steps + 1 + extra
     return windows, windows * (window * INTERVAL + MOVE_CYCLES)
 
 
@@ -351,9 +353,9 @@ class VtrBench(DroopBench):
         expected = {
             "strobe_i": int(strobe),
             "cluster_min_i": list(monitor.cluster_live),
-            "warning_i": sum(int(flag) << index for index, flag in enumerate(monitor.warning_flags)),
-            "emergency_i": sum(int(flag) << index for index, flag in enumerate(monitor.emergency_flags)),
-            "droop_busy_i": sum(int(flag) << c for c, flag in enumerate(busy)),
+            "warning_i": sum(1 << index for index, flag in enumerate(monitor.warning_flags) if flag),
+            "emergency_i": sum(1 << index for index, flag in enumerate(monitor.emergency_flags) if flag),
+            "droop_busy_i": sum(1 << c for c, flag in enumerate(busy) if flag),
         }
         for name in seen:
             if seen[name] != expected[name]:
@@ -510,6 +512,13 @@ class VtrBench(DroopBench):
                     if case["latency"] > case["bound"]:
                         self.fail(f"cycle {u}: back-off of cluster {c} in cycle {w} reached the channel after "
                                   f"{case['latency']} cycles, bound {case['bound']} ({case})")
+                    # queued from w+2, or two cycles after a request of the domain that went first was accepted
+                    queued = w + 2 if case["own_accepted"] is None else case["own_accepted"] + 2
+                    for cycle, rail, vid, decrease in case["ahead"]:
+                        if decrease and cycle > queued:
+                            self.fail(f"cycle {cycle}: trim decrease of rail {rail} to VID {vid} went on the "
+                                      f"channel ahead of the back-off raise of cluster {c} queued from cycle "
+                                      f"{queued} (warning edge in cycle {w})")
                     continue
                 accepted = on_channel and sample.req_ready == 1
                 if on_channel and sample.req_rail == c and accepted:
@@ -523,11 +532,8 @@ class VtrBench(DroopBench):
                     if u == w + 3:
                         case["loaded_other"] = True
                     rail = sample.req_rail
-                    # a trim decrease must not pass a queued back-off raise
-                    if rail < CLUSTERS and sample.seq[rail].trim > 0 and sample.req_vid < sample.vid_high[rail]:
-                        self.fail(f"cycle {u}: trim decrease of rail {rail} to VID {sample.req_vid} went on the "
-                                  f"channel ahead of the back-off raise of cluster {c} from cycle {w}")
-                    case["ahead"].append((u, rail, sample.req_vid))
+                    decrease = rail < CLUSTERS and sample.seq[rail].trim > 0 and sample.req_vid < sample.vid_high[rail]
+                    case["ahead"].append((u, rail, sample.req_vid, decrease))
                 if u - w > 4 * INTERVAL:
                     self.fail(f"cycle {u}: back-off of cluster {c} from cycle {w} raised no request "
                               f"for VID {case['target']}")
@@ -649,15 +655,22 @@ async def read_trims(env: TopEnv, bench: VtrBench, clusters) -> dict[int, int]:
 
 
 def check_converged(bench: VtrBench, clusters, predicted: dict[int, int], trims: dict[int, int], since: int,
-                    start: dict[int, int], window: int, label: str) -> list[str]:
-    """Every cluster within one step of its prediction, its last move inside the window bound."""
+                    start: dict[int, int], window: int, label: str, extra: int = 0) -> list[str]:
+    """Every cluster within one step of its prediction, its last move inside the window bound.
+
+    extra counts windows that may end between since and the start of the
+    convergence, such as one still at the old entry before a transition.
+    """
     problems = []
     for c in clusters:
         steps = abs(predicted[c] - start[c])
-        bound, cycles = window_bound(steps, window)
+        bound, cycles = window_bound(steps, window, extra)
         total, last = counted_windows(bench, c, since)
         moved = [cycle for cycle, _ in bench.trims[c] if cycle >= since]
         elapsed = (moved[-1] - since) if moved else 0
+        marks = "".join("klrbc"[command] for cycle, _, command in bench.window_ends[c] if cycle >= since)
+        LOG.info("cluster %d window ends since cycle %d: %s, minima %s", c, since, marks,
+                 [minimum for cycle, minimum, _ in bench.window_ends[c] if cycle >= since][:8])
         figure_line(f"vtr convergence: {label} cluster {c} t {trims[c]} predicted {predicted[c]} from {start[c]}, "
                     f"last move in counted window {last or 0} of bound {bound}, {elapsed} cycles of bound {cycles}")
         if abs(trims[c] - predicted[c]) > 1:
@@ -717,10 +730,11 @@ async def converge_from_reset_and_trimmed(dut):
     start_trims = {c: max(0, before[c] - drop) for c in clusters}
     predicted = {c: bench.margin.predicted_trim(c, SLOWER_ENTRY, LIMIT) for c in clusters}
     LOG.info("predicted trims at entry %d: %s from %s", SLOWER_ENTRY, predicted, start_trims)
-    most = max(window_bound(abs(predicted[c] - start_trims[c]), WINDOW_K)[0] for c in clusters)
+    most = max(window_bound(abs(predicted[c] - start_trims[c]), WINDOW_K, 1)[0] for c in clusters)
     await run_windows(env, most + 3)
     trims = await read_trims(env, bench, clusters)
-    problems += check_converged(bench, clusters, predicted, trims, since, start_trims, WINDOW_K, "trimmed start")
+    problems += check_converged(bench, clusters, predicted, trims, since, start_trims, WINDOW_K, "trimmed start",
+                                extra=1)
     for c in clusters:
         first_window = next((end[0] for end in bench.window_ends[c] if end[0] >= since), env.cycle)
         raised = [(cycle, rail, vid) for cycle, rail, vid in bench.requests
@@ -891,11 +905,11 @@ async def idle_to_full(env: TopEnv, bench: VtrBench, plant: RailPlant, cluster: 
     await bench.settle()
     trim = bench.trim_now(cluster)
     plant.deepest_mv = [0.0] * CLUSTERS
-    step = env.cycle + 2
     warning_before = bench.warning_cycles[cluster]
     emergency_before = bench.emergency_cycles[cluster]
     decisions_before = len(bench.decisions[cluster])
     await write(env, "CPM_MIN_CLEAR", 1)
+    step = env.cycle + 2
     bench.schedule_hints(step, {core: 15 for core in range(CORES_PER_CLUSTER * cluster,
                                                              CORES_PER_CLUSTER * (cluster + 1))})
     await env.cycles(1024 + 8)
@@ -1014,7 +1028,7 @@ def write_latency_lines(bench: VtrBench) -> None:
         case = max(busy, key=lambda item: item["latency"])
         figure_line(f"vtr backoff latency: busy worst case cluster {case['cluster']} cycle {case['cycle']} phase "
                     f"{case['phase']}, bound {case['bound']} from {case['other_cycles']} cycles of other requests "
-                    f"and own acceptance {case['own_accepted']}, requests ahead {case['ahead'][:4]}; "
+                    f"and own acceptance {case['own_accepted']}, requests ahead {[item[:3] for item in case['ahead'][:4]]}; "
                     f"{bench.superseded} edges replaced by a newer one")
 
 
@@ -1028,15 +1042,14 @@ DELTA = 200
 
 
 async def feed_records(env: TopEnv, cluster: int, stop: list[bool]) -> None:
-    """One record per core of the cluster in every interval, tagged with the interval being collected."""
+    """At each interval broadcast every core of the cluster sends its record of the interval that ended."""
     cores = range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1))
-    collecting = 0
     while not stop[0]:
         await FallingEdge(env.dut.clk_i)
         if as_int(env.dut.interval_strobe_o) == 1:
-            collecting = (as_int(env.dut.interval_number_o) + 1) & 0xFF
+            number = as_int(env.dut.interval_number_o)
             for core in cores:
-                env.telemetry.send_nowait(core, collecting, [DELTA] * 16)
+                env.telemetry.send_nowait(core, number, [DELTA] * 16)
 
 
 def expected_power(vsq: int) -> int:
