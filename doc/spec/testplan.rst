@@ -438,9 +438,12 @@ use a table with entry 12 at VID 90 and entry 11 at VID 80. Expected trims,
 back-off steps and implied trims come from the trim rules of the reference
 model, and every register access is checked for its error. A port log keeps
 the range of every rail from the acceptances and matching acknowledges and
-checks both parts of the voltage safety property of section `Assertions`_ in
-every cycle in which the point of the domain is known. The tests are listed
-below.
+the highest divider that may be applied. In every cycle in which the point
+of a cluster is known it checks that each divider raise meets the untrimmed
+table minimum of the new divider, and that the low end of the range is at or
+above the table minimum of the highest divider less L. The sequencer's own
+assertions of section `Assertions`_ run in every test as well. The tests are
+listed below.
 
 .. list-table::
    :header-rows: 1

@@ -6,7 +6,6 @@ from __future__ import annotations
 
 import logging
 import os
-import random
 import sys
 from dataclasses import dataclass
 from pathlib import Path
@@ -259,7 +258,6 @@ class TrimBench:
                            regulator=RegulatorConfig(settle_cycles=4, cycles_per_step=1))
         self.dut = dut
         self.env = TopEnv(dut, config)
-        self.random = random.Random(seed)
         self.lock = Lock()
         self.failures: list[str] = []
         self.rows = {d: trim_rows(d == nominal_domain) for d in range(DOMAINS)}
