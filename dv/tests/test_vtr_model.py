@@ -51,6 +51,11 @@ class Unit:
         self.model.step(*inputs, clears)
         return decision
 
+    def lag(self) -> None:
+        """The cycles after a restart in which the window takes no minimum."""
+        for _ in range(vtr.LAG_CYCLES):
+            assert self.cycle().command == vtr.KEEP
+
 
 def test_disabled_clears_every_cycle():
     unit = Unit(enable=False)
@@ -62,6 +67,7 @@ def test_disabled_clears_every_cycle():
 
 def test_window_end_lowers_and_counts():
     unit = Unit(window=2, holdoff=0)
+    unit.lag()
     assert unit.cycle(strobe=True).command == vtr.KEEP
     decision = unit.cycle(strobe=True)
     assert decision.command == vtr.LOWER and decision.window_end
@@ -72,11 +78,16 @@ def test_window_end_lowers_and_counts():
 def test_minimum_at_target_keeps():
     unit = Unit(window=1, holdoff=0)
     unit.minimum = 120
-    assert unit.cycle(strobe=True).command == vtr.KEEP
+    unit.lag()
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.KEEP
     unit.minimum = 100
     unit.trim = 3
-    assert unit.cycle(strobe=True).command == vtr.KEEP
+    unit.lag()
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.KEEP
     unit.minimum = 99
+    unit.lag()
     assert unit.cycle(strobe=True).command == vtr.RAISE
 
 
@@ -86,8 +97,11 @@ def test_holdoff_blocks_lower_but_not_raise():
     assert unit.cycle().command == vtr.BACKOFF
     unit.warning = False
     unit.cycle()
+    unit.lag()
     assert unit.cycle(strobe=True).reason == "held_off"
+    unit.lag()
     assert unit.cycle(strobe=True).reason == "held_off"
+    unit.lag()
     assert unit.cycle(strobe=True).command == vtr.LOWER
     unit2 = Unit(window=1, holdoff=5)
     unit2.trim = 4
@@ -95,6 +109,8 @@ def test_holdoff_blocks_lower_but_not_raise():
     unit2.cycle()
     unit2.warning = False
     unit2.minimum = 50
+    unit2.cycle()
+    unit2.lag()
     assert unit2.cycle(strobe=True).command == vtr.RAISE
 
 
@@ -143,6 +159,7 @@ def test_counts_saturate():
 
 def test_targets_and_window_from_the_restart():
     unit = Unit(window=3, holdoff=0, upper=120)
+    unit.lag()
     unit.cycle(strobe=True)
     unit.model.set_register("VTR_WINDOW[0]", vtr.window_word(1, 2, 0))
     unit.model.set_register("VTR_TARGET[0]", vtr.target_word(100, 250))
@@ -152,14 +169,18 @@ def test_targets_and_window_from_the_restart():
     unit.settled = False
     unit.cycle()
     unit.settled = True
-    assert unit.cycle(strobe=True).command == vtr.KEEP
+    unit.lag()
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.KEEP
 
 
-def test_strobe_in_restart_cycle_not_counted():
+def test_strobe_in_restart_or_lag_not_counted():
     unit = Unit(window=1, holdoff=0)
     unit.busy = True
     assert unit.cycle(strobe=True).command == vtr.KEEP
     unit.busy = False
+    for _ in range(vtr.LAG_CYCLES):
+        assert unit.cycle(strobe=True).command == vtr.KEEP
     assert unit.cycle(strobe=True).command == vtr.LOWER
 
 

@@ -15,6 +15,8 @@ CLUSTERS = 8
 MONITORS_PER_CLUSTER = 16
 COUNT_MAX = 0xFFFF_FFFF
 MINIMUM_RESET = 255
+# minima a window ignores after its restart, the lag of the minimum pipeline
+LAG_CYCLES = 2
 TRIM_MAX = 31
 
 KEEP = 0
@@ -134,12 +136,13 @@ def status_word(trim: int, implied: int) -> int:
 
 
 class ClusterTrim:
-    __slots__ = ("strobes", "minimum", "lower", "upper", "window", "holdoff", "warning", "lowered", "raised",
+    __slots__ = ("strobes", "minimum", "lag", "lower", "upper", "window", "holdoff", "warning", "lowered", "raised",
                  "backoffs")
 
     def __init__(self) -> None:
         self.strobes = 0
         self.minimum = MINIMUM_RESET
+        self.lag = LAG_CYCLES
         # targets and K of the current window, copied at each restart
         self.lower = 0
         self.upper = 255
@@ -205,7 +208,7 @@ class TrimDecisionModel:
             trim = seq[c].trim
             minimum = min(state.minimum, cluster_min[c] & 0xFF)
             quiet = settings.enable and seq[c].settled and not droop_busy[c] and not warn and not emer
-            window_end = quiet and strobe and state.strobes == state.window - 1
+            window_end = quiet and strobe and state.lag == 0 and state.strobes == state.window - 1
 
             if not settings.enable:
                 decision = Decision(CLEAR, "disabled")
@@ -282,7 +285,10 @@ class TrimDecisionModel:
             if decision.restart:
                 state.strobes = 0
                 state.minimum = MINIMUM_RESET
+                state.lag = LAG_CYCLES
                 state.lower, state.upper, state.window = settings.lower, settings.upper, settings.window
+            elif state.lag:
+                state.lag -= 1
             else:
                 state.strobes += int(strobe)
                 state.minimum = decision.minimum
