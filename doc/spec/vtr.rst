@@ -383,6 +383,22 @@ rail move, during which ``settled`` is low and the window waits. With steady
 codes, a band at least as wide as one step's code change lets t settle at a
 single value.
 
+Convergence
+-----------
+
+With steady codes, no warning and a band at least as wide as one step's code
+change, t moves by one step per counted window until the window minimum
+falls inside the band. A cluster that starts at t0 with no hold-off running
+therefore rests at its final trim t* after at most |t* - t0| + 1 counted
+windows, plus one more when it starts with a new goal entry, because one
+window can still end at the old entry before the transition takes effect.
+Each counted window lasts K intervals after its two lag cycles, and each step
+adds the rail move that follows it (the regulator's ramp and acknowledge,
+during which ``settled`` is low). The time to rest is thus at most that
+number of windows times (K x N + 3 + the move time) cycles, with N the
+interval length. A hold-off adds H window ends after each back-off or
+emergency.
+
 Counts and clear
 ----------------
 
