@@ -210,13 +210,13 @@ module pmc_seq_domain
   logic rail_settled;
   logic rail_issue;
 
-  // A divider raise needs the untrimmed VID, so a trim never lets the
-  // divider rise ahead of the rail.
   assign div_settled = !div_open && (div_high == div_value);
   assign div_at_want = div_settled && (div_value == want_div);
-  // While the range carries a trim, a request above the bound left by this
-  // cycle's acknowledge counts as a raise, even if an older, higher request
-  // is still open.
+
+  // A divider raise needs the untrimmed VID, so a trim never lets the
+  // divider rise ahead of the rail. While the range carries a trim, a request
+  // above the bound left by this cycle's acknowledge counts as a raise, even
+  // if an older, higher request is still open.
   assign div_raise = want_div > (trim_force != '0 ? div_bound : div_high);
   assign div_down = can_issue && (want_div < div_value);
   assign div_up       = can_issue && !div_down && !div_at_want && !div_wait && !err_div &&
