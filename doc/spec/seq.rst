@@ -878,7 +878,8 @@ is never withdrawn.
 A back-off is outstanding from the cycle after TrimBackoff applies until the
 domain raises a rail request, its rail is settled at the wanted VID, its goal
 entry changes or t is forced to 0. A rail request raised while a back-off is
-outstanding, with a VID above ``vid_high``, is a back-off raise.
+outstanding, with a VID above ``vid_high`` (after any acknowledge of the same
+cycle), is a back-off raise.
 ``trim_o[d].backoff_ack`` is high for one cycle, combinationally, in the cycle
 in which a matching acknowledge of a back-off raise arrives (the newest
 accepted request of the rail). pmc_vtr answers it with the next step of the
@@ -1089,7 +1090,7 @@ of each task on a shared machine.
      - table access answered at the bound at step 20, known point at step
        22, timeout while known at step 23, rail decrease in flight while
        known at step 24, settled trimmed point and acknowledged back-off
-       raise at step 27, commit while known at step 30
+       raise at step 27, commit while known at step 30, 431 s
 
 Reset
 -----
