@@ -64,7 +64,7 @@ def render() -> str:
         "    unique case (vid)",
     ]
     for vid in range(VID_MAX + 1):
-        lines.append(f"      8'd{vid:<3}: vid_point = '{{16'h{vsq(vid):04X}, 16'h{vinv(vid):04X}}};")
+        lines.append(f"      8'd{vid}: vid_point = '{{16'h{vsq(vid):04X}, 16'h{vinv(vid):04X}}};")
     lines += [
         f"      default: vid_point = '{{16'h{vsq(VID_MAX):04X}, 16'h{vinv(VID_MAX):04X}}};",
         "    endcase",
