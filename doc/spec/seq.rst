@@ -1081,10 +1081,10 @@ of each task on a shared machine.
      - Result
    * - prove
      - k-induction, smtbmc with Yices, depth 8
-     - pass, unbounded, every assertion, 445 s
+     - pass, unbounded, every assertion, 562 s
    * - prove_l0
      - k-induction, smtbmc with Yices, depth 8, L = 0
-     - pass, unbounded, every assertion, 155 s
+     - pass, unbounded, every assertion, 153 s
    * - reach
      - cover, smtbmc with Yices, depth 31
      - table access answered at the bound at step 20, known point at step
