@@ -1097,6 +1097,18 @@ def accepted_on(bench, rail, start=0):
 async def trim_settled_down_up(dut):
     """Settled trim steps down to L and back, a decrease waits for droop, V squared from the table."""
     bench = await trimmed_bench(dut, 31, [0], limit=4)
+    # the uncore is never trimmed, whatever its inputs carry
+    await bench.write_table(8, LINEAR_ROWS)
+    assert (await bench.commit(1 << 8))[8] == "done"
+    await bench.go_to({0: 20, 8: 20})
+    bench.set_trim(8, 1, 4, 2)
+    for _ in range(3):
+        await bench.trim_command({8: TRIM_LOWER})
+        for _ in range(40):
+            await FallingEdge(dut.clk_i)
+        state = bench.trim_state(8)
+        assert state["trim"] == 0 and not state["settled"], state
+    bench.check_point(8, 20)
     for trim in range(1, 5):
         await bench.trim_to(0, trim)
         bench.check_trimmed(0, 20, trim)
