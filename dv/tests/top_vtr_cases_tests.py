@@ -1096,6 +1096,7 @@ async def vtr_reset_mid_trim(dut):
     state = await bench.seq_state(cluster)
     bench.expect(not state["known"], f"after reset: SEQ_STATE {state}, point known")
     rail = env.regulator.rails[cluster]
+    kept_level = rail.level
     bench.expect(rail.level == moving.vid and rail.target is None,
                  f"after reset: regulator rail {cluster} at {rail.level}, expected the trimmed {moving.vid}")
     kept_divider = env.clock_generator.applied[cluster]
@@ -1106,7 +1107,7 @@ async def vtr_reset_mid_trim(dut):
     dividers = bench.log.divider_requests(cluster, restart)
     requests = bench.log.rail_requests(cluster, restart)
     LOG.info("reset with %s in flight, rail kept at %d, divider %d; first transition dividers %s, rail %s",
-             moving, rail.level, kept_divider, dividers, [(r.vid, r.raised, r.acked) for r in requests])
+             moving, kept_level, kept_divider, dividers, [(r.vid, r.raised, r.acked) for r in requests])
     bench.expect(len(dividers) >= 2 and dividers[0][1] == DIVIDERS[0] and dividers[-1][1] == DIVIDERS[FAST],
                  f"first transition: divider requests {dividers} from {kept_divider}, expected entry 0 "
                  f"({DIVIDERS[0]}) first and entry {FAST} last")
