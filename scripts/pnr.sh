@@ -20,7 +20,9 @@ declare -A params=(
 # ring, not by its cells. Its pins go on two layer pairs, which holds them on
 # a die of a third of the area. On one pair the die needs 7 % utilization, and
 # its wiring and detailed routing grow with the empty area.
-declare -A core_utilization=([reg]=20)
+# pmc_bud at 40 % ended global routing with 377 overflows in local hot spots
+# around its bisection datapath, so it gets more room.
+declare -A core_utilization=([reg]=20 [bud]=30)
 declare -A pin_layers_horizontal=([reg]="M4 M6")
 declare -A pin_layers_vertical=([reg]="M5 M7")
 # pmc_tsn lost 1.5 ps of fast-corner hold in routing with the common 20 ps
