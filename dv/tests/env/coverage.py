@@ -220,9 +220,9 @@ class CoverageMonitor:
                 if (vector >> domain) & 1 and not (requests >> domain) & 1:
                     value = (values >> (self.divider_width * domain)) & ((1 << self.divider_width) - 1)
                     if domain in self.divider and value != self.divider[domain]:
-                        # a larger divider is a lower frequency
-                        hit("top.sequencer.event", "frequency_lower" if value > self.divider[domain]
-                            else "frequency_raise")
+                        # a larger divider value is a higher table frequency
+                        hit("top.sequencer.event", "frequency_raise" if value > self.divider[domain]
+                            else "frequency_lower")
                     self.divider[domain] = value
             requests = vector
 
