@@ -6,8 +6,11 @@ the uncore), 128 timing-margin monitors, 144 thermal sensors and package limits
 from 5 W to 500 W, on one 400 MHz clock. It is written in SystemVerilog for the
 ASAP7 reference flow. The specification is `doc/interface.rst`.
 
-Version 1.1: release 1.0 with predictive di/dt throttling from per-core
-issue-rate hints.
+Version 1.1 is release 1.0 with predictive di/dt throttling from per-core
+issue-rate hints. Since then the droop response eases its throttle down the
+release staircase instead of dropping it in one cycle, and closed-loop
+voltage trimming from monitor headroom (`pmc_vtr`) has been added. Trimming is
+off after reset and is not yet signed off (known issues).
 
 ## Block diagram
 
@@ -20,19 +23,20 @@ issue-rate hints.
                |         |         |         |         |         |
 telemetry  +---v---+ +---v---+ +---v---+ +---v---+ +---v---+
 AXI-S ---->|pmc_evt|>|pmc_pwe|>|pmc_lim|>|pmc_bud|>|pmc_seq|---> regulator, dividers
-           +-------+ +-+---^-+ +-^---^-+ +---^---+ +---+---+
-          interval <---+   |     |   +- alert  |       v
-          broadcast        |     |             |   +-------+
-thermal    +-------+       |     |   hot set   |   |pmc_acc|
-AXI-S ---->|pmc_tsn|-------+-----+-------------+   +-------+
-           +---+---+ temperatures
-               +--> critical trip
-monitor    +-------+ flags +-------+
-codes ---->|pmc_cpm|------>|pmc_drp|---> skip ratios, throttles
-           +-------+       +---^---+
-issue-rate +-------+ pre-skip, |
-hints ---->|pmc_ddt|-----------+
-           +-------+ pre-throttle
+           +-------+ +-+---^-+ +-^---^-+ +---^---+ +-^-+---+
+          interval <---+   |     |   +- alert  |     | v
+          broadcast        |     |             |     | +-------+
+thermal    +-------+       |     |   hot set   |     | |pmc_acc|
+AXI-S ---->|pmc_tsn|-------+-----+-------------+     | +-------+
+           +---+---+ temperatures                    | trim commands
+               +--> critical trip                +---+---+
+monitor    +-------+ flags, minima               |pmc_vtr|
+codes ---->|pmc_cpm|-----+---------------------->+---^---+
+           +-------+     |  flags  +-------+         | droop busy
+                         +-------->|pmc_drp|---------+--> skip ratios, throttles
+issue-rate +-------+  pre-skip,    +---^---+
+hints ---->|pmc_ddt|---------------+
+           +-------+  pre-throttle
 ```
 
 ## Features
@@ -42,7 +46,10 @@ hints ---->|pmc_ddt|-----------+
   skip command two edges after a code crosses at its input flop. Hold timer,
   staircase release with a same-cycle block from the input flops, escalation
   saturating at 15, warning throttles per core and a fallback skip ratio for a
-  cluster whose divider handshake failed. Minima per core and per cluster.
+  cluster whose divider handshake failed. The cores' throttle eases down the
+  release staircase with the skip ratio (DRP_THROTTLE_STEP levels per step),
+  and no skip ratio or throttle falls in a cycle in which a code of its
+  cluster is at emergency. Minima per core and per cluster.
 - Telemetry ingest: 64-bit AXI4-Stream, three-beat records tagged with the
   interval number, one beat per cycle, duplicate, late, gap, malformed and
   stale handling with counters.
@@ -83,6 +90,20 @@ hints ---->|pmc_ddt|-----------+
   while a monitor of its cluster is at emergency, counts its events, and with
   every cluster disabled (the reset state) or every hint at zero leaves the
   released behaviour exactly as it was.
+- Voltage trimming: per cluster, an observation window of K intervals in
+  which the cluster stayed settled, idle and without warning, whose minimum
+  calibrated monitor code moves the trim t (the VID steps below the table VID
+  of the entry in force, 0 to L) one step at a time toward a target band; a
+  back-off from the rail's high end on every warning edge and after every
+  acknowledged back-off raise while the warning stays, ahead of trim
+  decreases on the regulator channel; t cleared on an emergency; a hold-off
+  in windows. The sequencer never raises the rail on a move to a slower
+  entry, targets the untrimmed VID for faster entries, commits and the first
+  transition after reset, lowers the divider after a rail timeout to an entry
+  the rail supports untrimmed, and takes V squared and 1/V of trimmed VIDs
+  from a constant table generated from the VID map
+  (`scripts/gen_vid_table.py`). With trimming disabled (the reset state) every
+  released behaviour is unchanged.
 - Accounting: 64-bit energy per domain and nine residency counters (the
   ninth counts cycles with any cluster in pre-throttle) with a one-cycle
   snapshot.
