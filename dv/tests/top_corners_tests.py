@@ -218,8 +218,13 @@ class PinBench:
 # =============================================================================
 
 
+# the timeout counters sit in the domain's rail and divider handshake modules
+TIMER_OWNERS = {"ack_timer_q": "u_rail", "ready_timer_q": "u_rail", "div_timer_q": "u_divider"}
+
+
 def timer_handle(dut, domain: int, name: str):
-    return getattr(dut.u_seq.gen_domain[domain].u_domain, name)
+    domain_handle = dut.u_seq.gen_domain[domain].u_domain
+    return getattr(getattr(domain_handle, TIMER_OWNERS[name]), name)
 
 
 async def enable_one_domain(bench: PinBench, domain: int, rows) -> None:
