@@ -9,7 +9,8 @@ to a limit was reviewed in the same way and added cases R7 to R12. Cases R14
 to R16 come from the release closure of the estimator and the P-state
 selection, and the di/dt predictor was reviewed in the same way and added
 cases R17 to R21. Case R22 is a defect of the released droop response found
-on the di/dt rail plant.
+on the di/dt rail plant. Closed-loop voltage trimming was reviewed in the same
+way and added cases R23 to R27.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -337,3 +338,67 @@ known-issues list of the README says otherwise.
        ``test_didt_short`` and ``didt_full.py::test_didt_limit_cycle``
        (0.0 crossings per 10,000 cycles at the reset value, 49.6 with the
        old release), proofs ``dv/formal/droop`` and ``dv/formal/ddt``.
+   * - R23
+     - A cluster at entry 12 with t = 31 runs at VID 59. A budget cut selects
+       entry 11, whose transition targets the untrimmed VID 80, so power
+       rises by 21 % in answer to a lower budget.
+     - high
+     - A transition to a slower entry carries the trim as
+       max(0, t - (VID_e - VID_n)) and never raises the rail. Faster
+       entries, commits and the first transition after reset target the
+       untrimmed VID, and a divider is raised only once the range's low end
+       meets the untrimmed VID.
+     - Trimming top tests ``vtr_cut_on_trimmed_rail``,
+       ``vtr_cut_with_slow_divider`` and
+       ``vtr_cut_with_slow_divider_emergency``, sequencer unit trim tests,
+       ``dv/formal/seq_vsafe`` task ``prove``. Target 3 with trimming on is
+       listed in the README known issues until it has run.
+   * - R24
+     - At t = 4 a window end raises t to 5 and queues a decrease behind a
+       busy regulator. A warning three cycles later sets t back to 4, whose
+       VID the rail already has, so no raise is issued and the queued
+       decrease still goes out.
+     - medium
+     - A back-off is taken from the high end of the rail range and takes at
+       least one step, an unissued trim decrease is dropped, back-off raises
+       go ahead of trim decreases, and one more back-off follows each
+       acknowledged back-off raise while the warning stays.
+     - Trimming top tests ``vtr_warning_phases`` (waiting, raised, accepted
+       and acknowledged), ``persisting_warning_walks_to_table`` and
+       ``backoff_latency`` (3 cycles worst on a free channel over 490
+       back-offs, the specification's bound), sequencer unit trim tests.
+   * - R25
+     - At t = 20 (rail at 70) a back-off raise to 74 times out, so voltage
+       changes stop with entry 12 on a rail up to 100 mV below its table
+       VID and a live warning, and status reads t = 0.
+     - high
+     - After a rail timeout with the low end below the untrimmed table
+       minimum of the divider in force, the sequencer lowers the divider to
+       the highest entry whose untrimmed VID the low end meets. Status
+       reports the trim the range implies (VTR_STATUS.IMPLIED).
+     - Trimming top tests ``vtr_backoff_raise_timeout``,
+       ``vtr_trim_move_timeout`` and ``vtr_divider_timeout``, sequencer unit
+       trim tests.
+   * - R26
+     - A controller reset alone leaves a rail 125 mV below its table VID at
+       full frequency, with L back at 0 and no trim loop until software
+       enables the block again.
+     - medium
+     - Kept as released: the point is unknown after reset and the first
+       transition sets the lowest frequency first. The specification asks
+       software to disable trimming and wait for TRIM and IMPLIED to read
+       zero before a planned reset, and states the unsupervised window.
+     - Trimming top test ``vtr_reset_mid_trim`` with the regulator keeping
+       the trimmed rail and an access in the first cycle after reset.
+   * - R27
+     - With the voltage-safety bound lowered by L = 31 for every entry, a
+       fault that raised the divider before the rail (entry 12 to 13 at VID
+       90 against 95) still passed the proof.
+     - medium
+     - Every divider raise must meet the untrimmed table minimum of the new
+       divider, and at other times the low end is bounded by the table
+       minimum less the trim in force, which never exceeds L. With L held at
+       0 the released property is proved as written.
+     - ``dv/formal/seq_vsafe`` tasks ``prove`` (both parts, unbounded) and
+       ``prove_l0``, the same as concurrent assertions in every simulation,
+       and ``dv/formal/vtr`` task ``trim`` (t within 0 to L).
