@@ -59,15 +59,28 @@ def render() -> str:
         "  } vid_point_t;",
         "",
         rule("Table"),
-        "  // VIDs above the valid range read as VID 150",
-        "  function automatic vid_point_t vid_point(vid_t vid);",
-        "    unique case (vid)",
+        "  // The two columns are separate case statements, so that synthesis sees",
+        "  // two 256 x 16 constant tables rather than one 256 x 32 table, which",
+        "  // the flow would refuse as a memory over its 4,096-bit limit.",
+        "",
     ]
-    for vid in range(VID_MAX + 1):
-        lines.append(f"      8'd{vid}: vid_point = '{{16'h{vsq(vid):04X}, 16'h{vinv(vid):04X}}};")
+    for name, kind, column in (("vid_vsq", "vsq_t", vsq), ("vid_vinv", "vinv_t", vinv)):
+        lines += [
+            "  // VIDs above the valid range read as VID 150",
+            f"  function automatic {kind} {name}(vid_t vid);",
+            "    unique case (vid)",
+        ]
+        for vid in range(VID_MAX + 1):
+            lines.append(f"      8'd{vid}: {name} = 16'h{column(vid):04X};")
+        lines += [
+            f"      default: {name} = 16'h{column(VID_MAX):04X};",
+            "    endcase",
+            "  endfunction",
+            "",
+        ]
     lines += [
-        f"      default: vid_point = '{{16'h{vsq(VID_MAX):04X}, 16'h{vinv(VID_MAX):04X}}};",
-        "    endcase",
+        "  function automatic vid_point_t vid_point(vid_t vid);",
+        "    vid_point = '{vid_vsq(vid), vid_vinv(vid)};",
         "  endfunction",
         "",
         "endpackage",
