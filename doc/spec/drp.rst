@@ -346,7 +346,7 @@ saturating compare of section `Input flops and calibration`_, and checks the
 two rules against that crossing. The predictor levels PS', PT' and PS are
 free and independent inputs of this harness, so the rules are proved for
 every pre-skip and pre-throttle. The full-size response job ties them to
-zero, because free levels make its 40 cycles take about three times as long.
+zero, because free levels make its cycles take about three times as long.
 The proof is unbounded (``abc pdr``) and ends in about two to three minutes.
 
 The throttle rule of section `Throttle`_ is proved by the same two jobs.
@@ -357,8 +357,12 @@ with neither the crossing nor the flag E set (``EasedOnlyOnStep``). The path
 harness takes E as its own crossing of the cycle before, and reads the eased
 count, state and timer from the cluster instance, because they have no port.
 The response job checks the same two properties against ``emergency_now_i``
-and the flags (``throttle_never_falls`` and ``eased_only_on_step``). The four
-jobs are listed below.
+and the flags (``throttle_never_falls`` and ``eased_only_on_step``). The
+response job is bounded to 24 cycles from reset. Its settings are free, and a
+hold or dwell of one cycle takes a cluster from idle through hold, several
+release steps and an escalation back to idle well inside that bound, while
+each further cycle of the bound adds about a minute to the job at full size.
+The four jobs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +388,7 @@ jobs are listed below.
        threshold in every cycle
    * - response
      - pmc_drp at full size, predictor levels at zero
-     - bounded, 40 cycles from reset
+     - bounded, 24 cycles from reset
      - the two rules and the throttle rule, with ``emergency_now_i``
        standing for the crossing
 

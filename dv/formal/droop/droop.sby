@@ -10,7 +10,7 @@ compare: depth 1
 monitors: mode prove
 monitors: depth 2
 response: mode bmc
-response: depth 40
+response: depth 24
 path: mode prove
 
 [engines]

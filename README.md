@@ -154,9 +154,14 @@ the CI run.
 
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Target 1, droop latency | within 3 cycles | 2 cycles worst over 2,785 droops in random storms at the top level, with hints at zero and with random hints and prediction off (`test_top_droop_ddt`), and over 57,347 crossings (2,829 from a code above emergency) in the droop unit bench | `make test` |
-| Predictor latency, hint input flop to skip and throttle output flops | within 3 edges | 3 cycles worst over 5,155 events in random hint storms mixed with droop storms on every cluster (3,503 to 5,188 events and 3 cycles at seeds 2 to 6) | `make test` |
-| Deepest droop of an idle-to-full step, prediction off and on (rail plant, resonance 20 cycles) | prediction reduces it | one cluster: 86.5 mV (4 cycles at or below emergency) off, 47.8 mV (0 cycles, 3,300 issue slots withheld) on; all eight: 86.8 mV (14 cycles) off, 52.9 mV (0 cycles, 26,400 slots) on; lower with prediction at resonances of 10 and 40 cycles and at every hint step of 4 slots or more | `make didt` |
+| Target 1, droop latency | within 3 cycles | 2 cycles worst over 2,808 droops in random storms at the top level (storms that also draw DRP_THROTTLE_STEP), the same with hints at zero and with random hints and prediction off (`test_top_droop_ddt`), 2 cycles at seeds 2 to 4 (2,732 to 2,843 droops), and over 55,976 crossings in the droop unit bench | `make test` |
+| Predictor latency, hint input flop to skip and throttle output flops | within 3 edges | 3 cycles worst over 3,720 events in random hint storms mixed with droop storms on every cluster | `make test` |
+| Deepest droop of an idle-to-full step, prediction off and on (rail plant, resonance 20 cycles) | prediction reduces it | one cluster: 86.5 mV (4 cycles at or below emergency) off, 47.8 mV (0 cycles, 3,300 issue slots withheld) on; all eight: 86.8 mV (4 cycles, 14 with the old throttle release) off, 52.9 mV (0 cycles, 26,400 slots) on; lower with prediction at resonances of 10 and 40 cycles and at every hint step of 4 slots or more | `make didt` |
+| Droop release under steady full load (rail plant, all eight clusters at full issue, prediction off) | no limit cycle | 0.0 emergency crossings per 10,000 cycles after the first droop and a largest one-cycle rise of 17.81 issue slots per cluster at the reset DRP_THROTTLE_STEP of 1; 49.6 crossings and 63.75 slots (56.25 to 120) with the old release (DRP_THROTTLE_STEP = 0); the short run in `make test` gives 0.0 and 50.1 | `make didt` |
+| Trim convergence (margin model, eight clusters with trims of 0 to 31 steps) | within one step, in the windows the specification states | every cluster rests exactly at the margin model's trim, from reset (the last move in window t for a trim of t, 15,700 cycles for 31 steps at K = 2 and N = 256 against a bound of 18,432) and from a trimmed start (the last move in window 15 against a bound of 16) | `make test` |
+| Back-off latency, registered warning flag to the back-off raise on the regulator channel | the specification's bound (w to w+3 on a free channel) | 3 cycles worst over 490 back-offs on a free channel; on a busy channel 32 cycles worst over 45 back-offs, each within the bound the specification's list of extensions gives | `make test` |
+| Trimming under warnings, temperature and load steps | back-off without emergency where margin is lost slowly | a persisting warning walks the rail from t = 24 to the table VID, one back-off per acknowledged raise; a temperature rise from 60 to 100 degC backs the trim off with no emergency; an idle-to-full step at t = 19 gives 71.1 mV deepest droop, 3 emergency cycles and 2 back-offs with prediction off, 38.6 mV, no emergency and 1 back-off with prediction on | `make test` |
+| Estimated power, trimming off and on | reported | cluster 2 at entry 20: 33.6206 W untrimmed (VID 100) and 28.5218 W at t = 15 (VID 85), ratio 0.8483, both equal to the model | `make test` |
 | Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range | `make test` |
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
 | Target 3 through `pmc_top`, PL2 overshoot | at most 2 % | worst 1.74 % true (1.61 % on the estimate), a burst from idle at 10 %; from enable, bursts from idle and half-to-full steps included at every point | `make target3` |
@@ -214,12 +219,14 @@ concurrent assertion in every simulation.
 | --- | --- | --- |
 | `dv/formal/tsn_trip` | the critical trip, once set, holds until reset | unbounded (k-induction) |
 | `dv/formal/bud_grants` | published grants never sum above the published budget, every grant is at or above its floor, only an alert pass drops the grants, and an alert pass starts from the lower of the budget in force and the alert budget (two domains) | unbounded (k-induction, depth 8) |
-| `dv/formal/droop` `path` | one cluster with two monitors through `pmc_cpm` and `pmc_drp`: the skip ratio is at least the emergency level two edges after a crossing at the input flop, and never decreases while a monitor is at or below emergency | unbounded (abc pdr) |
-| `dv/formal/droop` `compare`, `monitors`, `response` | at full size: the raw-threshold compare equals the saturating compare, the registered raw thresholds track the offsets, and the droop response | exhaustive, unbounded, bounded to depth 40 |
+| `dv/formal/droop` `path` | one cluster with two monitors through `pmc_cpm` and `pmc_drp`: the skip ratio is at least the emergency level two edges after a crossing at the input flop, and neither the skip ratio nor any core's throttle decreases while a monitor is at or below emergency; the eased throttle count rises only at an unblocked release step | unbounded (abc pdr) |
+| `dv/formal/droop` `compare`, `monitors`, `response` | at full size: the raw-threshold compare equals the saturating compare, the registered raw thresholds track the offsets, and the droop response with the throttle rules | exhaustive, unbounded, bounded to depth 24 |
 | `dv/formal/ddt` `path` | one cluster through `pmc_cpm`, `pmc_ddt` and `pmc_drp` with free hints, codes and settings: an event in force gives a skip ratio and throttles at least SKIP and THROTTLE one edge later, and a qualifying hint pattern three edges after the input flops; the outputs are never below the pre-levels or the droop state machine's own; the skip ratio does not fall while the same-cycle emergency compare is set | unbounded (abc pdr) |
 | `dv/formal/ddt` `disabled`, `tied`, `ranges` | with every predictor disabled, or every hint at zero, the skip ratio, throttles and busy equal those of the released droop state machine, divider failures included; the unit's range check admits no setting that the register block refuses | unbounded (abc pdr), exhaustive (depth 3) |
 | `dv/formal/ddt/ddt_levels` | the predictor's single-expression level rules (levels at least the programmed ones on an event and in hold, no fall while the compare is set, zero when disabled) at one cluster | unbounded (k-induction, depth 4) |
-| `dv/formal/seq_vsafe` | a rail's voltage never falls below the table minimum for the applied frequency, and the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
+| `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
+| `dv/formal/seq_vsafe` `prove_l0` | with L held at zero, the released property as written: a rail's voltage never falls below the table minimum for the applied frequency | unbounded (k-induction) |
+| `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts), and with `pmc_seq_trim` driven by `pmc_vtr`, t stays within 0 to L, rises only after a counted window end, and falls in the cycle after the warning edge | unbounded (abc pdr) |
 | `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
 The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
