@@ -10,7 +10,7 @@ to R16 come from the release closure of the estimator and the P-state
 selection, and the di/dt predictor was reviewed in the same way and added
 cases R17 to R21. Case R22 is a defect of the released droop response found
 on the di/dt rail plant. Closed-loop voltage trimming was reviewed in the same
-way and added cases R23 to R27.
+way and added cases R23 to R27, and case R28 was found while it was built.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -402,3 +402,20 @@ known-issues list of the README says otherwise.
      - ``dv/formal/seq_vsafe`` tasks ``prove`` (both parts, unbounded) and
        ``prove_l0``, the same as concurrent assertions in every simulation,
        and ``dv/formal/vtr`` task ``trim`` (t within 0 to L).
+   * - R28
+     - Entry 12 at t = 15 (rail 75) is cut to entry 11, whose divider
+       request is still unacknowledged when a disable, an emergency or the
+       divider timeout clears t. The raise to the untrimmed 80 is
+       acknowledged, and a trim in force cleared on that acknowledge leaves
+       the old divider 28, which needs 90, covered by no bound.
+     - high
+     - Every rail request carries its own trim (the larger of t and the trim
+       in force while a higher divider may still be applied), an acknowledge
+       sets the trim in force from the acknowledged and queued requests, and
+       it returns to zero only when the domain is settled untrimmed at its
+       goal row.
+     - Trimming top tests ``vtr_divider_timeout``,
+       ``vtr_cut_with_slow_divider`` and
+       ``vtr_cut_with_slow_divider_emergency`` (each failed on the sequencer's
+       voltage-safety assertion before the fix), ``dv/formal/seq_vsafe``
+       task ``prove``.

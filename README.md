@@ -310,12 +310,12 @@ with its reason.
    response of a loop that already regulates. That burst was measured before
    the selection hysteresis and not again. The bursts of the measured set
    reach 1.70 % at 5 % and 1.78 % at 10 %.
-7. The droop response keeps its emergency throttle through the whole skip
-   staircase and drops it with the last skip step. On the rail plant with all
-   eight clusters stepped to full issue and prediction off, issue then jumps
-   from 56 to 120 slots per cluster in one cycle and crosses the emergency
-   threshold again about every 200 cycles. This is the released behaviour,
-   kept because the predictor must leave it unchanged when disabled.
+7. The old droop release, which held the emergency throttle through the
+   whole skip staircase and dropped it with the last skip step, is kept as
+   DRP_THROTTLE_STEP = 0. With that setting the rail plant still shows the
+   limit cycle (49.6 emergency crossings per 10,000 cycles with all eight
+   clusters at full issue and prediction off); the reset value of 1 gives
+   0.0 (`make didt`).
 8. The all-eight figures of the rail plant depend on the package stage that
    the bench shares between the clusters (150 cycles, 0.1 mOhm, quality
    factor 1.5), which is the bench's own choice.
@@ -357,9 +357,10 @@ with its reason.
 16. `corners_divider_timeout_full_count`, which lets a divider timeout count
     all 2^24 cycles, takes about an hour and is skipped in `make test`, with
     its reason printed. It passed when run with `TIMEOUT_FULL=1` (3,150 s).
-    The other timeout and saturation tests, and the predictor's saturated
-    event count, preload counter flops through the simulator by name, so
-    renaming those flops fails the tests.
+    The other timeout and saturation tests, the predictor's saturated event
+    count and the trimming count saturation test preload counter flops
+    through the simulator by name (the sequencer's timeout counters now in
+    its rail and divider modules), so renaming those flops fails the tests.
 17. The estimator's table and copy bounds assume records at least three
     cycles apart, which the three-beat telemetry frame gives and an assertion
     in `pmc_top` checks. At the estimator's own port two records may arrive
