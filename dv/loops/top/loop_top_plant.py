@@ -153,6 +153,27 @@ INITIAL_VID = 60
 DIVIDER_DELAY = 8
 INITIAL_DIVIDER = 16
 
+# ---- Monitor margin and trimming ----------------------------------------------------------------
+# A monitor reads MARGIN_BASE at the critical VID of its cluster and
+# MARGIN_SLOPE codes more per VID step above it. The critical VID is the table
+# VID for the applied divider less MARGIN_STEPS of the cluster, so an
+# untrimmed rail reads at least 84 and the trim band of 68 to 76 holds
+# cluster c at 2 + 2c steps below the table. The warning sits 4 steps above
+# critical.
+
+MARGIN_BASE = 40
+MARGIN_SLOPE = 4
+MARGIN_NOISE = 0x3
+MARGIN_STEPS = tuple(11 + 2 * c for c in range(CLUSTERS))
+WARNING_CODE = 56
+EMERGENCY_CODE = 44
+TRIM_LOWER = 68
+TRIM_UPPER = 76
+TRIM_LIMIT = 16
+TRIM_WINDOW = 4
+TRIM_BACKOFF = 2
+TRIM_HOLDOFF = 4
+
 # ---- P-state tables ---------------------------------------------------------------------------
 # The VID and divider columns of the unit-level loop, with the nominal power
 # of each entry from this plant's law at activity one and 70 degC.

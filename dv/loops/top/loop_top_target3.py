@@ -4,6 +4,7 @@
 
 from __future__ import annotations
 
+import os
 import sys
 from pathlib import Path
 
@@ -15,8 +16,11 @@ import loop_top_build  # noqa: E402
 import loop_top_plant  # noqa: E402
 
 BUILD = "loop_top"
-# the longest run first, so it overlaps the others
-RUNS = ["tenfold"] + [f"held_{p}" for p in loop_top_plant.POINTS_PERCENT]
+# LOOP_TOP_TRIM picks the modes: off, on or both (the full set)
+MODES = {"off": [""], "on": ["trim_"], "both": ["", "trim_"]}[os.environ.get("LOOP_TOP_TRIM", "both")]
+# the longest runs first, so they overlap the others
+RUNS = ([f"{mode}tenfold" for mode in MODES]
+        + [f"{mode}held_{p}" for p in loop_top_plant.POINTS_PERCENT for mode in MODES])
 
 
 @pytest.fixture(scope="module")

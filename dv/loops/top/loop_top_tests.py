@@ -26,6 +26,7 @@ from loop_top_plant import BUDGET_LSB_W, DOMAINS, Span  # noqa: E402
 from pmc_model.limiter import ewma_step, sat16  # noqa: E402
 
 RUN = os.environ.get("LOOP_TOP_RUN", "held_25")
+TRIMMED = RUN.startswith("trim_")
 RESULTS = Path(os.environ.get("LOOP_TOP_RESULTS", "loop_top_results.json"))
 SEED = int(os.environ.get("PMC_SEED", "1"))
 PERIOD_PS = 2500
@@ -71,6 +72,7 @@ class Record:
     applied: list[int] = field(default_factory=list)
     rail_requests: int = 0
     divider_requests: int = 0
+    rails: list[int] = field(default_factory=list)
 
 
 @dataclass
@@ -88,6 +90,7 @@ class Bench:
         self.pl1_accumulator = 0
         self.pl2_accumulator = 0
         self.failures: list[str] = []
+        self.trim: dict = {}
 
     # ---- register access ---------------------------------------------------------------
 
@@ -139,6 +142,13 @@ class Bench:
         dut.divider_delay_i.value = lp.DIVIDER_DELAY
         dut.initial_divider_i.value = lp.INITIAL_DIVIDER
         dut.sample_addr_i.value = pack(SAMPLES, 16)
+        tables = lp.pstate_tables()[:lp.CLUSTERS]
+        dut.table_vid_i.value = pack([row.vid for rows in tables for row in rows], 8)
+        dut.table_divider_i.value = pack([row.divider for rows in tables for row in rows], 8)
+        dut.margin_i.value = pack(lp.MARGIN_STEPS, 8)
+        dut.margin_base_i.value = lp.MARGIN_BASE
+        dut.margin_slope_i.value = lp.MARGIN_SLOPE
+        dut.margin_noise_i.value = lp.MARGIN_NOISE
 
     def set_level(self, level: float) -> None:
         self.dut.level_i.value = pack([round(level * 16384)] * lp.CLUSTERS, 16)
@@ -196,6 +206,12 @@ class Bench:
         valid = await self.read(regmap.PMC_GLB_TABLE_VALID)
         assert valid == (1 << 19) - 1, f"TABLE_VALID 0x{valid:05X}: a table commit was not done"
 
+        # monitor thresholds in both modes, trimming on every cluster in the trimmed one
+        for cluster in range(lp.CLUSTERS):
+            await self.write(regmap.PMC_CPM_THRESHOLD(cluster), lp.WARNING_CODE | lp.EMERGENCY_CODE << 8)
+        if TRIMMED:
+            await self.program_trim()
+
         # limiter
         await self.set_limits(pl1_w, pl2_w)
         await self.write(regmap.PMC_LIM_CURRENT, 0xFFFF)
@@ -210,6 +226,25 @@ class Bench:
                               (regmap.PMC_LIM_THERMAL_KP, lp.THERMAL_KP),
                               (regmap.PMC_LIM_THERMAL_KI, lp.THERMAL_KI)):
             await self.write(address, lp.code_register(code))
+
+    async def program_trim(self) -> None:
+        for cluster in range(lp.CLUSTERS):
+            # the limit is refused until the sequencer reports the cluster untrimmed
+            for _ in range(COMMIT_LIMIT // 64):
+                _, error = await self.access(True, regmap.PMC_VTR_LIMIT(cluster), lp.TRIM_LIMIT)
+                if not error:
+                    break
+                await Timer(64 * PERIOD_PS, unit="ps")
+            else:
+                raise AssertionError(f"VTR_LIMIT[{cluster}] write still refused")
+            await self.write(regmap.PMC_VTR_TARGET(cluster),
+                             lp.TRIM_LOWER << regmap.PMC_VTR_LOWER_LSB | lp.TRIM_UPPER << regmap.PMC_VTR_UPPER_LSB)
+            await self.write(regmap.PMC_VTR_WINDOW(cluster),
+                             lp.TRIM_WINDOW << regmap.PMC_VTR_WINDOW_LSB | lp.TRIM_BACKOFF << regmap.PMC_VTR_BACKOFF_LSB
+                             | lp.TRIM_HOLDOFF << regmap.PMC_VTR_HOLDOFF_LSB)
+            await self.write(regmap.PMC_VTR_CTRL(cluster), regmap.PMC_VTR_CTRL_ENABLE)
+            limit = await self.read(regmap.PMC_VTR_LIMIT(cluster))
+            assert limit == lp.TRIM_LIMIT, f"VTR_LIMIT[{cluster}] reads {limit}"
 
     async def set_limits(self, pl1_w: float, pl2_w: float) -> None:
         """Both limits between two samples, so the same estimate sees both."""
@@ -255,13 +290,18 @@ class Bench:
             grants=[words[GRANT_WORD + d] & 0xFFFF for d in range(DOMAINS)],
             target=[words[STATE_WORD + d] >> regmap.PMC_SEQ_STATE_TARGET_LSB & ENTRY_MASK for d in range(DOMAINS)],
             applied=[words[STATE_WORD + d] >> regmap.PMC_SEQ_STATE_APPLIED_LSB & ENTRY_MASK for d in range(DOMAINS)],
-            rail_requests=int(dut.rail_requests_o.value), divider_requests=int(dut.divider_requests_o.value)))
+            rail_requests=int(dut.rail_requests_o.value), divider_requests=int(dut.divider_requests_o.value),
+            rails=unpack(int(dut.vid_o.value), 8, DOMAINS)))
         if len(self.log.records) % 512 == 0:
             last = self.log.records[-1]
             dut._log.info("interval %d: estimate %.2f W, true %.2f W, PL1 %.2f W, PL2 %.2f W, budget %.2f W, "
                           "reason %d, hottest %.1f C", len(self.log.records), last.estimate_w, last.true_w,
                           last.pl1_average * BUDGET_LSB_W, last.pl2_average * BUDGET_LSB_W,
                           last.budget * BUDGET_LSB_W, last.reason, last.hottest_c)
+            if TRIMMED:
+                tables = lp.pstate_tables()
+                dut._log.info("steps below table %s", [tables[c][last.applied[c]].vid - last.rails[c]
+                                                       for c in range(lp.CLUSTERS)])
 
     async def intervals(self, count: int) -> None:
         for _ in range(count):
@@ -285,6 +325,34 @@ class Bench:
             value = int(getattr(dut, name).value)
             if value:
                 self.failures.append(f"{name} = {value}")
+        await self.finish_trim()
+
+    async def finish_trim(self) -> None:
+        """Trim state and counts, and the droop response's rest when untrimmed."""
+        trim = {"trim": [], "implied": [], "lowered": [], "raised": [], "backoffs": [], "lowest_code": []}
+        for cluster in range(lp.CLUSTERS):
+            status = await self.read(regmap.PMC_VTR_STATUS(cluster))
+            trim["trim"].append(status >> regmap.PMC_VTR_TRIM_LSB & 0x1F)
+            trim["implied"].append(status >> regmap.PMC_VTR_IMPLIED_LSB & 0xFF)
+            trim["lowered"].append(await self.read(regmap.PMC_VTR_LOWERED(cluster)))
+            trim["raised"].append(await self.read(regmap.PMC_VTR_RAISED(cluster)))
+            trim["backoffs"].append(await self.read(regmap.PMC_VTR_BACKOFFS(cluster)))
+            trim["lowest_code"].append(await self.read(regmap.PMC_CPM_CLUSTER_MIN(cluster)) >> 8 & 0xFF)
+        droop = await self.read(regmap.PMC_ACC_RESIDENCY_LO(regmap.PMC_RESIDENCY_DROOP))
+        droop |= await self.read(regmap.PMC_ACC_RESIDENCY_HI(regmap.PMC_RESIDENCY_DROOP)) << 32
+        trim["droop_cycles"] = droop
+        self.trim = trim
+        if TRIMMED:
+            return
+
+        # without trimming the monitors never reach the warning
+        if droop:
+            self.failures.append(f"droop residency {droop} cycles with trimming disabled")
+        for key in ("trim", "implied", "lowered", "raised", "backoffs"):
+            if any(trim[key]):
+                self.failures.append(f"VTR {key} {trim[key]} with trimming disabled")
+        if min(trim["lowest_code"]) <= lp.WARNING_CODE:
+            self.failures.append(f"lowest monitor codes {trim['lowest_code']} reach the warning {lp.WARNING_CODE}")
 
 
 # ---- Figures ---------------------------------------------------------------------------------
@@ -310,6 +378,23 @@ def entries_line(log: Log, spans: list[Span]) -> dict:
         result["divider_requests_per_tick"][span.name] = \
             (stretch[-1].divider_requests - stretch[0].divider_requests) / ticks
     return result
+
+
+def trim_line(log: Log, spans: list[Span], trim: dict) -> tuple[str, dict]:
+    """Mean rail depth below the applied entry's table VID over the first settled stretch, and the trim state."""
+    tables = lp.pstate_tables()
+    span = next((s for s in spans if s.settled_from is not None), None)
+    stretch = log.records[span.settled_from:span.end] if span else []
+    depth = [float(np.mean([tables[c][r.applied[c]].vid - r.rails[c] for r in stretch])) if stretch else math.nan
+             for c in range(lp.CLUSTERS)]
+    mode = "trimmed" if TRIMMED else "untrimmed"
+    text = (f"; {mode}: steps below table when settled [{' '.join(f'{d:.1f}' for d in depth)}]")
+    if trim:
+        text += (f", VTR_STATUS trim [{' '.join(map(str, trim['trim']))}] implied "
+                 f"[{' '.join(map(str, trim['implied']))}], lowered [{' '.join(map(str, trim['lowered']))}], "
+                 f"raised [{' '.join(map(str, trim['raised']))}], back-offs [{' '.join(map(str, trim['backoffs']))}], "
+                 f"lowest codes [{' '.join(map(str, trim['lowest_code']))}], droop cycles {trim['droop_cycles']}")
+    return text, {"mode": mode, "depth": depth, **trim}
 
 
 def figures_line(name: str, log: Log, spans: list[Span]) -> dict:
@@ -362,8 +447,10 @@ def conclude(dut, bench: Bench, name: str, spans: list[Span]) -> None:
              reason=[r.reason for r in records], hottest_c=[r.hottest_c for r in records],
              grants=[r.grants for r in records], target=[r.target for r in records],
              applied=[r.applied for r in records], rail_requests=[r.rail_requests for r in records],
-             divider_requests=[r.divider_requests for r in records])
+             divider_requests=[r.divider_requests for r in records], rails=[r.rails for r in records])
     record = figures_line(name, bench.log, spans)
+    text, record["trim"] = trim_line(bench.log, spans, bench.trim)
+    record["line"] += text
     record["checks"] = bench.failures[:20]
     record["reasons"] = sorted({r.reason for r in bench.log.records})
     save(name, record)
@@ -427,8 +514,8 @@ async def tenfold(dut) -> None:
 
 @cocotb.test()
 async def loop_top_run(dut):
-    """One run, chosen by LOOP_TOP_RUN: held_<percent>, short_<percent> or tenfold."""
-    kind, _, value = RUN.partition("_")
+    """One run, chosen by LOOP_TOP_RUN: held_<percent>, short_<percent> or tenfold, trim_ before any for trimming."""
+    kind, _, value = RUN.removeprefix("trim_").partition("_")
     if kind == "held":
         await held_point(dut, float(value), full=True)
     elif kind == "short":

@@ -53,6 +53,14 @@ module pmc_loop_top_tb
   input  logic [15:0]                           divider_delay_i,
   input  logic [DivW-1:0]                       initial_divider_i,
 
+  // margin model
+  input  logic [NumClusters-1:0][PstateEntries-1:0][VidW-1:0] table_vid_i,
+  input  logic [NumClusters-1:0][PstateEntries-1:0][DivW-1:0] table_divider_i,
+  input  logic [NumClusters-1:0][7:0]           margin_i,
+  input  logic [7:0]                            margin_base_i,
+  input  logic [7:0]                            margin_slope_i,
+  input  logic [7:0]                            margin_noise_i,
+
   // plant state
   output logic                                  power_valid_o,
   output logic [NumDomains-1:0][63:0]           power_o,
@@ -106,10 +114,6 @@ module pmc_loop_top_tb
   logic [TagW-1:0]                     vr_req_tag, vr_ack_tag;
   logic [15:0]                         sample_timer_q;
   logic                                sample;
-
-  // monitors show full margin, so the droop outputs stay at rest unless a
-  // test lowers them
-  assign mon_code = '1;
 
   // ---- Controller ------------------------------------------------------------------
 
@@ -267,6 +271,20 @@ module pmc_loop_top_tb
     .ack_tag_o       (vr_ack_tag),
     .vid_o           (vid_o),
     .violations_o    (regulator_violations_o)
+  );
+
+  pmc_loop_margin u_margin (
+    .clk_i           (clk),
+    .rst_ni          (plant_rst_ni),
+    .vid_i           (vid_o),
+    .divider_i       (divider_o),
+    .table_vid_i     (table_vid_i),
+    .table_divider_i (table_divider_i),
+    .margin_i        (margin_i),
+    .base_i          (margin_base_i),
+    .slope_i         (margin_slope_i),
+    .noise_mask_i    (margin_noise_i),
+    .code_o          (mon_code)
   );
 
   pmc_loop_clock_gen u_clock_gen (
