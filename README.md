@@ -177,6 +177,20 @@ run. The register settings and plant parameters are in
 `dv/loops/top/loop_top_plant.py`. `make test` runs one short point of this set
 and a short unit-level set.
 
+The monitor codes of these runs come from a margin model beside the regulator
+model. A monitor of cluster c reads 40 at the critical VID of the cluster and
+4 codes more per VID step above it, plus a fixed spread of 0 to 3 codes by
+monitor and up to 3 codes of deterministic noise, saturated to 0 to 255. The
+critical VID is the lowest table VID for the applied divider less 11 + 2c
+steps, so an untrimmed rail never reads below 84. Every run sets the warning
+threshold to 56 and the emergency threshold to 44. Each point runs twice:
+untrimmed, as released, and trimmed, with VTR_CTRL.ENABLE set on every cluster,
+L = 16, a target band of 68 to 76, K = 4, B = 2 and H = 4, so that cluster c
+rests 2 + 2c steps below its table VID while its goal entry holds. An untrimmed
+run fails if a monitor reaches the warning, if the droop residency is not zero
+or if a trimming register moves. `LOOP_TOP_TRIM` selects the modes of
+`loop_top_target3.py` (`off`, `on` or `both`, the default).
+
 The target 3 figures through `pmc_top` and the tenfold steps were measured
 at commit 7a8e4e8, the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
