@@ -343,6 +343,8 @@ class Bench:
         trim["droop_cycles"] = droop
         self.trim = trim
         if TRIMMED:
+            if not all(trim["lowered"]):
+                self.failures.append(f"VTR lowered {trim['lowered']}: a cluster was never trimmed")
             return
 
         # without trimming the monitors never reach the warning
@@ -386,9 +388,9 @@ def trim_line(log: Log, spans: list[Span], trim: dict) -> tuple[str, dict]:
     span = next((s for s in spans if s.settled_from is not None), None)
     stretch = log.records[span.settled_from:span.end] if span else []
     depth = [float(np.mean([tables[c][r.applied[c]].vid - r.rails[c] for r in stretch])) if stretch else math.nan
-             for c in range(lp.CLUSTERS)]
+             for c in range(DOMAINS)]
     mode = "trimmed" if TRIMMED else "untrimmed"
-    text = (f"; {mode}: steps below table when settled [{' '.join(f'{d:.1f}' for d in depth)}]")
+    text = (f"; {mode}: steps below table when settled [{' '.join(f'{d:.1f}' for d in depth)}] (uncore last)")
     if trim:
         text += (f", VTR_STATUS trim [{' '.join(map(str, trim['trim']))}] implied "
                  f"[{' '.join(map(str, trim['implied']))}], lowered [{' '.join(map(str, trim['lowered']))}], "
