@@ -140,6 +140,10 @@ the CI run.
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
 | Target 3 through `pmc_top`, PL2 overshoot | at most 2 % | worst 1.74 % true (1.61 % on the estimate), a burst from idle at 10 %; from enable, bursts from idle and half-to-full steps included at every point | `make target3` |
 | Target 3 through `pmc_top`, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.041, 0.166, 0.209, 0.067, 0.102 and 0.083 at 5, 10, 25, 50, 75 and 100 %, 0.019 and 0.064 after the steps down and up | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.51 % to -0.68 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.77 % true (1.66 % on the estimate), a burst from idle at 5 %; 0.03 % at the tenfold steps | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 23, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
+| Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), lower where a low entry's VID bounds it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
@@ -192,7 +196,8 @@ or if a trimming register moves. `LOOP_TOP_TRIM` selects the modes of
 `loop_top_target3.py` (`off`, `on` or `both`, the default).
 
 The target 3 figures through `pmc_top` and the tenfold steps were measured
-at commit 7a8e4e8, the unit-level target 3 figures at commit a39ddb3 (the
+at commit 7a8e4e8, the trimmed ones at commit 78bed1a (5 % and the tenfold
+steps at commit a63779f, which differs only in the report), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
 synthesis figures at commit 14e8e33, the netlist tests at commit 462bfa2, the
 coverage
@@ -368,3 +373,18 @@ with its reason.
 22. CI on two cores was not timed at this release. At commit 36b4d33, with
     413 tests, it took 56 min 14 s on two reserved cores; the test count is
     now 521, and the tests took 7 min 54 s on six workers.
+23. With trimming on every cluster, the 5 % and 25 % points of the target 3
+    set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
+    settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
+    entry 4 for 3,870 and at entry 5 for 194, and the regulator requests per
+    tick rise from 0.041 untrimmed to 0.683. At 25 % the untrimmed uncore is
+    at entry 12 for 282 intervals, at 13 for 3,377 and at 14 for 437, and the
+    requests per tick rise from 0.209 to 0.867. PL1 and PL2 are met at both
+    points. A move to a faster entry restarts the trim of a cluster at zero,
+    so the power of a trimmed cluster jumps at every raise, which is the
+    likely cause. The trim settings were not changed to pass.
+24. The untrimmed half of the target 3 set through `pmc_top` was not run again
+    after the margin model was added. The short 25 % point was, and every
+    per-interval figure of its trace (estimate, true power, budget, reasons,
+    grants, goal and applied entries, request counts) equals that of the
+    released bench, because no monitor reaches the warning.
