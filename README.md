@@ -143,7 +143,7 @@ the CI run.
 | Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.51 % to -0.68 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.77 % true (1.66 % on the estimate), a burst from idle at 5 %; 0.03 % at the tenfold steps | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 23, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
-| Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), lower where a low entry's VID bounds it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
+| Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 25 %, 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), and lower on a few clusters still trimming after a move to a faster entry at 5 %, 10 % and 50 %; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
