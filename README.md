@@ -270,6 +270,8 @@ slack in ps.
 | `pmc_acc`, full size | 51d940e | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
 | `pmc_bud`, full size | f130ae4 | 44,309 | 5,098.5 | 50.2 % | 0 | 0 | **-90.5** / +84.7 | +952.1 / +13.9 |
 | `pmc_tsn`, 32 sensors in two domains | f130ae4 | 23,783 | 4,305.9 | 44.3 % | 0 | 0 | +722.7 / +82.9 | +1,192.7 / **-1.5** |
+| `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
+| `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
 | `pmc_lim_current` | da0e035 | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
@@ -278,42 +280,46 @@ slack in ps.
 
 The RTL of `pmc_cpm`, `pmc_evt`, `pmc_lim_current`, `pmc_tsn`,
 `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_ddt` is unchanged since its run. `pmc_drp`
-(merge of the predictor), `pmc_acc` (ninth residency counter), `pmc_bud`
-(registered commit check) and `pmc_pwe_timer` (second reciprocal) changed
-after theirs. The layouts of `pmc_seq` (two domains), `pmc_reg`,
-`pmc_lim_pi`, `pmc_lim_ewma`, `pmc_pwe_coef`, `pmc_pwe_energy` and
-`pmc_pwe_point`, the second run of `pmc_tsn` and new runs of the changed
-designs did not complete (known issues).
+(merge of the predictor, eased throttle release), `pmc_acc` (ninth
+residency counter), `pmc_bud` (registered commit check) and `pmc_pwe_timer`
+(second reciprocal) changed after theirs. The layouts of `pmc_seq` (two
+domains), `pmc_reg`, `pmc_pwe_coef`, `pmc_pwe_energy` and `pmc_pwe_point`,
+the second run of `pmc_tsn` and new runs of the changed designs did not
+complete (known issues 1 to 4).
 
 ## Known issues
 
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. The layout of `pmc_bud` at full size routed every net with no DRC
-   violation but missed setup at the slow corner by 90.5 ps (commit f130ae4),
-   on a path from the budget table input through hold buffers, the floor-sum
-   adder and the floor-above-cap compares into the active table. The commit
-   check now reads a registered copy of the table (commit 9bd2405), which by
-   the path's own figures leaves about 0.6 ns of slack, but that layout was
-   not run again, because a route of the unit takes over two hours here.
+1. The layout of `pmc_bud` at full size misses. Its best run (commit
+   f130ae4) routed every net with no DRC violation but missed setup at the
+   slow corner by 90.5 ps, on a path from the budget table input through the
+   commit check, which now reads a registered copy of the table (commit
+   9bd2405). The second run under the layout conditions (commit abbfaca, with
+   that fix) grew to 51,790 nets after placement and stopped in global routing
+   after 36 minutes with 377 overflows in local hot spots (GRT-0116), at 40 %
+   utilization. `scripts/pnr.sh` now lays the unit out at 30 %; that run was
+   not made.
 2. The layout of `pmc_tsn` at 32 sensors in two domains routed every net with
    no DRC violation and met setup, but missed fast-corner hold by 1.5 ps
    (commit f130ae4). Its repair margin is now 40 ps (`scripts/pnr.sh`), and
-   the second run with it did not complete (item 4).
-3. The register block `pmc_reg` was not laid out. Its pins now sit on two
-   layer pairs at 20 % utilization, which shrinks its die from 208.5 um to
-   125.0 um square and its global-route wire length by 31 % with no overflow
-   (measured up to global routing), but its detailed route is estimated at
-   12 to 20 GB and 45 to 80 minutes, more than the machine had free while the
-   other layouts ran. Registering or grouping its 3,278 status input pins is
-   the next step if that estimate holds.
-4. The layouts of `pmc_seq` (two domains), `pmc_lim_pi`, `pmc_lim_ewma`,
-   `pmc_pwe_coef`, `pmc_pwe_energy` and `pmc_pwe_point`, the second run of
-   `pmc_tsn` and new runs of `pmc_drp`, `pmc_acc`, `pmc_bud` and
-   `pmc_pwe_timer` after their RTL changed did not complete. Each unit was
-   run alone or beside one other layout, and the queue ran out of time; these
-   runs were started or queued and none of them has failed.
+   the run with it was not made.
+3. The register block `pmc_reg` was not laid out. Its pins sit on two layer
+   pairs at 20 % utilization, which shrinks its die from 208.5 um to 125.0 um
+   square and its global-route wire length by 31 % with no overflow (measured
+   up to global routing). Its detailed route, estimated at 12 to 20 GB, was
+   queued behind the other layouts and not reached. The trimming registers
+   add about 1,300 pins to it.
+4. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
+   trimming changes) reached global routing with 38,104 cells and was stopped
+   for time after about 50 minutes of running, its second attempt. The
+   layouts of `pmc_pwe_coef`, `pmc_pwe_energy` (stopped in global placement
+   for time) and `pmc_pwe_point`, and new runs of `pmc_acc`, `pmc_bud`,
+   `pmc_tsn` and `pmc_pwe_timer` after their RTL changed, were not completed.
+   The layouts of this round ran at most two at a time on four cores each,
+   paused while the full test suite, a synthesis and a CI run used the
+   machine.
 5. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
@@ -355,9 +361,11 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-12. The netlist tests ran on the netlist of commit 462bfa2. The allocator's
-    registered commit check (commit 9bd2405) is synthesized (commit 14e8e33,
-    no negative slack) but its netlist was not simulated.
+12. The netlist tests ran on the netlist of commit 462bfa2. Neither the
+    allocator's registered commit check, the eased throttle release nor
+    voltage trimming has been simulated at gate level. `make gatesim` fails
+    on that old netlist, because the droop threshold test now writes
+    DRP_THROTTLE_STEP, which it does not have.
 13. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
     the Liberty model over 16 cycles from an all-zero start, not over every
@@ -417,3 +425,26 @@ with its reason.
     per-interval figure of its trace (estimate, true power, budget, reasons,
     grants, goal and applied entries, request counts) equals that of the
     released bench, because no monitor reaches the warning.
+25. Closed-loop voltage trimming is not signed off. Besides item 23, its
+    netlist has not been simulated (item 12), the layout of `pmc_vtr` and a
+    layout of the changed `pmc_seq` have not completed (the layout table says
+    which ran), and the closure figures in this file were measured once.
+26. The temperature rise of the trimming tests is set in the margin model,
+    not taken from the thermal plant. The back-off bound on a busy channel is
+    measured at the regulator ports, where requests queued inside the
+    sequencer are not visible.
+27. The sequencer's floor rule (the divider lowered after a rail timeout on a
+    trimmed rail) is reached by the sequencer unit tests and the top-level
+    test `vtr_backoff_raise_timeout`, but not by the cover task of
+    `dv/formal/seq_vsafe` within its 31 steps.
+28. The proofs grew with this change. `dv/formal/seq_vsafe` task `prove`
+    took 1,051 s in the CI run below (under two minutes before trimming),
+    and the full-size droop response job took 2,357 s at its former bound of
+    40 cycles, so it is now bounded to 24 cycles (444 s). The throttle rules
+    at full size are therefore checked to 24 cycles, and without a bound at
+    one cluster.
+29. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
+    without a status file while the whole suite ran on four workers beside
+    two layouts; it passed in every later run, including the CI run below.
+    The cause was not found.
+
