@@ -444,7 +444,7 @@ with its reason.
     at full size are therefore checked to 24 cycles, and without a bound at
     one cluster.
 29. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
-    without a status file while the whole suite ran on four workers beside
-    two layouts; it passed in every later run, including the CI run below.
+    without a status file while the whole suite ran on four workers; it
+    passed in every later run, including the CI run below.
     The cause was not found.
 
