@@ -174,18 +174,18 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 100.00 % (2,792 of 2,792 lines of RTL, 20 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text) | `make coverage` |
-| Branch coverage | 90 % | 100.00 % (826 of 826 branch arms) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 106 of 106 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 34 rows (the 30 drawn at release 1.0 and four of `pmc_ddt`): 32 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
+| Line coverage | 90 % | 99.87 % (3,073 of 3,077 lines of RTL, 20 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text); not reached: `pmc_seq_rail.sv` lines 165 and 166 (an acknowledge while a queued request carries a larger trim than the accepted one) and the body of the count function of `pmc_vtr_cluster.sv` (lines 215 to 218), whose counts the trimming tests read | `make coverage` |
+| Branch coverage | 90 % | 99.78 % (922 of 924 branch arms) | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
+| Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 539,698 cells, 76,816.4 um2 including the five RAM macros (538,354 cells and 76,498.6 um2 at commit 462bfa2, before the allocator's registered commit check) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +366.7 ps (a regulator acknowledge input through the sequencer's acknowledge check to its bad-acknowledge counter) | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,189.7 ps | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (456 s of simulation, netlist of commit 462bfa2) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of commit 462bfa2: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, and the droop threshold test, in Verilator (18.4 s, 22.4 s and 2.8 s of simulation after a 792 s build) | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 21 min 0 s for `.ci/run` on a clean clone with an empty home folder at commit 3c9138f up to the mutants (520 tests passed, 1 skipped with its reason, lint, elaboration and every proof task), with the layouts paused and one synthesis running; the coverage report takes seconds more. That run stopped at mutant pwe-03, whose named test no longer killed it; the row now names the test that does, and `make mutants` passed again at commit 4ac30bd | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | not measured at this release; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six | `bash .ci/run` |
+| CI time, eight cores | about 30 minutes | 71 min 16 s for `.ci/run` on a clean clone with an empty home folder at commit f7a2f11, with the layouts paused and one synthesis running: lint clean, 649 tests passed and 1 skipped with its reason (17 min 37 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. The proofs took most of it, the full-size droop response job alone 2,357 s at its former bound of 40 cycles; at the present bound of 24 it took 444 s, so a run now takes about 40 minutes | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | not measured; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six. The tests now take about 6,300 s of CPU and the proofs about 4,000 s, so a two-core run may approach the limit (known issue 22) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -407,9 +407,11 @@ with its reason.
 21. The test plan has no cover point for a raise held back by the selection
     hysteresis; the sequencer unit tests and the held allocation test count
     such raises but do not record them as cover points.
-22. CI on two cores was not timed at this release. At commit 36b4d33, with
-    413 tests, it took 56 min 14 s on two reserved cores; the test count is
-    now 521, and the tests took 7 min 54 s on six workers.
+22. CI on two cores was not timed. At commit 36b4d33, with 413 tests, it took
+    56 min 14 s on two reserved cores. The test count is now 650 (about
+    6,300 s of CPU, the longest being the short top-level loop point at
+    910 s) and the proofs take about 4,000 s of CPU, so a two-core run is
+    estimated at 90 to 110 minutes, near the 120-minute limit.
 23. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
