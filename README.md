@@ -258,13 +258,14 @@ whose size comes from their datapaths, not from a count). The register
 block's 7,321 pins sit on two layer pairs. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
-placed with a 2 um halo. At most two layouts ran at a time, next to unit
-tests, a synthesis and the CI runs. The figures of each run follow, with
+placed with a 2 um halo. At most two layouts ran at a time. The runs of
+commits abbfaca and 05d7fa2 were paused while a full test run, a CI run and
+a synthesis used the machine; the earlier ones ran next to them. The figures of each run follow, with
 slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `pmc_drp`, full size | da0e035 | 5,792 | 639.9 | 55.1 % | 0 | 0 | +1,024.0 / +72.5 | +1,514.4 / +19.6 |
+| `pmc_drp`, full size, eased throttle release | 05d7fa2 | 10,352 | 1,100.5 | 49.6 % | 0 | 0 | +761.2 / +97.7 | +1,402.4 / +18.9 |
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
 | `pmc_acc`, full size | 51d940e | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
@@ -278,11 +279,11 @@ slack in ps.
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
 | `pmc_pwe_timer` | 36b4d33 | 2,392 | 294.5 | 53.0 % | 0 | 0 | +1,078.2 / +58.1 | +1,535.0 / +18.2 |
 
-The RTL of `pmc_cpm`, `pmc_evt`, `pmc_lim_current`, `pmc_tsn`,
-`pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_ddt` is unchanged since its run. `pmc_drp`
-(merge of the predictor, eased throttle release), `pmc_acc` (ninth
-residency counter), `pmc_bud` (registered commit check) and `pmc_pwe_timer`
-(second reciprocal) changed after theirs. The layouts of `pmc_seq` (two
+The RTL of `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_lim_pi`, `pmc_lim_ewma`,
+`pmc_lim_current`, `pmc_tsn`, `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_ddt` is
+unchanged since its run. `pmc_acc` (ninth residency counter), `pmc_bud`
+(registered commit check) and `pmc_pwe_timer` (second reciprocal) changed
+after theirs. The layouts of `pmc_seq` (two
 domains), `pmc_reg`, `pmc_pwe_coef`, `pmc_pwe_energy` and `pmc_pwe_point`,
 the second run of `pmc_tsn` and new runs of the changed designs did not
 complete (known issues 1 to 4).
