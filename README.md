@@ -259,8 +259,9 @@ block's 7,321 pins sit on two layer pairs. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
 placed with a 2 um halo. At most two layouts ran at a time. The runs of
-commits abbfaca and 05d7fa2 were paused while a full test run, a CI run and
-a synthesis used the machine; the earlier ones ran next to them. The figures of each run follow, with
+commit abbfaca were paused while a full test run, a CI run and a synthesis
+used the machine. The run of commit 05d7fa2 ran next to a synthesis, and the
+earlier ones next to unit tests, a synthesis and CI runs. The figures of each run follow, with
 slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
