@@ -523,7 +523,7 @@ async def trim_bench(dut, seed: int, nominal_domain: int | None = None) -> TrimB
 
 
 # =============================================================================
-# Finding 25: a budget cut on a trimmed rail
+# Design review R23: a budget cut on a trimmed rail
 # =============================================================================
 
 
@@ -596,7 +596,7 @@ async def vtr_cut_on_trimmed_rail(dut):
 
 
 # =============================================================================
-# Finding 26: a warning in every phase of a trim move
+# Design review R24: a warning in every phase of a trim move
 # =============================================================================
 
 
@@ -819,7 +819,7 @@ async def vtr_warning_phases(dut):
 
 
 # =============================================================================
-# Finding 27 and rail timeouts on trim moves
+# Design review R25 and rail timeouts on trim moves
 # =============================================================================
 
 
@@ -899,7 +899,7 @@ async def rail_timeout(bench: TrimBench, trim: int, backoff: int, warn: bool) ->
 
 @cocotb.test()
 async def vtr_backoff_raise_timeout(dut):
-    """A back-off raise from t = 20 (rail 70, B = 4) times out, as in finding 27.
+    """A back-off raise from t = 20 (rail 70, B = 4) times out, as in design review case R25.
 
     The range stays 70 to 74, no further rail request goes out, the divider is
     lowered to entry 9, the highest entry whose untrimmed VID 70 meets, and
@@ -1033,7 +1033,7 @@ async def vtr_cut_with_slow_divider_emergency(dut):
 
 
 # =============================================================================
-# Finding 28: controller reset in mid-trim
+# Design review R26: controller reset in mid-trim
 # =============================================================================
 
 VTR_RESETS = [
@@ -1059,7 +1059,7 @@ async def check_reset_values(bench: TrimBench, label: str) -> None:
 
 @cocotb.test()
 async def vtr_reset_mid_trim(dut):
-    """Controller reset while a trim decrease is on the regulator, as in finding 28.
+    """Controller reset while a trim decrease is on the regulator, as in design review case R26.
 
     The regulator and clock generator keep the trimmed rail and the divider. An
     APB read of VTR_STATUS set up in cycle 0 completes in cycle 1 with the
