@@ -432,7 +432,14 @@ with its reason.
 25. Closed-loop voltage trimming is not signed off. Besides item 23, its
     netlist has not been simulated (item 12), the layout of `pmc_vtr` and a
     layout of the changed `pmc_seq` have not completed (the layout table says
-    which ran), and the closure figures in this file were measured once.
+    which ran), and the closure figures in this file were measured once. The
+    synthesis figures are those of commit 14e8e33. `make synth` on the
+    trimming RTL first stopped at the flow's memory check, because the
+    trimmed VID table was one 256 x 32 constant table; it is now two
+    256 x 16 tables, which pass the check, but that synthesis had not reached
+    timing when these figures were written, so the timing of the new logic
+    (the back-off path from the regulator acknowledge through `pmc_vtr` into
+    the sequencer's trim register) is not measured.
 26. The temperature rise of the trimming tests is set in the margin model,
     not taken from the thermal plant. The back-off bound on a busy channel is
     measured at the regulator ports, where requests queued inside the
