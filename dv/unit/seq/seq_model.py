@@ -108,6 +108,16 @@ def trim_after_backoff(trim: int, vid: int, high: int, step: int) -> int:
     return min(trim - 1, max(0, vid - high - step))
 
 
+def request_trim(trim: int, force: int, div_high: int, wanted_divider: int) -> int:
+    """Trim a rail request carries: t, or the trim in force while a higher divider may still apply."""
+    return trim if div_high <= wanted_divider else max(trim, force)
+
+
+def force_after_ack(acked: int, queued: int | None) -> int:
+    """Trim in force after a matching acknowledge, with the trim of a request still queued."""
+    return acked if queued is None else max(acked, queued)
+
+
 def floor_entry(rows: list[Row], vid_low: int) -> int:
     """Highest entry whose untrimmed VID the low end of the range meets, else 0."""
     best = 0

@@ -8,9 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from seq_model import (ENTRIES, Row, check_table, floor_entry, make_row, minimum_vid, move_requests,
-                       random_table, raise_threshold, select, trim_after_backoff, trim_after_move,
-                       trimmed_vid, vid_point)
+from seq_model import (ENTRIES, Row, check_table, floor_entry, force_after_ack, make_row, minimum_vid,
+                       move_requests, random_table, raise_threshold, request_trim, select, trim_after_backoff,
+                       trim_after_move, trimmed_vid, vid_point)
 
 N = 9
 
@@ -1365,6 +1365,56 @@ async def trim_commit_untrimmed(dut):
     assert accepted_on(bench, 0, start) == [new_rows[20].vid], bench.reg.accepted[start:]
     await bench.settle([0])
     bench.check_trimmed(0, 20, 0)
+
+
+@cocotb.test()
+async def trim_force_from_queued(dut):
+    """An acknowledge that finds a trimmed request still queued keeps that request's trim in force."""
+    bench = await trimmed_bench(dut, 41, [0], trim=3)
+    rows = LINEAR_ROWS
+    force = 3
+
+    # raise to the untrimmed VID, acknowledged late
+    bench.reg.extra_delay[0] = 200
+    start = len(bench.reg.accepted)
+    bench.set_trim(0, 0)
+    raise_trim = request_trim(0, force, rows[20].divider, rows[20].divider)
+    force = max(force, raise_trim)
+    await wait_for(bench, lambda: accepted_on(bench, 0, start), 40, "raise to the untrimmed VID not accepted")
+    assert accepted_on(bench, 0, start) == [rows[20].vid], bench.reg.accepted[start:]
+
+    # A slower entry while the raise waits. Its divider acknowledge is held
+    # back, so the rail request is raised while the divider of entry 20 may
+    # still apply and carries the trim in force. The stalled channel keeps it
+    # queued.
+    bench.clk.delay = 400
+    bench.reg.stall = True
+    grants = [0] * N
+    grants[0] = rows[19].nominal
+    await bench.grant(grants)
+    queued_trim = request_trim(0, force, rows[20].divider, rows[19].divider)
+    await wait_for(bench, lambda: int(dut.vr_req_valid_o.value) and int(dut.vr_req_rail_o.value) == 0, 40,
+                   "request of entry 19 not on the channel")
+    assert int(dut.vr_req_vid_o.value) == rows[19].vid
+    acks = bench.reg.acks
+    await wait_for(bench, lambda: bench.reg.acks > acks, 400, "raise to the untrimmed VID not acknowledged")
+    assert not bench.reg.service, "acknowledge of another request"
+    force = force_after_ack(raise_trim, queued_trim)
+
+    # the trim in force shows as untrimmed low until the queued request is served
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+        state = bench.trim_state(0)
+        assert state["trim"] == 0 and state["untrimmed"] == int(force == 0), (force, state)
+        assert int(dut.vr_req_valid_o.value) and int(dut.vr_req_vid_o.value) == rows[19].vid
+
+    bench.reg.stall = False
+    bench.clk.delay = 3
+    await bench.settle([0])
+    # the trim in force clears at the end of the first idle cycle
+    await FallingEdge(dut.clk_i)
+    bench.check_trimmed(0, 19, 0)
+    assert accepted_on(bench, 0, start) == [rows[20].vid, rows[19].vid], bench.reg.accepted[start:]
 
 
 @cocotb.test()

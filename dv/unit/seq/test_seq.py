@@ -41,6 +41,7 @@ TESTS = [
     "trim_divider_timeout",
     "trim_disable_mid_move",
     "trim_commit_untrimmed",
+    "trim_force_from_queued",
     "trim_random",
 ]
 
