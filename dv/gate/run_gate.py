@@ -41,7 +41,9 @@ LIBERTY = [PLATFORM / "lib/NLDM" / name for name in (
 # The reset test needs four-state values, so it runs in Icarus. The rest
 # run in Verilator, where the netlist runs about fifty times faster.
 ICARUS_TESTS = ["gate_reset_from_x"]
-VERILATOR_TESTS = ["gate_telemetry_estimate", "gate_budget_and_pstate", "code_at_threshold"]
+VERILATOR_TESTS = [
+    "gate_telemetry_estimate", "gate_budget_and_pstate", "code_at_threshold", "gate_trim_steps_and_backoff",
+]
 
 # Half a million statements compile into large C++ files, and memory is
 # the limit on a shared machine, so at most three compile jobs run. Without
