@@ -77,6 +77,10 @@ show them taken, and a test checks the result of the arm where one is named.
      - both arms of the period clamp
      - arms return from a function (not counted), checked by
        ``coverage_periods_written_zero``
+   * - ``rtl/vtr/pmc_vtr_cluster.sv``
+     - the clear and step arms of the trim counts
+     - arms return from a function (not counted), the counts and their
+       clear are checked against the model by the trimming tests
    * - ``rtl/pwe/pmc_pwe_timer.sv``
      - the clamps of T, H and N
      - the values arrive already clamped by the register block
