@@ -205,13 +205,21 @@ package pmc_pkg;
     DdtRelease = 2'd2
   } ddt_state_e;
 
-  // trim decision of one cluster, named by the rail's direction
-  typedef enum logic [2:0] {
-    TrimKeep    = 3'd0,
-    TrimLower   = 3'd1,
-    TrimRaise   = 3'd2,
-    TrimBackoff = 3'd3,
-    TrimClear   = 3'd4
+  // Trim decision of one cluster, named by the rail's direction. The code is
+  // one-hot and TrimKeep sets no bit, so that the back-off and clear decodes
+  // of pmc_seq read their own bits and never wait for the window decision.
+  localparam int unsigned TrimCmdW       = 4;
+  localparam int unsigned TrimLowerBit   = 0;
+  localparam int unsigned TrimRaiseBit   = 1;
+  localparam int unsigned TrimBackoffBit = 2;
+  localparam int unsigned TrimClearBit   = 3;
+
+  typedef enum logic [TrimCmdW-1:0] {
+    TrimKeep    = 4'b0000,
+    TrimLower   = 4'b0001,
+    TrimRaise   = 4'b0010,
+    TrimBackoff = 4'b0100,
+    TrimClear   = 4'b1000
   } trim_cmd_e;
 
   // ===========================================================================

@@ -93,22 +93,24 @@ module pmc_seq_trim
 
   assign lower_ok = settled_i && !move_i && trim_q < limit_i && vid_t'(trim_q) < goal_vid_i;
 
+  // Every case reads its own bit of the one-hot command, so the back-off and
+  // the clear do not wait for the bits that the window decision drives.
   always_comb begin
     trim_d = base;
-    unique case (cmd_i)
-      TrimLower: begin
+    unique case (1'b1)
+      cmd_i[TrimLowerBit]: begin
         if (lower_ok) begin
           trim_d = trim_q + trim_t'(1);
         end
       end
-      TrimRaise: begin
+      cmd_i[TrimRaiseBit]: begin
         if (base != '0) begin
           trim_d = base - trim_t'(1);
         end
       end
-      TrimBackoff: trim_d = backoff_trim;
-      TrimClear:   trim_d = '0;
-      default:     ;
+      cmd_i[TrimBackoffBit]: trim_d = backoff_trim;
+      cmd_i[TrimClearBit]:   trim_d = '0;
+      default:               ;
     endcase
     if (!enable_i || zero_i) begin
       trim_d = '0;
@@ -124,12 +126,13 @@ module pmc_seq_trim
   end
 
   assign trim_o    = trim_q;
-  assign backoff_o = enable_i && !zero_i && cmd_i == TrimBackoff;
+  assign backoff_o = enable_i && !zero_i && cmd_i[TrimBackoffBit];
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
+  `PMC_ASSERT(CommandOneHot, $onehot0(cmd_i))
   `PMC_ASSERT(TrimOffIsZero, (enable_i && !zero_i) || trim_d == '0)
   `PMC_ASSERT(
       LowerOneStep,

@@ -8,6 +8,11 @@ module pmc_vtr_cluster
   import pmc_pkg::HoldoffW;
   import pmc_pkg::mon_code_t;
   import pmc_pkg::trim_t;
+  import pmc_pkg::TrimCmdW;
+  import pmc_pkg::TrimLowerBit;
+  import pmc_pkg::TrimRaiseBit;
+  import pmc_pkg::TrimBackoffBit;
+  import pmc_pkg::TrimClearBit;
   import pmc_pkg::trim_cmd_e;
   import pmc_pkg::TrimKeep;
   import pmc_pkg::TrimLower;
@@ -164,33 +169,43 @@ module pmc_vtr_cluster
   // Decisions and hold-off
   // ===========================================================================
 
-  trim_cmd_e cmd;
-  holdoff_t  holdoff_d;
-  holdoff_t  holdoff_q;
-  logic      may_lower;
-  logic      may_raise;
+  trim_cmd_e           cmd;
+  logic [TrimCmdW-1:0] cmd_bits;
+  logic                cmd_clear;
+  logic                cmd_backoff;
+  logic                cmd_lower;
+  logic                cmd_raise;
+  holdoff_t            holdoff_d;
+  holdoff_t            holdoff_q;
+  logic                may_lower;
+  logic                may_raise;
 
   assign may_lower = (seq_i.trim < cfg_i.limit) && (holdoff_q == '0);
   assign may_raise = seq_i.trim != '0;
 
+  // Each command bit is formed from its own condition, clear over back-off
+  // over lower over raise. The clear and back-off bits must not depend on
+  // the window decision, because pmc_seq drops a queued decrease on the
+  // back-off bit in the same cycle.
+  assign cmd_clear   = !cfg_i.enable || emergency;
+  assign cmd_backoff = !cmd_clear && (warning_edge || (warning && seq_i.backoff_ack));
+  assign cmd_lower   = !cmd_clear && !cmd_backoff && (window_end && above_upper && may_lower);
+  assign cmd_raise   = !cmd_clear && !cmd_backoff && !cmd_lower && (window_end && below_lower && may_raise);
+
   always_comb begin
-    if (!cfg_i.enable || emergency) begin
-      cmd = TrimClear;
-    end else if (warning_edge || (warning && seq_i.backoff_ack)) begin
-      cmd = TrimBackoff;
-    end else if (window_end && above_upper && may_lower) begin
-      cmd = TrimLower;
-    end else if (window_end && below_lower && may_raise) begin
-      cmd = TrimRaise;
-    end else begin
-      cmd = TrimKeep;
-    end
+    cmd_bits                 = '0;
+    cmd_bits[TrimLowerBit]   = cmd_lower;
+    cmd_bits[TrimRaiseBit]   = cmd_raise;
+    cmd_bits[TrimBackoffBit] = cmd_backoff;
+    cmd_bits[TrimClearBit]   = cmd_clear;
   end
+
+  assign cmd = trim_cmd_e'(cmd_bits);
 
   always_comb begin
     if (!cfg_i.enable) begin
       holdoff_d = '0;
-    end else if (emergency || cmd == TrimBackoff) begin
+    end else if (emergency || cmd_backoff) begin
       holdoff_d = cfg_i.holdoff;
     end else if (window_end && holdoff_q != '0) begin
       holdoff_d = holdoff_q - holdoff_t'(1);
@@ -230,9 +245,9 @@ module pmc_vtr_cluster
       raised_q   <= '0;
       backoffs_q <= '0;
     end else begin
-      lowered_q  <= counted(lowered_q, cmd == TrimLower, clear_i);
-      raised_q   <= counted(raised_q, cmd == TrimRaise, clear_i);
-      backoffs_q <= counted(backoffs_q, cmd == TrimBackoff, clear_i);
+      lowered_q  <= counted(lowered_q, cmd_lower, clear_i);
+      raised_q   <= counted(raised_q, cmd_raise, clear_i);
+      backoffs_q <= counted(backoffs_q, cmd_backoff, clear_i);
     end
   end
 
@@ -258,7 +273,7 @@ module pmc_vtr_cluster
                                cfg_i.window <= window_t'(VtrWindowMax) &&
                                cfg_i.backoff >= trim_t'(VtrBackoffMin) &&
                                cfg_i.lower <= cfg_i.upper)
-  `PMC_ASSERT(CommandLegal, cmd inside {TrimKeep, TrimLower, TrimRaise, TrimBackoff, TrimClear})
+  `PMC_ASSERT(CommandLegal, $onehot0(cmd))
   `PMC_ASSERT(ClearWhenOffOrEmergency, (cmd == TrimClear) == (!cfg_i.enable || emergency))
   `PMC_ASSERT(BackoffOnWarning, (cmd == TrimBackoff) == (cfg_i.enable && !emergency && warning &&
                                                          (!warned_q || seq_i.backoff_ack)))
