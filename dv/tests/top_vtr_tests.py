@@ -149,7 +149,9 @@ class CycleSample:
         cmd_word = max(self.unit["cmd_o"], 0)
         status = max(self.unit["domain_status"], 0)
         self.seq = [vtr.SeqTrim.decode(seq_word >> (vtr.SeqTrim.WIDTH * c)) for c in range(CLUSTERS)]
-        self.commands = [(cmd_word >> (3 * c)) & 7 for c in range(CLUSTERS)]
+        codes = [(cmd_word >> (vtr.COMMAND_W * c)) & ((1 << vtr.COMMAND_W) - 1) for c in range(CLUSTERS)]
+        # a code that is not one of the five stays negative and never matches a decision
+        self.commands = [vtr.COMMAND_CODES.index(code) if code in vtr.COMMAND_CODES else -code for code in codes]
         fields = [(status >> (SEQ_FIELDS * c)) & ((1 << SEQ_FIELDS) - 1) for c in range(CLUSTERS)]
         self.goal = [(f >> 18) & 0x1F for f in fields]
         self.known = [bool(f >> 16 & 1) for f in fields]
@@ -328,7 +330,7 @@ class VtrBench(DroopBench):
         for c in range(CLUSTERS):
             if sample.commands[c] != decisions[c].command:
                 self.command_mismatches += 1
-                self.fail(f"cycle {u}: cluster {c} cmd_o {vtr.COMMAND_NAMES[sample.commands[c]] if sample.commands[c] < 5 else sample.commands[c]}, "
+                self.fail(f"cycle {u}: cluster {c} cmd_o {vtr.COMMAND_NAMES[sample.commands[c]] if sample.commands[c] >= 0 else f'{-sample.commands[c]:04b}'}, "
                           f"expected {vtr.COMMAND_NAMES[decisions[c].command]} ({decisions[c].reason}, window minimum "
                           f"{decisions[c].minimum}, strobes {self.trim.clusters[c].strobes}, t {sample.seq[c].trim}, "
                           f"settled {int(sample.seq[c].settled)}, hold-off {self.trim.clusters[c].holdoff})")

@@ -177,6 +177,11 @@ module seq_vsafe_harness
       assume (!table_i.write || !commit_i[table_i.address[6]]);
     end
 
+    // trim commands: the five codes that pmc_vtr can drive
+    for (int d = 0; d < Domains; d++) begin
+      assume (trim_cmd_i[d] inside {TrimKeep, TrimLower, TrimRaise, TrimBackoff, TrimClear});
+    end
+
     // trim settings: B from 1 to 31, and L written only while trimming of the
     // domain has been disabled for a cycle and the range is untrimmed
     for (int d = 0; d < Domains; d++) begin

@@ -25,6 +25,9 @@ RAISE = 2
 BACKOFF = 3
 CLEAR = 4
 COMMAND_NAMES = ("keep", "lower", "raise", "backoff", "clear")
+# one-hot trim_cmd_e code of each command, TrimKeep with no bit set
+COMMAND_W = 4
+COMMAND_CODES = (0b0000, 0b0001, 0b0010, 0b0100, 0b1000)
 
 WINDOW_RANGE  = (regmap.PMC_VTR_WINDOW_MIN, regmap.PMC_VTR_WINDOW_MAX)
 BACKOFF_RANGE = (regmap.PMC_VTR_BACKOFF_MIN, regmap.PMC_VTR_BACKOFF_MAX)

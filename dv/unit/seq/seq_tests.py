@@ -385,7 +385,7 @@ class Bench:
 
     def drive_trim(self):
         dut = self.dut
-        dut.trim_cmd_i.value = pack(self.trim_cmd, 3)
+        dut.trim_cmd_i.value = pack(self.trim_cmd, TRIM_CMD_W)
         dut.trim_enable_i.value = pack(self.trim_enable, 1)
         dut.trim_limit_i.value = pack(self.trim_limit, 5)
         dut.trim_backoff_i.value = pack(self.trim_backoff, 5)
@@ -464,7 +464,9 @@ class Bench:
 # P-state table with two VID steps and five divider steps between entries
 LINEAR_ROWS = [make_row(60 + 2 * e, 10 + 5 * e, 0x100 * (e + 1)) for e in range(ENTRIES)]
 
-TRIM_KEEP, TRIM_LOWER, TRIM_RAISE, TRIM_BACKOFF, TRIM_CLEAR = range(5)
+# one-hot codes of trim_cmd_e, TrimKeep with no bit set
+TRIM_CMD_W = 4
+TRIM_KEEP, TRIM_LOWER, TRIM_RAISE, TRIM_BACKOFF, TRIM_CLEAR = 0b0000, 0b0001, 0b0010, 0b0100, 0b1000
 
 
 async def new_bench(dut, seed=1):

@@ -16,6 +16,9 @@ COUNT_MAX = (1 << 32) - 1
 
 KEEP, LOWER, RAISE, BACKOFF, CLEAR = range(5)
 COMMAND_NAMES = ["TrimKeep", "TrimLower", "TrimRaise", "TrimBackoff", "TrimClear"]
+# one-hot trim_cmd_e code of each command, TrimKeep with no bit set
+COMMAND_W = 4
+COMMAND_CODES = [0b0000, 0b0001, 0b0010, 0b0100, 0b1000]
 
 
 @dataclass

@@ -14,7 +14,9 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from vtr_model import (
     BACKOFF,
     CLEAR,
+    COMMAND_CODES,
     COMMAND_NAMES,
+    COMMAND_W,
     KEEP,
     LOWER,
     MONITORS_PER_CLUSTER,
@@ -96,10 +98,11 @@ class Bench:
 
     def check(self, want: list[int]) -> None:
         where = f"cycle {self.cycle}"
-        got = unpack(int(self.dut.cmd_o.value), 3, NUM_CLUSTERS)
+        got = unpack(int(self.dut.cmd_o.value), COMMAND_W, NUM_CLUSTERS)
         for cluster in range(NUM_CLUSTERS):
-            name = COMMAND_NAMES[got[cluster]] if got[cluster] < len(COMMAND_NAMES) else str(got[cluster])
-            assert got[cluster] == want[cluster], (
+            code = got[cluster]
+            name = COMMAND_NAMES[COMMAND_CODES.index(code)] if code in COMMAND_CODES else f"{code:04b}"
+            assert code == COMMAND_CODES[want[cluster]], (
                 f"{where}: cluster {cluster} command {name}, model {COMMAND_NAMES[want[cluster]]}")
         status = int(self.dut.status_o.value)
         width = NUM_CLUSTERS * COUNT_W
