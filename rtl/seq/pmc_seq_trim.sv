@@ -93,11 +93,15 @@ module pmc_seq_trim
 
   assign lower_ok = settled_i && !move_i && trim_q < limit_i && vid_t'(trim_q) < goal_vid_i;
 
-  // Every case reads its own bit of the one-hot command, so the back-off and
-  // the clear do not wait for the bits that the window decision drives.
+  // The items follow the priority of pmc_vtr and each reads its own command
+  // bit, so the back-off and the clear never wait for the window bits. The
+  // case is priority rather than unique because the command is not one-hot
+  // before reset. CommandOneHot checks it after reset.
   always_comb begin
     trim_d = base;
-    unique case (1'b1)
+    priority case (1'b1)
+      cmd_i[TrimClearBit]:   trim_d = '0;
+      cmd_i[TrimBackoffBit]: trim_d = backoff_trim;
       cmd_i[TrimLowerBit]: begin
         if (lower_ok) begin
           trim_d = trim_q + trim_t'(1);
@@ -108,9 +112,7 @@ module pmc_seq_trim
           trim_d = base - trim_t'(1);
         end
       end
-      cmd_i[TrimBackoffBit]: trim_d = backoff_trim;
-      cmd_i[TrimClearBit]:   trim_d = '0;
-      default:               ;
+      default: ;
     endcase
     if (!enable_i || zero_i) begin
       trim_d = '0;
@@ -132,7 +134,7 @@ module pmc_seq_trim
   // Checks
   // ===========================================================================
 
-  `PMC_ASSERT(CommandOneHot, $onehot0(cmd_i))
+  `PMC_ASSERT(CommandOneHot, cmd_i inside {TrimKeep, TrimLower, TrimRaise, TrimBackoff, TrimClear})
   `PMC_ASSERT(TrimOffIsZero, (enable_i && !zero_i) || trim_d == '0)
   `PMC_ASSERT(
       LowerOneStep,

@@ -273,7 +273,7 @@ module pmc_vtr_cluster
                                cfg_i.window <= window_t'(VtrWindowMax) &&
                                cfg_i.backoff >= trim_t'(VtrBackoffMin) &&
                                cfg_i.lower <= cfg_i.upper)
-  `PMC_ASSERT(CommandLegal, $onehot0(cmd))
+  `PMC_ASSERT(CommandLegal, cmd inside {TrimKeep, TrimLower, TrimRaise, TrimBackoff, TrimClear})
   `PMC_ASSERT(ClearWhenOffOrEmergency, (cmd == TrimClear) == (!cfg_i.enable || emergency))
   `PMC_ASSERT(BackoffOnWarning, (cmd == TrimBackoff) == (cfg_i.enable && !emergency && warning &&
                                                          (!warned_q || seq_i.backoff_ack)))
