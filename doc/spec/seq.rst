@@ -137,7 +137,8 @@ indexed by domain.
    * - ``trim_cmd_i``
      - in
      - N x ``trim_cmd_e``
-     - trim command per domain from pmc_vtr, applied at the end of the cycle
+     - trim command per domain from pmc_vtr, one-hot as given in section
+       `Command encoding`_, applied at the end of the cycle
    * - ``trim_enable_i``
      - in
      - N

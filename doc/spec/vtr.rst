@@ -370,6 +370,42 @@ that rises in cycle w (from the monitor codes in the input flops in cycle
 w-1) gives TrimBackoff in cycle w, and t has fallen in cycle w+1 unless it was
 already zero.
 
+Command encoding
+----------------
+
+``trim_cmd_e`` is one-hot, with one bit for each command other than TrimKeep,
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Command
+     - Bit
+     - Value of bits 3 to 0
+   * - TrimKeep
+     - none
+     - 0000
+   * - TrimLower
+     - 0
+     - 0001
+   * - TrimRaise
+     - 1
+     - 0010
+   * - TrimBackoff
+     - 2
+     - 0100
+   * - TrimClear
+     - 3
+     - 1000
+
+Each bit is set by its own rules of section `Decisions`_ and held low by every
+bit of higher priority, so at most one bit is set in any cycle. The back-off
+and clear bits are formed from ENABLE, E, W, ``warned`` and the back-off
+acknowledge alone, without the window decision, so that the drop of a queued
+trim decrease that pmc_seq makes on a back-off in the same cycle does not
+wait for it.
+
 Hunting
 -------
 
@@ -506,7 +542,8 @@ are listed below.
      - K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER
    * - ``CommandLegal``
      - single
-     - the command is one of the five values of ``trim_cmd_e``
+     - the command is one of the five values of ``trim_cmd_e``, so at most
+       one bit is set
    * - ``ClearWhenOffOrEmergency``
      - single
      - TrimClear exactly when ENABLE is 0 or E is high
