@@ -10,7 +10,8 @@ Version 1.1 is release 1.0 with predictive di/dt throttling from per-core
 issue-rate hints. Since then the droop response eases its throttle down the
 release staircase instead of dropping it in one cycle, and closed-loop
 voltage trimming from monitor headroom (`pmc_vtr`) has been added. Trimming is
-off after reset and is not yet signed off (known issues).
+off after reset. With trimming on every cluster, target 3 misses its
+two-adjacent-entries check at two of its six points (known issues).
 
 ## Block diagram
 
@@ -178,12 +179,12 @@ the CI run.
 | Branch coverage | 90 % | 99.78 % (922 of 924 branch arms) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 539,698 cells, 76,816.4 um2 including the five RAM macros (538,354 cells and 76,498.6 um2 at commit 462bfa2, before the allocator's registered commit check) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +366.7 ps (a regulator acknowledge input through the sequencer's acknowledge check to its bad-acknowledge counter) | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,189.7 ps | `make synth` |
+| Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 25). +366.7 ps at commit 14e8e33 | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,137.3 ps on the RTL of commit 5b61b0a | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (456 s of simulation, netlist of commit 462bfa2) | `make gatesim` |
-| Netlist functional tests | pass | pass on the netlist of commit 462bfa2: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, and the droop threshold test, in Verilator (18.4 s, 22.4 s and 2.8 s of simulation after a 792 s build) | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
+| Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 71 min 16 s for `.ci/run` on a clean clone with an empty home folder at commit f7a2f11, with the layouts paused and one synthesis running: lint clean, 649 tests passed and 1 skipped with its reason (17 min 37 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. The proofs took most of it, the full-size droop response job alone 2,357 s at its former bound of 40 cycles; at the present bound of 24 it took 444 s, so a run now takes about 40 minutes | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | not measured; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six. The tests now take about 6,300 s of CPU and the proofs about 4,000 s, so a two-core run may approach the limit (known issue 22) | `bash .ci/run` |
 
@@ -225,7 +226,8 @@ The target 3 figures through `pmc_top` and the tenfold steps were measured
 at commit 7a8e4e8, the trimmed ones at commit 78bed1a (5 % and the tenfold
 steps at commit a63779f, which differs only in the report), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
-synthesis figures at commit 14e8e33, the netlist tests at commit 462bfa2, the
+synthesis figures on the RTL of commit 5b61b0a, the netlist tests of commit
+0a25607 on that netlist, the
 coverage
 figures and the CI time at the commit that the CI row gives, and the layouts
 at the commits that the layout paragraph gives. Synthesis figures
@@ -278,7 +280,8 @@ slack in ps.
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
-| `pmc_pwe_timer` | 36b4d33 | 2,392 | 294.5 | 53.0 % | 0 | 0 | +1,078.2 / +58.1 | +1,535.0 / +18.2 |
+| `pmc_pwe_timer`, two reciprocals | 5b61b0a | 3,672 | 457.3 | 52.2 % | 0 | 0 | +1,047.5 / +68.4 | +1,514.4 / +17.8 |
+| `pmc_vtr`, full size | 5b61b0a | 14,581 | 1,596.2 | 57.8 % | 0 | 0 | +670.6 / +96.2 | +1,087.3 / +17.1 |
 
 The RTL of `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_lim_pi`, `pmc_lim_ewma`,
 `pmc_lim_current`, `pmc_tsn`, `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_ddt` is
@@ -363,11 +366,10 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-12. The netlist tests ran on the netlist of commit 462bfa2. Neither the
-    allocator's registered commit check, the eased throttle release nor
-    voltage trimming has been simulated at gate level. `make gatesim` fails
-    on that old netlist, because the droop threshold test now writes
-    DRP_THROTTLE_STEP, which it does not have.
+12. The netlist tests ran on a netlist of the RTL of commit 5b61b0a, which
+    has the allocator's registered commit check, the eased throttle release
+    and voltage trimming. The one-hot trim command that followed has not been
+    synthesized or simulated at gate level.
 13. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
     the Liberty model over 16 cycles from an all-zero start, not over every
@@ -421,25 +423,42 @@ with its reason.
     tick rise from 0.041 untrimmed to 0.683. At 25 % the untrimmed uncore is
     at entry 12 for 282 intervals, at 13 for 3,377 and at 14 for 437, and the
     requests per tick rise from 0.209 to 0.867. PL1 and PL2 are met at both
-    points. A move to a faster entry restarts the trim of a cluster at zero,
-    so the power of a trimmed cluster jumps at every raise, which is the
-    likely cause. The trim settings were not changed to pass.
+    points. The traces show the cause. A move to a faster entry targets the
+    untrimmed VID, so a cluster at entry 4 with t = 8 draws about 32 % more
+    after a raise to entry 5, the budget falls within about five intervals,
+    the cluster drops back and its trim walks down again, every 45 to 90
+    intervals. Most drops came while the grant still covered the cluster's
+    trimmed power, because the selection compares grants with nominal power.
+    A second attempt changed the selection of a trimmed domain in three ways
+    and ran the trimmed points with the same settings. (a) Keeping the goal
+    entry while the grant covers its trimmed power missed at both points.
+    (b) That rule, plus a raise that needs the grant to cover the power the
+    trim gives up, met the check at 5 %, 50 %, 75 % and 100 % (0.046 requests
+    per tick at 5 %), but the untrimmed uncore still visited entries 13, 14
+    and 15 at 25 % (23 of 4,096 intervals at 15), and at 10 % the held
+    clusters let the budget wind up by 27 % before a raise, so three clusters
+    visited three entries. (b) with half the given-up power missed at both
+    points. None of them landed: each changes the entries that existing
+    trimmed-mode tests expect, and (b) puts three chained multiplies into the
+    grant cycle. Making trimmed clusters share regulation with the uncore
+    needs the allocator to know the trimmed power, which neither attempt
+    changed. The trim settings were not changed to pass. After these two
+    attempts the miss stays listed here.
 24. The untrimmed half of the target 3 set through `pmc_top` was not run again
     after the margin model was added. The short 25 % point was, and every
     per-interval figure of its trace (estimate, true power, budget, reasons,
     grants, goal and applied entries, request counts) equals that of the
     released bench, because no monitor reaches the warning.
-25. Closed-loop voltage trimming is not signed off. Besides item 23, its
-    netlist has not been simulated (item 12), the layout of `pmc_vtr` and a
-    layout of the changed `pmc_seq` have not completed (the layout table says
-    which ran), and the closure figures in this file were measured once. The
-    synthesis figures are those of commit 14e8e33. `make synth` on the
-    trimming RTL first stopped at the flow's memory check, because the
-    trimmed VID table was one 256 x 32 constant table; it is now two
-    256 x 16 tables, which pass the check, but that synthesis had not reached
-    timing when these figures were written, so the timing of the new logic
-    (the back-off path from the regulator acknowledge through `pmc_vtr` into
-    the sequencer's trim register) is not measured.
+25. The slow-corner slack of the trimming RTL before placement is only
+    +9.3 ps (results table), on a path that crosses from the sequencer into
+    `pmc_vtr` and back within one cycle. The trim command is now one-hot, so
+    that the sequencer's back-off and clear decodes read only bits that
+    `pmc_vtr` forms from the enable, emergency, warning and acknowledge
+    (small Yosys runs show the structural inputs of each decode), but
+    `make synth` was not run again on it, because the layouts had the
+    machine, so its slack is not measured. The layout of the changed
+    `pmc_seq` has not completed (item 4), and the figures of voltage trimming
+    in this file were measured once.
 26. The temperature rise of the trimming tests is set in the margin model,
     not taken from the thermal plant. The back-off bound on a busy channel is
     measured at the regulator ports, where requests queued inside the
