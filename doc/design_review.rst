@@ -351,8 +351,9 @@ known-issues list of the README says otherwise.
      - Trimming top tests ``vtr_cut_on_trimmed_rail``,
        ``vtr_cut_with_slow_divider`` and
        ``vtr_cut_with_slow_divider_emergency``, sequencer unit trim tests,
-       ``dv/formal/seq_vsafe`` task ``prove``. Target 3 with trimming on is
-       listed in the README known issues until it has run.
+       ``dv/formal/seq_vsafe`` task ``prove``. Target 3 with trimming on
+       runs in ``make target3`` and misses its entries check at two points
+       (README known issues).
    * - R24
      - At t = 4 a window end raises t to 5 and queues a decrease behind a
        busy regulator. A warning three cycles later sets t back to 4, whose

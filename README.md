@@ -169,7 +169,7 @@ the CI run.
 | Target 3 through `pmc_top`, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.041, 0.166, 0.209, 0.067, 0.102 and 0.083 at 5, 10, 25, 50, 75 and 100 %, 0.019 and 0.064 after the steps down and up | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.51 % to -0.68 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.77 % true (1.66 % on the estimate), a burst from idle at 5 %; 0.03 % at the tenfold steps | `make target3` |
-| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 23, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 22, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
 | Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 25 %, 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), and lower on a few clusters still trimming after a move to a faster entry at 5 %, 10 % and 50 %; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
@@ -180,13 +180,13 @@ the CI run.
 | Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 25). +366.7 ps at commit 14e8e33 | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 24). +366.7 ps at commit 14e8e33 | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,137.3 ps on the RTL of commit 5b61b0a | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 71 min 16 s for `.ci/run` on a clean clone with an empty home folder at commit f7a2f11, with the layouts paused and one synthesis running: lint clean, 649 tests passed and 1 skipped with its reason (17 min 37 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. The proofs took most of it, the full-size droop response job alone 2,357 s at its former bound of 40 cycles; at the present bound of 24 it took 444 s, so a run now takes about 40 minutes | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | not measured; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six. The tests now take about 6,300 s of CPU and the proofs about 4,000 s, so a two-core run may approach the limit (known issue 22) | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | not measured; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six. The tests now take about 6,300 s of CPU and the proofs about 4,000 s, so a two-core run may approach the limit (known issue 21) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -273,7 +273,7 @@ slack in ps.
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
 | `pmc_acc`, full size | 51d940e | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
 | `pmc_bud`, full size | f130ae4 | 44,309 | 5,098.5 | 50.2 % | 0 | 0 | **-90.5** / +84.7 | +952.1 / +13.9 |
-| `pmc_tsn`, 32 sensors in two domains | f130ae4 | 23,783 | 4,305.9 | 44.3 % | 0 | 0 | +722.7 / +82.9 | +1,192.7 / **-1.5** |
+| `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
 | `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
 | `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
 | `pmc_lim_current` | da0e035 | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
@@ -290,7 +290,7 @@ unchanged since its run. `pmc_acc` (ninth residency counter), `pmc_bud`
 after theirs. The layouts of `pmc_seq` (two
 domains), `pmc_reg`, `pmc_pwe_coef`, `pmc_pwe_energy` and `pmc_pwe_point`,
 the second run of `pmc_tsn` and new runs of the changed designs did not
-complete (known issues 1 to 4).
+complete (known issues 1 to 3).
 
 ## Known issues
 
@@ -306,17 +306,23 @@ with its reason.
    after 36 minutes with 377 overflows in local hot spots (GRT-0116), at 40 %
    utilization. `scripts/pnr.sh` now lays the unit out at 30 %; that run was
    not made.
-2. The layout of `pmc_tsn` at 32 sensors in two domains routed every net with
-   no DRC violation and met setup, but missed fast-corner hold by 1.5 ps
-   (commit f130ae4). Its repair margin is now 40 ps (`scripts/pnr.sh`), and
-   the run with it was not made.
-3. The register block `pmc_reg` was not laid out. Its pins sit on two layer
-   pairs at 20 % utilization, which shrinks its die from 208.5 um to 125.0 um
-   square and its global-route wire length by 31 % with no overflow (measured
-   up to global routing). Its detailed route, estimated at 12 to 20 GB, was
-   queued behind the other layouts and not reached. The trimming registers
-   add about 1,300 pins to it.
-4. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
+2. The layout of the register block `pmc_reg` (commit 5b61b0a, pins on two
+   layer pairs at 20 % utilization, its first run under the layout
+   conditions) was stopped at 20 % of the first detailed routing pass after
+   1 h 51 min, when the router had grown to 12.9 GB and the two layouts to
+   21 GB together. The cause of its size is the repair, not the pins or the
+   die. Synthesis gives about 22,200 cells. The floorplan adds 3,987 tie
+   cells for constant output bits, and hold repair adds 9,208 buffers on
+   6,760 endpoints, the configuration flops that take APB write data
+   straight from the input ports (50 ps minimum input delay, 20 ps repair
+   margin). With the setup repair of the read path from the address inputs
+   to `prdata_o`, the block enters routing with 53,254 cells on a
+   19,125 um2 core (28 % after repair) and 59,038 nets, where global routing
+   found no overflow. The fix is in the RTL: the APB address, data and
+   strobes registered in the setup phase, so that every configuration flop
+   and the read multiplexer start from a flop. It changes the cycle in which
+   a write takes effect and was not made.
+3. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
    trimming changes) reached global routing with 38,104 cells and was stopped
    for time after about 50 minutes of running, its second attempt. The
    layouts of `pmc_pwe_coef`, `pmc_pwe_energy` (stopped in global placement
@@ -325,7 +331,7 @@ with its reason.
    The layouts of this round ran at most two at a time on four cores each,
    paused while the full test suite, a synthesis and a CI run used the
    machine.
-5. The allocation test that counts regulator requests (`allocation_held_pl1`)
+4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
    test. It runs at the recommended PL1 gain scaled to that window (kp x
@@ -334,89 +340,89 @@ with its reason.
    between the floor sum and the maximum (3.5 requests per tick). The
    recommended settings themselves are checked for chatter by every held
    point of `make target3`.
-6. A burst from idle one PL1 window after enable at the 5 % point overshoots
+5. A burst from idle one PL1 window after enable at the 5 % point overshoots
    PL2 by 2.38 % at unit level. The PL2 proportional term acts on the
    average, not the forecast, to avoid a limit cycle, which slows the
    response of a loop that already regulates. That burst was measured before
    the selection hysteresis and not again. The bursts of the measured set
    reach 1.70 % at 5 % and 1.78 % at 10 %.
-7. The old droop release, which held the emergency throttle through the
+6. The old droop release, which held the emergency throttle through the
    whole skip staircase and dropped it with the last skip step, is kept as
    DRP_THROTTLE_STEP = 0. With that setting the rail plant still shows the
    limit cycle (49.6 emergency crossings per 10,000 cycles with all eight
    clusters at full issue and prediction off); the reset value of 1 gives
    0.0 (`make didt`).
-8. The all-eight figures of the rail plant depend on the package stage that
+7. The all-eight figures of the rail plant depend on the package stage that
    the bench shares between the clusters (150 cycles, 0.1 mOhm, quality
    factor 1.5), which is the bench's own choice.
-9. The predictor proof shows the rule that the skip ratio never decreases on
+8. The predictor proof shows the rule that the skip ratio never decreases on
    the unit's same-cycle emergency compare, not on the monitor codes
    themselves; stated from the codes it did not close within five minutes of
    abc pdr. The droop path proof shows the compare against the codes with the
    predictor levels free, so the two together cover it. No RTL assertion
    checks the predictor's event register against the hint rule, which the
    proof does from the hint pins.
-10. The estimator tests' operating-point tracker cannot tell in which cycle a
+9. The estimator tests' operating-point tracker cannot tell in which cycle a
    request that follows another on the regulator channel was queued, so
    those domain intervals are not compared in the voltage sweep. Bank flips
    while a point is known are not modelled, and the float reference takes
    leakage at the interval's whole VID code.
-11. The glue logic of `pmc_lim` (about 8,700 cells), of `pmc_pwe` and of
+10. The glue logic of `pmc_lim` (about 8,700 cells), of `pmc_pwe` and of
     `pmc_pwe_pass` (about 24,500 cells together) has no layout of its own,
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-12. The netlist tests ran on a netlist of the RTL of commit 5b61b0a, which
+11. The netlist tests ran on a netlist of the RTL of commit 5b61b0a, which
     has the allocator's registered commit check, the eased throttle release
     and voltage trimming. The one-hot trim command that followed has not been
     synthesized or simulated at gate level.
-13. The netlist functional tests run in Verilator, which is two-state, on cell
+12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
     the Liberty model over 16 cycles from an all-zero start, not over every
     state). Only the Icarus reset test checks unknown values. Neither checks
     timing, which the synthesis and layout figures cover.
-14. The droop proof of the whole path, and the predictor proof, run at one
+13. The droop proof of the whole path, and the predictor proof, run at one
     cluster. The step to eight clusters relies on the logic being replicated
     per cluster and is not proved. The full-size droop jobs are kept.
-15. The equivalence proof of mutant pwe-01 holds at `pmc_pwe_coef`, not at the
+14. The equivalence proof of mutant pwe-01 holds at `pmc_pwe_coef`, not at the
     lane, because the mutant changes a lane's sum during reset. It compares
     the fields of an energy write only while its valid bit is set, lets both
     copies share one RAM read port, and abstracts the lane products. Mutant
     rows lim-03, bud-01 and ddt-03 fall on assertion code; the first two are
     killed by the assertion firing and ddt-03 by the predictor proof's
     `ranges` task, which runs as a test.
-16. `corners_divider_timeout_full_count`, which lets a divider timeout count
+15. `corners_divider_timeout_full_count`, which lets a divider timeout count
     all 2^24 cycles, takes about an hour and is skipped in `make test`, with
     its reason printed. It passed when run with `TIMEOUT_FULL=1` (3,150 s).
     The other timeout and saturation tests, the predictor's saturated event
     count and the trimming count saturation test preload counter flops
     through the simulator by name (the sequencer's timeout counters now in
     its rail and divider modules), so renaming those flops fails the tests.
-17. The estimator's table and copy bounds assume records at least three
+16. The estimator's table and copy bounds assume records at least three
     cycles apart, which the three-beat telemetry frame gives and an assertion
     in `pmc_top` checks. At the estimator's own port two records may arrive
     two cycles apart, and at that spacing the table bus and the copy would
     wait without bound.
-18. The P-state table bus bound of the sequencer section is reached by the
+17. The P-state table bus bound of the sequencer section is reached by the
     proof at two domains and four entries, not in simulation at full size.
-19. `pmc_tsn_period` has one 13 x 17 multiplier per domain (nine), and
+18. `pmc_tsn_period` has one 13 x 17 multiplier per domain (nine), and
     `pmc_tsn_cal` keeps 144 calibrations in flops (about 28,800 cells).
     Sharing one multiplier would save about 10,000 cells but move the publish
     cycle.
-20. The droop cover points decode a droop from equal nonzero throttles, so a
+19. The droop cover points decode a droop from equal nonzero throttles, so a
     pre-throttle can hit them without a droop. Line coverage does not measure
     the conditional operators of continuous assignments, so the predictor's
     emergency hold and its compares are covered by cover points and the
     proof.
-21. The test plan has no cover point for a raise held back by the selection
+20. The test plan has no cover point for a raise held back by the selection
     hysteresis; the sequencer unit tests and the held allocation test count
     such raises but do not record them as cover points.
-22. CI on two cores was not timed. At commit 36b4d33, with 413 tests, it took
+21. CI on two cores was not timed. At commit 36b4d33, with 413 tests, it took
     56 min 14 s on two reserved cores. The test count is now 650 (about
     6,300 s of CPU, the longest being the short top-level loop point at
     910 s) and the proofs take about 4,000 s of CPU, so a two-core run is
     estimated at 90 to 110 minutes, near the 120-minute limit.
-23. With trimming on every cluster, the 5 % and 25 % points of the target 3
+22. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
     entry 4 for 3,870 and at entry 5 for 194, and the regulator requests per
@@ -444,12 +450,12 @@ with its reason.
     needs the allocator to know the trimmed power, which neither attempt
     changed. The trim settings were not changed to pass. After these two
     attempts the miss stays listed here.
-24. The untrimmed half of the target 3 set through `pmc_top` was not run again
+23. The untrimmed half of the target 3 set through `pmc_top` was not run again
     after the margin model was added. The short 25 % point was, and every
     per-interval figure of its trace (estimate, true power, budget, reasons,
     grants, goal and applied entries, request counts) equals that of the
     released bench, because no monitor reaches the warning.
-25. The slow-corner slack of the trimming RTL before placement is only
+24. The slow-corner slack of the trimming RTL before placement is only
     +9.3 ps (results table), on a path that crosses from the sequencer into
     `pmc_vtr` and back within one cycle. The trim command is now one-hot, so
     that the sequencer's back-off and clear decodes read only bits that
@@ -457,23 +463,23 @@ with its reason.
     (small Yosys runs show the structural inputs of each decode), but
     `make synth` was not run again on it, because the layouts had the
     machine, so its slack is not measured. The layout of the changed
-    `pmc_seq` has not completed (item 4), and the figures of voltage trimming
+    `pmc_seq` has not completed (item 3), and the figures of voltage trimming
     in this file were measured once.
-26. The temperature rise of the trimming tests is set in the margin model,
+25. The temperature rise of the trimming tests is set in the margin model,
     not taken from the thermal plant. The back-off bound on a busy channel is
     measured at the regulator ports, where requests queued inside the
     sequencer are not visible.
-27. The sequencer's floor rule (the divider lowered after a rail timeout on a
+26. The sequencer's floor rule (the divider lowered after a rail timeout on a
     trimmed rail) is reached by the sequencer unit tests and the top-level
     test `vtr_backoff_raise_timeout`, but not by the cover task of
     `dv/formal/seq_vsafe` within its 31 steps.
-28. The proofs grew with this change. `dv/formal/seq_vsafe` task `prove`
+27. The proofs grew with this change. `dv/formal/seq_vsafe` task `prove`
     took 1,051 s in the CI run below (under two minutes before trimming),
     and the full-size droop response job took 2,357 s at its former bound of
     40 cycles, so it is now bounded to 24 cycles (444 s). The throttle rules
     at full size are therefore checked to 24 cycles, and without a bound at
     one cluster.
-29. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
+28. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
     without a status file while the whole suite ran on four workers; it
     passed in every later run, including the CI run below.
     The cause was not found.
