@@ -261,36 +261,37 @@ block's 7,321 pins sit on two layer pairs. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
 placed with a 2 um halo. At most two layouts ran at a time. The runs of
-commit abbfaca were paused while a full test run, a CI run and a synthesis
-used the machine. The run of commit 05d7fa2 ran next to a synthesis, and the
-earlier ones next to unit tests, a synthesis and CI runs. The figures of each run follow, with
-slack in ps.
+commit 5b61b0a ran on four cores each next to unit tests, top-level loop
+runs and one netlist simulation, with no synthesis, and during the two-core
+CI run of the results table they were held to the other six cores. The runs
+of commit abbfaca were paused while a full test run, a CI run and a
+synthesis used the machine. The run of commit 05d7fa2 ran next to a
+synthesis, and the earlier ones next to unit tests, a synthesis and CI runs.
+The figures of each run follow, with slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `pmc_drp`, full size, eased throttle release | 05d7fa2 | 10,352 | 1,100.5 | 49.6 % | 0 | 0 | +761.2 / +97.7 | +1,402.4 / +18.9 |
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
-| `pmc_acc`, full size | 51d940e | 22,215 | 2,620.7 | 57.3 % | 0 | 0 | +668.7 / +76.8 | +1,309.7 / +10.3 |
+| `pmc_acc`, full size, nine residency counters | 5b61b0a | 23,504 | 2,769.9 | 57.0 % | 0 | 0 | +675.4 / +84.7 | +1,303.1 / +11.3 |
 | `pmc_bud`, full size | f130ae4 | 44,309 | 5,098.5 | 50.2 % | 0 | 0 | **-90.5** / +84.7 | +952.1 / +13.9 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
 | `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
 | `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
 | `pmc_lim_current` | da0e035 | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
+| `pmc_pwe_point` | 5b61b0a | 27,492 | 3,282.9 | 53.0 % | 0 | 0 | +648.8 / +83.2 | +1,344.5 / +17.1 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
 | `pmc_pwe_timer`, two reciprocals | 5b61b0a | 3,672 | 457.3 | 52.2 % | 0 | 0 | +1,047.5 / +68.4 | +1,514.4 / +17.8 |
 | `pmc_vtr`, full size | 5b61b0a | 14,581 | 1,596.2 | 57.8 % | 0 | 0 | +670.6 / +96.2 | +1,087.3 / +17.1 |
 
-The RTL of `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_lim_pi`, `pmc_lim_ewma`,
-`pmc_lim_current`, `pmc_tsn`, `pmc_pwe_leak`, `pmc_pwe_mul` and `pmc_ddt` is
-unchanged since its run. `pmc_acc` (ninth residency counter), `pmc_bud`
-(registered commit check) and `pmc_pwe_timer` (second reciprocal) changed
-after theirs. The layouts of `pmc_seq` (two
-domains), `pmc_reg`, `pmc_pwe_coef`, `pmc_pwe_energy` and `pmc_pwe_point`,
-the second run of `pmc_tsn` and new runs of the changed designs did not
-complete (known issues 1 to 3).
+The RTL of every unit in the table is unchanged since its run, except
+`pmc_bud` (registered commit check since its run) and `pmc_vtr` (one-hot
+trim command). The layouts of `pmc_seq` (two domains), `pmc_reg`,
+`pmc_pwe_coef`, `pmc_pwe_energy` and a new run of `pmc_bud` did not complete
+(known issues 1 to 3).
 
 ## Known issues
 
@@ -324,13 +325,11 @@ with its reason.
    a write takes effect and was not made.
 3. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
    trimming changes) reached global routing with 38,104 cells and was stopped
-   for time after about 50 minutes of running, its second attempt. The
-   layouts of `pmc_pwe_coef`, `pmc_pwe_energy` (stopped in global placement
-   for time) and `pmc_pwe_point`, and new runs of `pmc_acc`, `pmc_bud`,
-   `pmc_tsn` and `pmc_pwe_timer` after their RTL changed, were not completed.
-   The layouts of this round ran at most two at a time on four cores each,
-   paused while the full test suite, a synthesis and a CI run used the
-   machine.
+   for time after about 50 minutes of running, its second attempt. It has
+   not run with the trimming RTL. The layout of `pmc_pwe_energy` (38,837
+   cells after synthesis) stopped in global placement for time in its only
+   run, and `pmc_bud` at 30 % has not run. The first run of `pmc_pwe_coef`
+   (commit 5b61b0a) was stopped for time in PWE_COEF_STAGE.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
