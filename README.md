@@ -123,7 +123,7 @@ hints ---->|pmc_ddt|---------------+
 | `make coverage` | `make test` with coverage, then the report: line, branch and cover-point figures against 90 % |
 | `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, each task must report PASS |
-| `make mutants` | the 34 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
+| `make mutants` | the 38 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make target3` | the full target 3 set, unit level and through `pmc_top` (`make test` runs a short set of each) |
 | `make didt` | idle-to-full load steps of one and of all eight clusters on the rail plant, prediction off and on, with hint size and resonance sweeps (`make test` runs the one cluster step) |
 | `make synth` | full-size synthesis of `pmc_top` on ASAP7 and timing at the slow and fast corners |
@@ -175,18 +175,18 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 99.87 % (3,073 of 3,077 lines of RTL, 20 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text); not reached: `pmc_seq_rail.sv` lines 165 and 166 (an acknowledge while a queued request carries a larger trim than the accepted one) and the body of the count function of `pmc_vtr_cluster.sv` (lines 215 to 218), whose counts the trimming tests read | `make coverage` |
-| Branch coverage | 90 % | 99.78 % (922 of 924 branch arms) | `make coverage` |
+| Line coverage | 90 % | 100.00 % (3,068 of 3,068 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text) | `make coverage` |
+| Branch coverage | 90 % | 100.00 % (922 of 922 branch arms) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
+| Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`, whose rows moved in place with the one-hot trim command): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 24). +366.7 ps at commit 14e8e33 | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,137.3 ps on the RTL of commit 5b61b0a | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 71 min 16 s for `.ci/run` on a clean clone with an empty home folder at commit f7a2f11, with the layouts paused and one synthesis running: lint clean, 649 tests passed and 1 skipped with its reason (17 min 37 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. The proofs took most of it, the full-size droop response job alone 2,357 s at its former bound of 40 cycles; at the present bound of 24 it took 444 s, so a run now takes about 40 minutes | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | not measured; 56 min 14 s at commit 36b4d33 with 413 tests, on two cores reserved while other jobs ran on the other six. The tests now take about 6,300 s of CPU and the proofs about 4,000 s, so a two-core run may approach the limit (known issue 21) | `bash .ci/run` |
+| CI time, eight cores | about 30 minutes | 35 min 12 s for `.ci/run` on a clean clone of main at commit 5b61b0a with an empty home folder. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 21) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -281,6 +281,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
 | `pmc_lim_current` | da0e035 | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
+| `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 5b61b0a | 21,719 | 4,012.4 | 44.3 % | 0 | 0 | +891.4 / +84.7 | +1,446.4 / +11.2 |
 | `pmc_pwe_point` | 5b61b0a | 27,492 | 3,282.9 | 53.0 % | 0 | 0 | +648.8 / +83.2 | +1,344.5 / +17.1 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
@@ -290,7 +291,7 @@ The figures of each run follow, with slack in ps.
 The RTL of every unit in the table is unchanged since its run, except
 `pmc_bud` (registered commit check since its run) and `pmc_vtr` (one-hot
 trim command). The layouts of `pmc_seq` (two domains), `pmc_reg`,
-`pmc_pwe_coef`, `pmc_pwe_energy` and a new run of `pmc_bud` did not complete
+`pmc_pwe_energy` and a new run of `pmc_bud` did not complete
 (known issues 1 to 3).
 
 ## Known issues
@@ -328,8 +329,7 @@ with its reason.
    for time after about 50 minutes of running, its second attempt. It has
    not run with the trimming RTL. The layout of `pmc_pwe_energy` (38,837
    cells after synthesis) stopped in global placement for time in its only
-   run, and `pmc_bud` at 30 % has not run. The first run of `pmc_pwe_coef`
-   (commit 5b61b0a) was stopped for time in PWE_COEF_STAGE.
+   run, and `pmc_bud` at 30 % has not run.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
@@ -416,11 +416,10 @@ with its reason.
 20. The test plan has no cover point for a raise held back by the selection
     hysteresis; the sequencer unit tests and the held allocation test count
     such raises but do not record them as cover points.
-21. CI on two cores was not timed. At commit 36b4d33, with 413 tests, it took
-    56 min 14 s on two reserved cores. The test count is now 650 (about
-    6,300 s of CPU, the longest being the short top-level loop point at
-    910 s) and the proofs take about 4,000 s of CPU, so a two-core run is
-    estimated at 90 to 110 minutes, near the 120-minute limit.
+21. CI on two cores took 112 min 5 s (results table), within the 120-minute
+    limit by less than 8 minutes. The tests take 47 min 32 s of it and the
+    proofs and mutants most of the rest. A machine slower than this one, or
+    a few more long tests, would pass the limit.
 22. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
