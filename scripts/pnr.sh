@@ -23,6 +23,9 @@ declare -A params=(
 # pmc_bud at 40 % ended global routing with 377 overflows in local hot spots
 # around its bisection datapath, so it gets more room.
 declare -A core_utilization=([reg]=20 [bud]=30)
+# The register block's ports face other units' flops inside the chip, and a
+# buffer on each of its 7,317 ports added 8,887 cells, so they are left bare.
+declare -A bare_ports=([reg]=1)
 declare -A pin_layers_horizontal=([reg]="M4 M6")
 declare -A pin_layers_vertical=([reg]="M5 M7")
 # pmc_tsn lost 1.5 ps of fast-corner hold in routing with the common 20 ps
@@ -40,6 +43,7 @@ for unit in $units; do
     WORK_HOME="$work" PMC_ROOT="$root" PMC_UNIT="$unit" PMC_PARAMS="${params[$unit]:-}"
     CORE_UTILIZATION="${core_utilization[$unit]:-40}"
     HOLD_SLACK_MARGIN="${hold_margin[$unit]:-20}"
+    DONT_BUFFER_PORTS="${bare_ports[$unit]:-0}"
     NUM_CORES="${PNR_CORES:-$(nproc)}")
   if [[ -n ${pin_layers_horizontal[$unit]:-} ]]; then
     flow+=(IO_PLACER_H="${pin_layers_horizontal[$unit]}"
