@@ -308,22 +308,25 @@ with its reason.
    after 36 minutes with 377 overflows in local hot spots (GRT-0116), at 40 %
    utilization. `scripts/pnr.sh` now lays the unit out at 30 %; that run was
    not made.
-2. The layout of the register block `pmc_reg` (commit 5b61b0a, pins on two
-   layer pairs at 20 % utilization, its first run under the layout
-   conditions) was stopped at 20 % of the first detailed routing pass after
-   1 h 51 min, when the router had grown to 12.9 GB and the two layouts to
-   21 GB together. The cause of its size is the repair, not the pins or the
-   die. Synthesis gives about 22,200 cells. The floorplan adds 3,987 tie
-   cells for constant output bits, and hold repair adds 9,208 buffers on
-   6,760 endpoints, the configuration flops that take APB write data
-   straight from the input ports (50 ps minimum input delay, 20 ps repair
-   margin). With the setup repair of the read path from the address inputs
-   to `prdata_o`, the block enters routing with 53,254 cells on a
-   19,125 um2 core (28 % after repair) and 59,038 nets, where global routing
-   found no overflow. The fix is in the RTL: the APB address, data and
-   strobes registered in the setup phase, so that every configuration flop
-   and the read multiplexer start from a flop. It changes the cycle in which
-   a write takes effect and was not made.
+2. The layout of the register block `pmc_reg` has not completed. Its first
+   run under the layout conditions (commit 5b61b0a, pins on two layer pairs
+   at 20 % utilization) was stopped at 20 % of the first detailed routing
+   pass after 1 h 51 min, when its router had grown to 12.9 GB and the two
+   layouts to 21 GB together. From a netlist of 33,264 cells it entered
+   routing with 53,254 cells and 59,038 nets, with no global routing
+   overflow. The flow had added a buffer on each port (8,887 cells for 7,317
+   ports), a tie cell for each unused set or reset pin of its flops (3,987)
+   and 9,208 hold buffers on 6,760 endpoints. Those endpoints are the reset
+   removal checks, flops loaded straight from input ports (item 29) and the
+   configuration flops' own enable loops, which have about 3 ps of fast-corner
+   slack against the 50 ps clock uncertainty and so fall inside the 20 ps
+   repair margin. Clock tree synthesis run again on that placement with a
+   0 ps margin inserted 3,315 hold buffers and left 1,557 endpoints within
+   5 ps of zero. The margin was not lowered, because routing has cost up to
+   about 20 ps of fast-corner hold (the thermal sensing layout). The
+   register block's ports are now left unbuffered (`scripts/pnr.sh`), and
+   that run has not been made. Registering the APB inputs, the fix this item
+   named before, would not remove any of these cells.
 3. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
    trimming changes) reached global routing with 38,104 cells and was stopped
    for time after about 50 minutes of running, its second attempt. It has
@@ -481,4 +484,16 @@ with its reason.
     without a status file while the whole suite ran on four workers; it
     passed in every later run, including the CI run below.
     The cause was not found.
+29. The port delays of `syn/constraint.sdc` are counted from the ideal clock
+    edge, while a unit's flops see the clock after its tree (about 210 ps at
+    the fast corner in the register block after clock tree synthesis). At an
+    input, the hold check therefore asks for that insertion delay on top of
+    the 50 ps minimum, which hold repair meets with chains of buffers (17,148
+    hold buffers in `pmc_bud`, 9,062 in `pmc_acc`), and the setup check of an
+    input path is eased by the same amount. At an output the reverse holds.
+    In the chip the other end of each port is a flop on the same clock tree,
+    so neither is the true condition, and the input setup slack of each unit
+    layout would be smaller by up to one clock insertion with constraints
+    counted from the tree. Full-size synthesis times the paths between units
+    with ideal clocks and is not affected.
 
