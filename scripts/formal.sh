@@ -40,19 +40,26 @@ for index in "${!jobs[@]}"; do
   job=${jobs[$index]}
   prefix=${prefixes[$index]}
 
-  # A job passes only if every task directory it made reports PASS
-  tasks=0
-  for status in "$prefix"/status "$prefix"_*/status; do
-    [[ -f $status ]] || continue
-    tasks=$((tasks + 1))
-    result=$(head -n 1 "$status" | cut -d ' ' -f 1)
-    echo "formal: $result $(dirname "$status")"
+  # Every task that the job lists, or the job itself when it lists none, must
+  # report PASS. The folders are named from the list, because a glob on the
+  # prefix also matches a job of the same folder whose name extends it.
+  if ! tasks=$(cd "$(dirname "$job")" && sby --dumptasks "$(basename "$job")"); then
+    echo "formal: FAIL sby cannot read $job"
+    failed=1
+    continue
+  fi
+  folders=()
+  for task in $tasks; do
+    folders+=("$prefix"_"$task")
+  done
+  [[ ${#folders[@]} -gt 0 ]] || folders=("$prefix")
+
+  for folder in "${folders[@]}"; do
+    result=FAIL
+    [[ ! -f $folder/status ]] || result=$(head -n 1 "$folder/status" | cut -d ' ' -f 1)
+    echo "formal: $result $folder$([[ -f $folder/status ]] || echo " (no status, see $prefix.log)")"
     [[ $result == PASS ]] || failed=1
   done
-  if [[ $tasks -eq 0 ]]; then
-    echo "formal: FAIL $job produced no status, see $prefix.log"
-    failed=1
-  fi
 done
 
 exit $failed
