@@ -29,6 +29,11 @@ BUILD_ARGS = [
     "-Wno-fatal",
 ]
 
+# C++ flags added after Verilator's own, so PMC_CXXFLAGS=-O0 overrides its -Os.
+# The mutant runs set -O0, because each of them builds a simulator for one test.
+CXXFLAGS = os.environ.get("PMC_CXXFLAGS", "").strip()
+CXXFLAGS_ARGS = ["-CFLAGS", CXXFLAGS] if CXXFLAGS else []
+
 # Line and branch points of the RTL, turned on by PMC_COVERAGE=1. Every run
 # writes its own data file, and the report step merges them.
 COVERAGE = os.environ.get("PMC_COVERAGE", "0") == "1"
@@ -167,7 +172,7 @@ def run_cocotb(
     _prepend_path(REPO_ROOT / "dv")
 
     # Simulators are shared by content, and build_name names the run folder
-    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else [])
+    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else []) + CXXFLAGS_ARGS
     build_dir = _build_simulator(toplevel, sources, includes, all_defines, parameters or {}, build_args)
     run_dir = BUILD_ROOT / (build_name or toplevel)
     run_dir.mkdir(parents=True, exist_ok=True)

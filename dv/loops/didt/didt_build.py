@@ -41,11 +41,12 @@ class PlantVerilator(Verilator):
         return commands
 
 
-def build(build_name: str) -> Path:
+def build(build_name: str, cxxflags: str = "") -> Path:
     sources, includes, defines = read_filelist(FILELIST)
     build_dir = BUILD_ROOT / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
     build_args = BUILD_ARGS + ["--timing"] + (COVERAGE_ARGS if COVERAGE else [])
+    build_args += ["-CFLAGS", cxxflags] if cxxflags else []
     runner = PlantVerilator()
     try:
         runner.build(sources=sources, includes=includes, defines=defines, build_args=build_args,

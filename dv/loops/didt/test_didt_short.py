@@ -14,13 +14,17 @@ import didt_cases as dc  # noqa: E402
 
 BUILD = "didt_short"
 
+# The run simulates for a few seconds after a build of minutes, so the C++ is
+# compiled without optimization
+CXXFLAGS = "-O0"
+
 
 def test_didt_short() -> None:
     """An idle-to-full step of one cluster must droop less with prediction on, and all eight held at
     full issue must not cross emergency again once the release at reset has settled."""
     cases = dc.pair("one", "one cluster", dc.ONE)
     limit = dc.limit_cycle(window=dc.LIMIT_SHORT_WINDOW, settle=dc.LIMIT_SHORT_SETTLE)
-    outcomes = didt_build.run(didt_build.build(BUILD), "short", cases + limit)
+    outcomes = didt_build.run(didt_build.build(BUILD, CXXFLAGS), "short", cases + limit)
     for case in cases + limit:
         outcome = outcomes[case.name]
         print(outcome["figures"]["line"] if "figures" in outcome else f"didt: {case.label}: no figures")
