@@ -14,6 +14,7 @@ import sys
 import zlib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -168,21 +169,43 @@ def make_copy(name):
             shutil.copy2(source, target / item)
     return target
 
-def run_test(copy, test, log):
-    command = [sys.executable, "-m", "pytest", "-x", "-q", "-rf", "-p", "no:cacheprovider",
-               "--rootdir", str(copy), test]
+def run_pytest(copy, arguments, log, timeout):
+    command = [sys.executable, "-m", "pytest", "-q", "-rf", "-p", "no:cacheprovider",
+               "--rootdir", str(copy), *arguments]
     with open(log, "w") as output:
         process = subprocess.Popen(command, cwd=copy, stdout=output, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            code = process.wait(timeout=TIMEOUT)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
+
+def run_test(copy, test, log):
+    code = run_pytest(copy, ["-x", test], log, TIMEOUT)
     if code == 1 and BUILD_ERROR_MARKER in Path(log).read_text(errors="replace"):
         return "build-error"
-    return {0: "passed", 1: "failed"}.get(code, f"error-{code}")
+    return {0: "passed", 1: "failed", "timeout": "timeout"}.get(code, f"error-{code}")
+
+def run_baseline(tests):
+    """Run the tests once on the unchanged design and return each one's outcome."""
+    copy = make_copy("base")
+    report = WORK / "base.xml"
+    report.unlink(missing_ok=True)
+    arguments = ["-n", str(JOBS), "--dist", "load", "--maxschedchunk", "1", f"--junitxml={report}", *tests]
+    code = run_pytest(copy, arguments, WORK / "base.log", TIMEOUT * len(tests))
+
+    # A test that the report does not name has not run
+    outcomes = dict.fromkeys(tests, "timeout" if code == "timeout" else "missing")
+    cases = ElementTree.parse(report).getroot().iter("testcase") if report.is_file() else []
+    for case in cases:
+        test = case.get("classname", "").replace(".", "/") + ".py::" + case.get("name", "")
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        if test in outcomes:
+            outcomes[test] = "failed" if failed else "skipped" if skipped else "passed"
+    return outcomes
 
 def run_row(row, baseline):
     if not row["test"]:
@@ -214,20 +237,15 @@ def run(ids):
     rows = [row for row in rows if not ids or row["id"] in ids]
 
     # Every test must pass on the unchanged design before it can kill anything.
-    # Tests of one file share a build folder, so each file gets its own copy
-    # and its tests run one after another.
+    # The tests run in one session on one copy, as make test runs them, so a
+    # simulator that several test files use is built once.
     tests = sorted({row["test"] for row in rows if row["test"]})
-    files = sorted({test.split("::")[0] for test in tests})
 
-    def run_file(file):
-        base = make_copy(f"base-{zlib.crc32(file.encode()):08x}")
-        return {t: run_test(base, t, WORK / f"base-{zlib.crc32(t.encode()):08x}.log")
-                for t in tests if t.split("::")[0] == file}
-
-    baseline = {}
+    # Each row builds its own simulator and most fail their test early, so the
+    # C++ of every build is compiled without optimization (PMC_CXXFLAGS)
+    os.environ.setdefault("PMC_CXXFLAGS", "-O0")
+    baseline = run_baseline(tests) if tests else {}
     with ThreadPoolExecutor(JOBS) as pool:
-        for results in pool.map(run_file, files):
-            baseline.update(results)
         outcomes = list(pool.map(lambda row: run_row(row, baseline), rows))
 
     failed = 0
