@@ -186,7 +186,7 @@ the CI run.
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 35 min 12 s for `.ci/run` on a clean clone of main at commit 5b61b0a with an empty home folder. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 25 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 21) | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 24 proof tasks PASS (printed as 25, with the `ddt_levels` task counted twice), 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 21) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -417,9 +417,22 @@ with its reason.
     hysteresis; the sequencer unit tests and the held allocation test count
     such raises but do not record them as cover points.
 21. CI on two cores took 112 min 5 s (results table), within the 120-minute
-    limit by less than 8 minutes. The tests take 47 min 32 s of it and the
-    proofs and mutants most of the rest. A machine slower than this one, or
-    a few more long tests, would pass the limit.
+    limit by less than 8 minutes. By the file times of that run, the tests
+    took 47 min 32 s, the proofs 22 min 58 s, the mutants 35 min 58 s
+    (10 min 22 s for the baseline and 25 min 36 s for the 38 rows),
+    elaboration 2 min 32 s, and the Python packages, lint and coverage
+    report about 1 min 20 s together. Since then the mutant baseline runs
+    in one session, every mutant build is compiled at -O0, the droop
+    response bound runs on bitwuzla, and the short di/dt test builds its
+    bench at -O0. Each change was timed on its own on the same two cores
+    while other jobs shared them, so CPU time is the figure compared.
+    Mutant rows reg-02, ddt-01 and lim-01 with their baseline took 1,019 s
+    before and 349 s after. At -O0 the longest baseline test
+    (`test_pwe[accuracy]`) took 306 s instead of 231 s. The 24 response
+    steps took 139 s on bitwuzla, while yices had used more than 277 s for
+    20 of them. The di/dt test took 237 s before and 117 s after. No
+    two-core CI run has been made since, so the new CI time and its margin
+    to the limit are not measured.
 22. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
