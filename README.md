@@ -417,22 +417,23 @@ with its reason.
     hysteresis; the sequencer unit tests and the held allocation test count
     such raises but do not record them as cover points.
 21. CI on two cores took 112 min 5 s (results table), within the 120-minute
-    limit by less than 8 minutes. By the file times of that run, the tests
-    took 47 min 32 s, the proofs 22 min 58 s, the mutants 35 min 58 s (10 min
-    22 s for the baseline and 25 min 36 s for the 38 rows), elaboration 2 min
-    32 s, and the Python packages, lint and coverage report about 1 min 20 s
-    together. Since then the mutant baseline runs in one session, every mutant
-    build is compiled at -O0, the droop response bound and the `prove_l0` task
-    of `dv/formal/seq_vsafe` run on bitwuzla, and the short di/dt test builds
-    its bench at -O0. Each change was timed on its own on the same two cores
-    while other jobs shared them, so CPU time is the figure compared. Mutant
-    rows reg-02, ddt-01 and lim-01 with their baseline took 1,019 s before and
-    349 s after. At -O0 the longest baseline test (`test_pwe[accuracy]`) took
-    306 s instead of 231 s. The 24 response steps took 139 s on bitwuzla,
-    while yices had used more than 277 s for 20 of them. The `prove_l0` task
-    took 107 s on bitwuzla and 147 s on yices. The di/dt test took 237 s
-    before and 117 s after. No two-core CI run has been made since, so the new
-    CI time and its margin to the limit are not measured.
+    limit by less than 8 minutes. The tests took 47 min 32 s of it and, by the
+    file times of its build folder, the proofs 22 min 58 s, the mutants 35 min
+    58 s (10 min 22 s for the baseline and 25 min 36 s for the 38 rows),
+    elaboration 2 min 32 s, and the Python packages, lint and coverage report
+    about 1 min 20 s together. Since then the mutant baseline runs in one
+    session, every mutant build is compiled at -O0, the droop response bound
+    and the `prove_l0` task of `dv/formal/seq_vsafe` run on bitwuzla, and the
+    short di/dt test builds its bench at -O0. Each change was timed on its own
+    on the same two cores while other jobs shared them, so CPU time is the
+    figure compared. Mutant rows reg-02, ddt-01 and lim-01 with their baseline
+    took 1,019 s before and 349 s after. At -O0 the longest baseline test
+    (`test_pwe[accuracy]`) took 306 s instead of 231 s. The 24 response steps
+    took 139 s on bitwuzla, while yices had used more than 277 s for 20 of
+    them. The `prove_l0` task took 107 s on bitwuzla and 147 s on yices. The
+    di/dt test took 237 s before and 117 s after. No two-core CI run has been
+    made since, so the new CI time and its margin to the limit are not
+    measured.
 22. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
