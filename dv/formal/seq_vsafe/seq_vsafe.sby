@@ -12,8 +12,10 @@ reach: mode cover
 reach: depth 31
 
 [engines]
-~prove_l0: smtbmc yices
-prove_l0: smtbmc bitwuzla
+# smtbmc writes a trace for each cover reached, which is far slower with
+# bitwuzla, so only the proofs use it
+~reach: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 ~prove_l0: read_slang -D FORMAL -U SYNTHESIS --top seq_vsafe_harness pmc_pkg.sv seq_vsafe_ram.sv pmc_seq_pkg.sv pmc_seq_vid_pkg.sv pmc_seq_store.sv pmc_seq_trim.sv pmc_seq_divider.sv pmc_seq_rail.sv pmc_seq_domain.sv pmc_seq_vsafe.sv pmc_seq.sv seq_vsafe_harness.sv
