@@ -423,17 +423,17 @@ with its reason.
     elaboration 2 min 32 s, and the Python packages, lint and coverage report
     about 1 min 20 s together. Since then the mutant baseline runs in one
     session, every mutant build is compiled at -O0, the droop response bound
-    and the `prove_l0` task of `dv/formal/seq_vsafe` run on bitwuzla, and the
+    and the two prove tasks of `dv/formal/seq_vsafe` run on bitwuzla, and the
     short di/dt test builds its bench at -O0. Each change was timed on its own
     on the same two cores while other jobs shared them, so CPU time is the
     figure compared. Mutant rows reg-02, ddt-01 and lim-01 with their baseline
     took 1,019 s before and 349 s after. At -O0 the longest baseline test
     (`test_pwe[accuracy]`) took 306 s instead of 231 s. The 24 response steps
     took 139 s on bitwuzla, while yices had used more than 277 s for 20 of
-    them. The `prove_l0` task took 107 s on bitwuzla and 147 s on yices. The
-    di/dt test took 237 s before and 117 s after. No two-core CI run has been
-    made since, so the new CI time and its margin to the limit are not
-    measured.
+    them. The `prove` task took 267 s on bitwuzla and 672 s on yices, and the
+    `prove_l0` task 107 s and 147 s. The di/dt test took 237 s before and 117
+    s after. No two-core CI run has been made since, so the new CI time and
+    its margin to the limit are not measured.
 22. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
