@@ -14,9 +14,9 @@ response: depth 24
 path: mode prove
 
 [engines]
-# bitwuzla decides the 24 response steps in far less time than yices
 compare: smtbmc yices
 monitors: smtbmc yices
+# bitwuzla decides the 24 response steps in far less time than yices
 response: smtbmc bitwuzla
 path: abc pdr
 
