@@ -16,7 +16,8 @@ path: mode prove
 [engines]
 compare: smtbmc yices
 monitors: smtbmc yices
-response: smtbmc yices
+# bitwuzla decides the 24 response steps in far less time than yices
+response: smtbmc bitwuzla
 path: abc pdr
 
 [script]
