@@ -225,6 +225,45 @@ rises in release after the throttle has reached zero.
      - fallback
      - the skip ratio of an idle cluster rises
 
+The raise point follows the selection inputs of every domain through the
+APB completions. The nominal powers are taken from the writes and reads of
+PST word 0, and they become a domain's table when a read of PST_DONE shows
+its commit done after a read of PST_COMMIT showed it answered. The request
+and the margin shift S come from SEQ_REQUEST and SEQ_HYSTERESIS, and the
+previous entry P from the last SEQ_STATE read of the domain (0 after reset).
+A read of SEQ_STATE[d] is judged with the last BUD_GRANT[d] read since the
+previous SEQ_STATE[d] read, when the grant read was set up at least 4 cycles
+before it, ENABLE is set, the domain's table is known and no commit of the
+domain is pending. A
+goal entry that differs from the selection rule on these inputs is not
+judged, because a pass between the reads can explain it.
+``allocation_held_pl1`` reaches held and released, ``capping_pstate_selection``
+reaches held, and ``coverage_raise_to_request`` reaches request with two
+raises from reset to entry 5 and then to entry 8 on grants equal to the
+request's nominal power. ``test_selection_monitor.py`` checks the point
+against the selection example of the sequencer section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.sequencer.raise
+     - held
+     - the goal entry is the selection with the margin and lies below the
+       highest entry at or below the request whose nominal power fits the
+       grant
+   * -
+     - released
+     - the goal entry rises above P, and the domain's previous judged read
+       was held
+   * -
+     - request
+     - the goal entry rises above P to the request, whose nominal power fits
+       the grant but not the grant less grant >> S
+
 The register and interrupt points are listed below.
 
 .. list-table::

@@ -287,3 +287,52 @@ async def coverage_selection_held_by_commit(dut):
     await settle(bench, [domain])
     await check_selection(bench, requests, budget)
     bench.finish()
+
+
+# =============================================================================
+# Raise to the request without the margin
+# =============================================================================
+
+
+@cocotb.test()
+async def coverage_raise_to_request(dut):
+    """Raises to the request on a grant equal to its nominal power, which the hysteresis margin does not hold.
+
+    The goal is read after the grant and before any other SEQ_STATE read, so
+    the read shows the move from the entry of the read before it.
+    """
+    from pmc_model.sequencer import raise_threshold, select
+    from top_capping_tests import (Bench as CappingBench, PASS_LENGTH, TICK_START_DELAY, bring_up, demands,
+                                   model_ticks, settle)
+
+    bench = CappingBench(dut)
+    domain = 0
+    requests = {domain: 5}
+    await bring_up(bench, [domain], requests, max_budget=0xC000)
+    budget = model_ticks(bench)
+    rows = bench.active[domain]
+    previous = 0
+
+    for request in (5, 8):
+        requests[domain] = request
+        await bench.write(regmap.PMC_SEQ_REQUEST(domain), request)
+        for _ in range(3):
+            await bench.next_boundary(bench.cycle + 1)
+        await bench.cycles(TICK_START_DELAY + PASS_LENGTH + 20)
+
+        # grant capped at the request's nominal power, below the raise threshold of the request
+        grant = (await bench.check_grants(budget, demands(bench, requests)))[domain]
+        nominal = rows[request].nominal
+        bench.expect(grant == nominal, f"request {request}: grant 0x{grant:X}, nominal power 0x{nominal:X}")
+        threshold = raise_threshold(grant, regmap.PMC_SEQ_HYSTERESIS_RESET)
+        bench.expect(nominal > threshold, f"request {request}: nominal 0x{nominal:X} fits the threshold "
+                                          f"0x{threshold:X}, so the margin is not tested")
+        expected = select(rows, request, grant, previous, regmap.PMC_SEQ_HYSTERESIS_RESET)
+        bench.expect(expected == request, f"request {request}: the model selects {expected}")
+        target = (await bench.state(domain))["target"]
+        bench.expect(target == request, f"request {request}: goal entry {target} from {previous}")
+
+        await settle(bench, [domain])
+        await bench.check_settled(domain, request, rows)
+        previous = request
+    bench.finish()

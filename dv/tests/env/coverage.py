@@ -37,6 +37,7 @@ POINTS = {
     "top.allocator.event":    ["publish", "drop"],
     "top.sequencer.event":    ["voltage_raise", "voltage_lower", "frequency_raise", "frequency_lower",
                                "commit", "ack_timeout", "ready_timeout", "div_timeout", "bad_ack"],
+    "top.sequencer.raise":    ["held", "released", "request"],
     "top.droop.event":        ["warning", "emergency", "escalation", "release_step", "release_end",
                                "fallback"],
     "top.droop.throttle":     ["step", "step_blocked", "warning_in_release", "idle_from_throttle", "held"],
@@ -84,6 +85,120 @@ def hit(point: str, value: str) -> None:
     if value not in POINTS[point]:
         raise ValueError(f"{value!r} is no bin of {point}")
     SAMPLERS[point](value)
+
+
+def select(nominals: list[int], request: int, grant: int, previous: int, shift: int) -> int:
+    """Selection rule of pmc_seq: the highest entry that fits, a raise also needing the margin."""
+    threshold = grant - (grant >> shift) if shift else grant
+    for entry in range(min(request, len(nominals) - 1), -1, -1):
+        if nominals[entry] <= grant and (entry <= previous or entry == request or nominals[entry] <= threshold):
+            return entry
+    return 0
+
+
+# ---- P-state selections from register traffic ------------------------------------
+
+
+class SelectionMonitor:
+    """Follows the selection inputs of every domain through APB completions.
+
+    The nominal powers come from the PST word 0 writes and reads, and become
+    the active table of a domain when a read of PST_DONE shows its commit done
+    after a read of PST_COMMIT showed it answered. A read of SEQ_STATE[d] is
+    judged against the last BUD_GRANT[d] read since the previous SEQ_STATE[d]
+    read, and only when that grant read was set up at least GRANT_LEAD cycles
+    earlier, the unit is enabled, the table is known and no commit of the
+    domain is pending. A goal that differs from the rule applied to these
+    inputs is not judged, because a pass between the reads can explain it.
+    """
+
+    GRANT_LEAD = 4
+
+    def __init__(self) -> None:
+        self.reset()
+
+    def reset(self) -> None:
+        domains, entries = regmap.NUM_DOMAINS, regmap.NUM_PSTATES
+        self.enabled = False
+        self.shift = regmap.PMC_SEQ_HYSTERESIS_RESET
+        self.requests = [0] * domains
+        self.shadow: list[list[int | None]] = [[None] * entries for _ in range(domains)]
+        self.active: list[list[int] | None] = [None] * domains
+        self.pending: list[list[int | None] | None] = [None] * domains
+        self.answered = [False] * domains
+        self.goal = [0] * domains
+        self.grant: list[tuple[int, int] | None] = [None] * domains
+        self.held = [False] * domains
+
+    def completion(self, completion, setup: int) -> None:
+        address, data = completion.address, completion.wdata if completion.write else completion.rdata
+        base = regmap.PMC_PSTATE_W0(0, 0)
+        offset = address - base
+        if 0 <= offset < regmap.NUM_DOMAINS * 256 and offset % 8 == 0 and offset % 256 < 8 * regmap.NUM_PSTATES:
+            self.shadow[offset // 256][offset % 256 // 8] = data >> 16 & 0xFFFF
+            return
+        if completion.write:
+            self._write(address, data)
+        else:
+            self._read(address, data, setup)
+
+    def _write(self, address: int, data: int) -> None:
+        if address == regmap.PMC_GLB_CTRL:
+            self.enabled = bool(data & regmap.PMC_CTRL_ENABLE)
+        elif address == regmap.PMC_SEQ_HYSTERESIS:
+            self.shift = data & 0xF
+        elif address == regmap.PMC_GLB_PST_COMMIT:
+            for domain in range(regmap.NUM_DOMAINS):
+                if data >> domain & 1:
+                    self.pending[domain] = list(self.shadow[domain])
+                    self.answered[domain] = False
+        for domain in range(regmap.NUM_DOMAINS):
+            if address == regmap.PMC_SEQ_REQUEST(domain):
+                self.requests[domain] = data & 0x1F
+
+    def _read(self, address: int, data: int, setup: int) -> None:
+        if address == regmap.PMC_GLB_PST_COMMIT:
+            for domain in range(regmap.NUM_DOMAINS):
+                if self.pending[domain] is not None and not data >> domain & 1:
+                    self.answered[domain] = True
+        elif address in (regmap.PMC_GLB_PST_DONE, regmap.PMC_GLB_PST_REFUSED, regmap.PMC_GLB_PST_FAILED):
+            for domain in range(regmap.NUM_DOMAINS):
+                if not (self.answered[domain] and data >> domain & 1):
+                    continue
+                table = self.pending[domain]
+                if address == regmap.PMC_GLB_PST_DONE:
+                    self.active[domain] = None if None in table else table
+                self.pending[domain] = None
+                self.answered[domain] = False
+        for domain in range(regmap.NUM_DOMAINS):
+            if address == regmap.PMC_SEQ_REQUEST(domain):
+                self.requests[domain] = data & 0x1F
+            elif address == regmap.PMC_BUD_GRANT(domain):
+                self.grant[domain] = (setup, data & 0xFFFF)
+            elif address == regmap.PMC_SEQ_STATE(domain):
+                self._goal(domain, data >> regmap.PMC_SEQ_STATE_TARGET_LSB & 0x1F, setup)
+
+    def _goal(self, domain: int, goal: int, setup: int) -> None:
+        previous, grant, table = self.goal[domain], self.grant[domain], self.active[domain]
+        self.goal[domain] = goal
+        self.grant[domain] = None
+        if (grant is None or setup - grant[0] < self.GRANT_LEAD or not self.enabled or table is None
+                or self.pending[domain] is not None):
+            return
+        request, value = self.requests[domain], grant[1]
+        if goal != select(table, request, value, previous, self.shift):
+            return
+        if goal < select(table, request, value, previous, 0):
+            hit("top.sequencer.raise", "held")
+            self.held[domain] = True
+            return
+        if goal > previous:
+            if self.held[domain]:
+                hit("top.sequencer.raise", "released")
+            threshold = value - (value >> self.shift) if self.shift else value
+            if goal == request and table[goal] > threshold:
+                hit("top.sequencer.raise", "request")
+        self.held[domain] = False
 
 
 # ---- Register map from the specification --------------------------------------
@@ -139,6 +254,7 @@ class CoverageMonitor:
         self.locked = False
         self.resets: list[int] = []
         self.last_budget: int | None = None
+        self.selection = SelectionMonitor()
         self.rail_vid: dict[int, int] = {}
         self.divider: dict[int, int] = {}
         self.skip_width = len(self.dut.skip_ratio_o) // regmap.NUM_CLUSTERS
@@ -241,6 +357,7 @@ class CoverageMonitor:
                 self.resets.pop(0)
                 self.locked = False
                 self.last_budget = None
+                self.selection.reset()
             self._completion(completion)
         self.apb_seen = len(history)
 
@@ -266,6 +383,7 @@ class CoverageMonitor:
                 cause = "pending"
             hit("top.register.error", cause)
             return
+        self.selection.completion(completion, completion.cycle - completion.waits - 1)
 
         if completion.write:
             if address == regmap.PMC_GLB_CTRL and completion.wdata & regmap.PMC_CTRL_LOCK:
