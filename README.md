@@ -169,7 +169,7 @@ the CI run.
 | Target 3 through `pmc_top`, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.041, 0.166, 0.209, 0.067, 0.102 and 0.083 at 5, 10, 25, 50, 75 and 100 %, 0.019 and 0.064 after the steps down and up | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.51 % to -0.68 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.77 % true (1.66 % on the estimate), a burst from idle at 5 %; 0.03 % at the tenfold steps | `make target3` |
-| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 22, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 21, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
 | Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 25 %, 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), and lower on a few clusters still trimming after a move to a faster entry at 5 %, 10 % and 50 %; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
@@ -180,13 +180,13 @@ the CI run.
 | Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`, whose rows moved in place with the one-hot trim command): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 24). +366.7 ps at commit 14e8e33 | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 23). +366.7 ps at commit 14e8e33 | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,137.3 ps on the RTL of commit 5b61b0a | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 35 min 12 s for `.ci/run` on a clean clone of main at commit 5b61b0a with an empty home folder. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 24 proof tasks PASS (printed as 25, with the `ddt_levels` task counted twice), 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 21) | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 24 proof tasks PASS (printed as 25, with the `ddt_levels` task counted twice), 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 20) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -317,7 +317,7 @@ with its reason.
    overflow. The flow had added a buffer on each port (8,887 cells for 7,317
    ports), a tie cell for each unused set or reset pin of its flops (3,987)
    and 9,208 hold buffers on 6,760 endpoints. Those endpoints are the reset
-   removal checks, flops loaded straight from input ports (item 29) and the
+   removal checks, flops loaded straight from input ports (item 28) and the
    configuration flops' own enable loops, which have about 3 ps of fast-corner
    slack against the 50 ps clock uncertainty and so fall inside the 20 ps
    repair margin. Clock tree synthesis run again on that placement with a
@@ -416,10 +416,7 @@ with its reason.
     the conditional operators of continuous assignments, so the predictor's
     emergency hold and its compares are covered by cover points and the
     proof.
-20. The test plan has no cover point for a raise held back by the selection
-    hysteresis; the sequencer unit tests and the held allocation test count
-    such raises but do not record them as cover points.
-21. CI on two cores took 112 min 5 s (results table), within the 120-minute
+20. CI on two cores took 112 min 5 s (results table), within the 120-minute
     limit by less than 8 minutes. The tests took 47 min 32 s of it and, by the
     file times of its build folder, the proofs 22 min 58 s, the mutants 35 min
     58 s (10 min 22 s for the baseline and 25 min 36 s for the 38 rows),
@@ -437,7 +434,7 @@ with its reason.
     `prove_l0` task 107 s and 147 s. The di/dt test took 237 s before and 117
     s after. No two-core CI run has been made since, so the new CI time and
     its margin to the limit are not measured.
-22. With trimming on every cluster, the 5 % and 25 % points of the target 3
+21. With trimming on every cluster, the 5 % and 25 % points of the target 3
     set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
     settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
     entry 4 for 3,870 and at entry 5 for 194, and the regulator requests per
@@ -465,12 +462,14 @@ with its reason.
     needs the allocator to know the trimmed power, which neither attempt
     changed. The trim settings were not changed to pass. After these two
     attempts the miss stays listed here.
-23. The untrimmed half of the target 3 set through `pmc_top` was not run again
-    after the margin model was added. The short 25 % point was, and every
-    per-interval figure of its trace (estimate, true power, budget, reasons,
-    grants, goal and applied entries, request counts) equals that of the
-    released bench, because no monitor reaches the warning.
-24. The slow-corner slack of the trimming RTL before placement is only
+22. The untrimmed half of the target 3 set through `pmc_top` ran again with
+    the margin model (commit 5e77fd5, `LOOP_TOP_TRIM=off` on the bench of
+    `make target3`, one core), except the 100 % point, which was stopped for
+    time at interval 31,744 of 32,768. The tenfold steps and the points from
+    5 % to 75 % passed, with the requests per tick of the results table, PL1
+    and PL2 inside its figures, every domain between two adjacent entries,
+    no trim register moved and no monitor at the warning.
+23. The slow-corner slack of the trimming RTL before placement is only
     +9.3 ps (results table), on a path that crosses from the sequencer into
     `pmc_vtr` and back within one cycle. The trim command is now one-hot, so
     that the sequencer's back-off and clear decodes read only bits that
@@ -480,25 +479,25 @@ with its reason.
     machine, so its slack is not measured. The layout of the changed
     `pmc_seq` has not completed (item 3), and the figures of voltage trimming
     in this file were measured once.
-25. The temperature rise of the trimming tests is set in the margin model,
+24. The temperature rise of the trimming tests is set in the margin model,
     not taken from the thermal plant. The back-off bound on a busy channel is
     measured at the regulator ports, where requests queued inside the
     sequencer are not visible.
-26. The sequencer's floor rule (the divider lowered after a rail timeout on a
+25. The sequencer's floor rule (the divider lowered after a rail timeout on a
     trimmed rail) is reached by the sequencer unit tests and the top-level
     test `vtr_backoff_raise_timeout`, but not by the cover task of
     `dv/formal/seq_vsafe` within its 31 steps.
-27. The proofs grew with this change. `dv/formal/seq_vsafe` task `prove`
+26. The proofs grew with this change. `dv/formal/seq_vsafe` task `prove`
     took 1,051 s in the CI run below (under two minutes before trimming),
     and the full-size droop response job took 2,357 s at its former bound of
     40 cycles, so it is now bounded to 24 cycles (444 s). The throttle rules
     at full size are therefore checked to 24 cycles, and without a bound at
     one cluster.
-28. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
+27. A predictor proof run as a test (`test_ddt_formal[tied]`) once ended
     without a status file while the whole suite ran on four workers; it
     passed in every later run, including the CI run below.
     The cause was not found.
-29. The port delays of `syn/constraint.sdc` are counted from the ideal clock
+28. The port delays of `syn/constraint.sdc` are counted from the ideal clock
     edge, while a unit's flops see the clock after its tree (about 210 ps at
     the fast corner in the register block after clock tree synthesis). At an
     input, the hold check therefore asks for that insertion delay on top of
