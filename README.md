@@ -177,7 +177,7 @@ the CI run.
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
 | Line coverage | 90 % | 100.00 % (3,068 of 3,068 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text) | `make coverage` |
 | Branch coverage | 90 % | 100.00 % (922 of 922 branch arms) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 151 of 151 bins hit, none listed as unreachable | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 154 of 154 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`, whose rows moved in place with the one-hot trim command): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 23). +366.7 ps at commit 14e8e33 | `make synth` |
@@ -185,7 +185,7 @@ the CI run.
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 35 min 12 s for `.ci/run` on a clean clone of main at commit 5b61b0a with an empty home folder. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
+| CI time, eight cores | about 30 minutes | 34 min 19 s for `.ci/run` on a clean clone of main at commit a4e27cf with an empty home folder, while a layout's detailed routing ran on four threads: lint clean, 660 tests passed and 1 skipped with its reason (15 min 58 s), elaboration clean, 24 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. 35 min 12 s at commit 5b61b0a. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 24 proof tasks PASS (printed as 25, with the `ddt_levels` task counted twice), 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 20) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
@@ -257,10 +257,13 @@ need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
 parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
 with 32 sensors in two domains) or module by module (`pmc_lim` and `pmc_pwe`,
 whose size comes from their datapaths, not from a count). The register
-block's 7,321 pins sit on two layer pairs. Hold repair aims 20 ps above zero
+block's 7,321 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
 placed with a 2 um halo. At most two layouts ran at a time. The runs of
+commit 5e77fd5 ran on four cores each, held to six cores, next to unit tests,
+one top-level loop run and single proof and mutant timings on the other two,
+and the detailed routing of `pmc_bud` overlapped a CI run. The runs of
 commit 5b61b0a ran on four cores each next to unit tests, top-level loop
 runs and one netlist simulation, with no synthesis, and during the two-core
 CI run of the results table they were held to the other six cores. The runs
@@ -306,8 +309,11 @@ with its reason.
    9bd2405). The second run under the layout conditions (commit abbfaca, with
    that fix) grew to 51,790 nets after placement and stopped in global routing
    after 36 minutes with 377 overflows in local hot spots (GRT-0116), at 40 %
-   utilization. `scripts/pnr.sh` now lays the unit out at 30 %; that run was
-   not made.
+   utilization. The run at 30 % (commit 5e77fd5) passed global routing with
+   no overflow and entered detailed routing with 53,051 cells, 17,148 of them
+   hold buffers (item 28), at 12.7 to 14.1 GB. Its violations fell from
+   14,543 after the first pass to 274 after the twelfth, 3 h 10 min after
+   its start, and it was still routing when these figures were taken.
 2. The layout of the register block `pmc_reg` has not completed. Its first
    run under the layout conditions (commit 5b61b0a, pins on two layer pairs
    at 20 % utilization) was stopped at 20 % of the first detailed routing
@@ -331,8 +337,12 @@ with its reason.
    trimming changes) reached global routing with 38,104 cells and was stopped
    for time after about 50 minutes of running, its second attempt. It has
    not run with the trimming RTL. The layout of `pmc_pwe_energy` (38,837
-   cells after synthesis) stopped in global placement for time in its only
-   run, and `pmc_bud` at 30 % has not run.
+   cells after synthesis) stopped in global placement for time in its first
+   run. Its second run (commit 5e77fd5) reached detailed routing after
+   45 minutes, with 41,715 cells after placement and 10,527 hold buffers, and
+   was stopped at 10 % of the first pass (4.7 GB) when it and the detailed
+   routing of `pmc_bud` left 1.5 GB of the machine's memory free. Two
+   detailed routings of this size do not fit in the machine together.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
