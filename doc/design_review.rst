@@ -420,3 +420,30 @@ known-issues list of the README says otherwise.
        ``vtr_cut_with_slow_divider_emergency`` (each failed on the sequencer's
        voltage-safety assertion before the fix), ``dv/formal/seq_vsafe``
        task ``prove``.
+   * - R29
+     - At entry 11 with t = 14 (rail 66), a rise to entry 12 sends the
+       untrimmed 90. The trim in force becomes 0 at that acknowledge while
+       the divider is still at 11, so a memory of 11 written from the trim in
+       force holds 0, and the next cut leaves the rail at 76 instead of 66
+       for the ten windows the loop needs.
+     - medium
+     - The memory of an entry is written only while the domain is settled at
+       that entry, so it is frozen from the start of a transition away from
+       it and the untrimmed raise of a move up never writes it.
+     - Trimming top test ``vtr_memory_up_down_up`` (up, down and up again
+       lands at the remembered trim each time), sequencer unit tests of the
+       memory write rule.
+   * - R30
+     - The memory of entry 11 holds 20 from a cool cluster. Now hot (warning
+       at 71, emergency at 68), a cut issues 90 to 60 in one request. The
+       back-off raise at 71 waits behind two busy rails, and the rail reaches
+       60, eight steps past emergency.
+     - high
+     - A back-off or an emergency clears the cluster's memory. A memory is
+       applied one step per acknowledged trim decrease, each only while the
+       domain is settled, the droop state machine is idle, no monitor of the
+       cluster is at warning and no hold-off runs, and a warning, an
+       emergency or a transition ends the steps.
+     - Trimming top test ``vtr_memory_stale_hot_busy_channel`` (no
+       emergency), ``dv/formal/vtr`` task ``trim`` (t rises only at a window
+       end or as a memory step under its conditions).

@@ -955,13 +955,18 @@ and then sets ENABLE again.
 VTR_STATUS reads the trim state that pmc_seq reports for the domain. TRIM is
 the trim t that pmc_seq wants for its goal entry, and IMPLIED is the trim
 that the rail range implies, max(0, VID_e - vid_low) with VID_e the untrimmed
-VID of the goal entry, or 0 while the operating point is not known. Before a
+VID of the goal entry, or 0 while the operating point is not known. MEMORY
+is the trim memory of the goal entry (section `Trim memory`_ of the
+sequencer), the trim to which the domain climbs back after a return to that
+entry. The memory of the other entries cannot be read. MEMORY is 0 while
+trimming is disabled. Before a
 planned reset of the controller alone, software clears every ENABLE and waits
 for every TRIM and IMPLIED to read 0, because the regulator keeps a trimmed
 rail across such a reset.
 
 The three counts are 32 bits and saturate at 2^32 - 1. VTR_LOWERED counts the
-TrimLower decisions of pmc_vtr (the rail one step down at a window end),
+TrimLower decisions of pmc_vtr (the rail one step down at a window end or as
+a memory step),
 VTR_RAISED the TrimRaise decisions (one step up) and VTR_BACKOFFS the
 TrimBackoff decisions, one per warning edge and one per further step of a
 persisting warning. VTR_CLEAR takes a clear vector like DDT_CLEAR: a write sends bits
@@ -1009,7 +1014,8 @@ restarts the three counts of its cluster.
      -
      - 0
      - [4:0] TRIM, trim t wanted for the goal entry, [15:8] IMPLIED, trim
-       implied by the rail range
+       implied by the rail range, [20:16] MEMORY, trim memory of the goal
+       entry
    * - 0xCA0 + 4c
      - VTR_LOWERED[c]
      - RO

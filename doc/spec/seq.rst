@@ -856,6 +856,102 @@ listed below.
      - Commands other than TrimLower apply. No rail request is raised until
        the domain may issue again.
 
+Trim memory
+-----------
+
+Each cluster domain keeps a trim memory in flops, one 5-bit value m[i] for
+each entry i of its table (``Entries``, 32 in ``pmc_top``). m[i] holds the trim that was last in
+force while the domain was settled at entry i. A domain that returns to an
+entry then climbs back to the trim it had there by one step per acknowledged
+rail request, which takes a few microseconds, instead of one step per
+observation window. Without the memory, every move to a faster entry ran at
+the untrimmed VID until the window loop had walked the trim down again, many
+windows later, which cost up to a third more power in the meantime and made
+the limit loops move the domain back and forth between three entries.
+
+Let e be the goal entry in cycle c, t the trim in cycle c and t' the trim at
+the end of cycle c by section `Trim rules`_. The domain reports
+
+.. code-block:: text
+
+   deeper = m[e] > t                                  trim_o[d].deeper
+
+from its registers in cycle c, and the memory at the end of cycle c is
+
+.. code-block:: text
+
+   if forget:                                         m[i] = 0 for every i
+   else if settled and (not deeper or t' < t):        m[e] = t'
+   else:                                              unchanged
+
+with ``settled`` the condition of section `Trim of a domain`_. ``forget``
+holds in a cycle in which any of the following holds:
+
+* ``trim_enable_i[d]`` is low, which also covers every VTR_LIMIT write,
+  because the register block accepts one only while trimming is disabled,
+* ``trim_cmd_i[d]`` is TrimClear or TrimBackoff, that is an emergency or a
+  warning of the cluster (section `Voltage trimming (pmc_vtr)`_),
+* the point is not known, which holds from reset until the first transition
+  has set it,
+* a checked commit of the domain's table waits for its flip,
+* a rail or divider timeout bit of the domain is set or fires.
+
+The memory of entry e is therefore written only while the domain is settled
+at e. The cycle of a goal change and every cycle of a transition are not
+settled, so the memory of an entry is frozen from the start of a transition
+away from it, and the untrimmed raise of a move to a faster entry never
+writes it. While the domain is settled and not deeper, m[e] follows t in
+every cycle, so every change of t by the window loop is recorded, and a
+memory below the trim in force is raised to it. While the domain is deeper,
+a rise of t is a step toward m[e] and leaves it, and a fall of t (TrimRaise)
+writes the lower value and ends the climb.
+
+A climb works as follows. On a transition to entry n, t starts at the value
+of rule 2 or 3 of section `Trim rules`_ (0 for a faster entry, once its
+divider has been raised at the untrimmed VID, as without the memory, and the
+carried trim for a slower one). Once the domain is settled at n with
+m[n] > t, pmc_vtr issues TrimLower as a memory step in every cycle in which
+its cluster is quiet, deeper is high, its hold-off is zero and t < L
+(section `Decisions`_ of the trimming unit). The step applies by the
+TrimLower rule, the domain raises the trim decrease, and it is not settled
+again until that request is acknowledged, so t rises by one step per
+acknowledged decrease. m[n] > t implies t < VID_n, because every value
+written into m[n] was reached by the rules of section `Trim rules`_ at entry
+n, so a step always applies. A warning edge (TrimBackoff) or an emergency
+(TrimClear) clears the whole memory and so ends the climb, a transition
+changes the goal entry and leaves the memory of n as it was, and in each case
+the window loop carries on from the t in force.
+
+The memory never holds a value above L, because t never exceeds L and L
+changes only while the memory is cleared. The rules for a divider raise are
+unchanged, so a faster entry's divider is still raised only once ``vid_low``
+meets its untrimmed VID, and a climb lowers the rail only at the settled
+entry, one step at a time, each step a trim decrease that the back-off rules
+of section `Back-off raises`_ drop or overtake like any other.
+
+The cases in which events meet on the memory in one cycle are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ``forget`` and a write of m[e]
+     - every value is 0 at the end of the cycle
+   * - TrimLower (a step or a window end) and a goal change
+     - the domain is not settled, so t follows the transition rule and no
+       value is written
+   * - TrimRaise at a window end while deeper
+     - t falls by one and m[e] takes the new t, so the climb ends
+   * - a memory step in the cycle of a window end
+     - one TrimLower, counted once, by the priority of pmc_vtr
+   * - a window end with the minimum below LOWER while deeper
+     - TrimRaise, because it comes ahead of the memory step
+   * - a VTR_CLEAR write and a memory step
+     - the lowered count restarts at 1 (section `Counts and clear`_ of the
+       trimming unit), and the memory is not affected
+
 Back-off raises
 ---------------
 
@@ -959,13 +1055,20 @@ The trim state of a domain, ``trim_o[d]``, is listed below.
      - 1
      - the trim in force is 0, so the range meets the untrimmed table
        minimum
+   * - ``deeper``
+     - 1
+     - the trim memory of the goal entry is above t (section `Trim
+       memory`_)
+   * - ``memory``
+     - 5
+     - the trim memory of the goal entry (VTR_STATUS.MEMORY)
 
 Every field is taken from the domain's registers in the cycle it is shown,
 except ``backoff_ack``, which follows the acknowledge at the ports in the
 same cycle, and ``settled``, which is low in the cycle of a goal change.
 
-A reset of the controller alone clears t and the trim in force and leaves
-the rail where the regulator holds it. The point is then not known, and the
+A reset of the controller alone clears t, the trim memory and the trim in
+force and leaves the rail where the regulator holds it. The point is then not known, and the
 first transition after reset sets the lowest frequency first, as it does
 without trimming. Until that transition a trimmed rail is supervised only by
 the droop path. Before a planned reset of the controller, software should

@@ -72,9 +72,9 @@ VTR_LIMIT, VTR_TARGET and VTR_WINDOW through ``cfg_i``, and section
 ``cmd_o`` is combinational from the unit's own registers, the registered
 flags and the inputs from pmc_seq and pmc_pwe, and pmc_seq applies it on the
 edge that ends the same cycle. The unit reads the fields ``settled``,
-``backoff_ack`` and ``trim`` of ``seq_i``, and pmc_seq must drive them without
-a combinational path from ``cmd_o`` to avoid a loop. ``implied`` and
-``untrimmed`` go to the register block only.
+``backoff_ack``, ``trim`` and ``deeper`` of ``seq_i``, and pmc_seq must drive
+them without a combinational path from ``cmd_o`` to avoid a loop.
+``implied``, ``untrimmed`` and ``memory`` go to the register block only.
 
 The sequencer's trim state of one domain is listed below. It is defined by
 pmc_seq and repeated here because every decision of the unit depends on it.
@@ -106,6 +106,12 @@ pmc_seq and repeated here because every decision of the unit depends on it.
      - 1
      - the rail range meets the untrimmed table minimum, so a VTR_LIMIT write
        is accepted
+   * - ``deeper``
+     - 1
+     - the trim memory of the goal entry is above ``trim``
+   * - ``memory``
+     - 5
+     - the trim memory of the goal entry (VTR_STATUS.MEMORY)
 
 Trimming parameters
 -------------------
@@ -246,6 +252,7 @@ value is seen in cycle t+1.
    m     = min(minimum, cluster_min_i[c])           window minimum up to cycle t
    quiet = ENABLE and settled and not droop_busy_i[c] and not W and not E
    end   = quiet and strobe_i and lag == 0 and (count == window - 1)
+   step  = quiet and deeper and T < L and holdoff == 0 and not end
 
 W and E are the flags of the calibrated codes of cycle t-1 (section `Input
 flops and calibration`_). ``warned`` is updated in every cycle, whether or not
@@ -266,7 +273,7 @@ not zero the window neither takes a minimum nor counts a strobe (section
 
 .. code-block:: text
 
-   restart = not quiet or end
+   restart = not quiet or end or step
 
    if restart:         count = 0, minimum = 255, lag = 2
                        lower = LOWER, upper = UPPER, window = K
@@ -275,8 +282,9 @@ not zero the window neither takes a minimum nor counts a strobe (section
 
 A window therefore restarts in any cycle in which trimming is disabled,
 ``settled`` is low, the droop state machine is busy, or the warning or
-emergency of the cluster is high. Every command other than TrimKeep is issued
-in such a cycle or at a window end, so every command restarts the window. A
+emergency of the cluster is high, and in the cycle of a memory step. Every
+command other than TrimKeep is issued in such a cycle or at a window end, so
+every command restarts the window. A
 strobe in the cycle of a restart or in the two cycles after it is not
 counted. The window ends in the cycle of its K-th counted strobe, provided the
 cluster is still quiet in that cycle, and every window that ends is a counted
@@ -319,6 +327,8 @@ HOLDOFF setting of cycle t.
                                  cmd = TrimLower
    else if end and m < lower and T > 0:
                                  cmd = TrimRaise
+   else if quiet and deeper and T < L and holdoff == 0:
+                                 cmd = TrimLower          memory step
    else:                         cmd = TrimKeep
 
    holdoff' = 0                        if not ENABLE
@@ -342,8 +352,18 @@ The rules are as follows, highest priority first.
    acknowledged back-off raise, no faster than the regulator answers.
 5. At a window end, a minimum above ``upper`` gives TrimLower if T < L and the
    hold-off is zero, a minimum below ``lower`` gives TrimRaise if T > 0, and
-   any other case gives TrimKeep. Only TrimLower and TrimRaise are counted.
-   The hold-off counts down by one at every window end, whatever the command.
+   any other case gives TrimKeep unless rule 6 applies. Only TrimLower and
+   TrimRaise are counted. The hold-off counts down by one at every window
+   end, whatever the command.
+6. While the cluster is quiet and pmc_seq reports that the trim memory of
+   the goal entry is deeper than t (section `Trim memory`_ of the sequencer),
+   TrimLower is issued as a memory step if T < L and the hold-off is zero,
+   at a window end or in any other cycle. It restarts the window and is
+   counted as a TrimLower. The step lowers the rail, so the domain is not
+   settled again until the trim decrease is acknowledged, and the next step
+   waits for it. Steps end when t reaches the memory, and a warning edge or
+   an emergency ends them at once, because the TrimBackoff or TrimClear that
+   they give clears the memory.
 
 A minimum exactly at either target keeps t. The hold-off is counted in window
 ends, so after a back-off or an emergency at least H windows end before t can
@@ -553,15 +573,15 @@ are listed below.
        ``warned`` is low or a back-off acknowledge arrives
    * - ``LowerAtWindowEnd``
      - single
-     - TrimLower only at a window end with the hold-off zero, T < L and
-       m > ``upper``
+     - TrimLower only with the hold-off zero and T < L, either at a window
+       end with m > ``upper`` or as a memory step (quiet and ``deeper``)
    * - ``RaiseAtWindowEnd``
      - single
      - TrimRaise only at a window end with T > 0 and m < ``lower``
    * - ``KeepInWindow``
      - single
-     - no command other than TrimKeep while the cluster is quiet and no window
-       ends
+     - no command other than TrimKeep while the cluster is quiet, no window
+       ends and no memory step is due
    * - ``CountInWindow``, ``TargetsOrdered``
      - single
      - ``count`` is below ``window``, ``window`` is 1 to 256 and ``lower`` is
@@ -628,8 +648,9 @@ The properties of the trim t are listed below.
    * - ``TrimWithinLimit``
      - t is never above L (and never below 0, as it is unsigned)
    * - ``TrimRisesAtWindowEnd``
-     - t rises only in the cycle after a window end of the cluster at which
-       TrimLower was issued
+     - t rises only in the cycle after a cycle in which TrimLower was issued,
+       at a window end or as a memory step, so only with the cluster quiet,
+       the hold-off zero and, outside a window end, the memory deeper
    * - ``TrimHoldsOnWarning``
      - t in the cycle after a rising edge of W is not above t in the cycle of
        the edge
