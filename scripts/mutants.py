@@ -3,7 +3,7 @@
 # mutants.py : draw and run one-line RTL mutants
 # =============================================================================
 
-"""usage: mutants.py draw UNIT COUNT SEED | mutants.py run [ID ...]"""
+"""usage: mutants.py draw UNIT COUNT SEED [SINCE] | mutants.py run [ID ...]"""
 
 import os
 import re
@@ -122,10 +122,28 @@ def shuffled(items, seed):
                             input=text, capture_output=True, text=True, check=True)
     return [items[int(index)] for index in result.stdout.split()]
 
-def draw(unit, count, seed):
+def changed_lines(unit, since):
+    """(file, line) of every line of rtl/UNIT added or changed since the git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", f"rtl/{unit}"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed, file = set(), None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and file:
+            first, length = int(hunk.group(1)), int(hunk.group(2) or "1")
+            changed.update((file, number) for number in range(first, first + length))
+    return changed
+
+def draw(unit, count, seed, since=None):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [entry for entry in logic_lines(unit) if entry[:2] not in taken]
+    # A later draw for a change takes its lines from what the change touched
+    if since:
+        changed = changed_lines(unit, since)
+        pool = [entry for entry in pool if entry[:2] in changed]
     control = shuffled([e for e in pool if CONTROL.search(e[3])], seed)
     data = shuffled([e for e in pool if not CONTROL.search(e[3])], seed)
     wanted_control = min(len(control), max((count + 1) // 2, count - len(data)))
@@ -258,8 +276,8 @@ def run(ids):
 
 if __name__ == "__main__":
     arguments = sys.argv[1:]
-    if len(arguments) == 4 and arguments[0] == "draw" and arguments[2].isdigit() and arguments[3].isdigit():
-        draw(arguments[1], int(arguments[2]), int(arguments[3]))
+    if len(arguments) in (4, 5) and arguments[0] == "draw" and arguments[2].isdigit() and arguments[3].isdigit():
+        draw(arguments[1], int(arguments[2]), int(arguments[3]), *arguments[4:])
     elif arguments and arguments[0] == "run":
         sys.exit(run(arguments[1:]))
     else:
