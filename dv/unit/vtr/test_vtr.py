@@ -19,6 +19,12 @@ TESTS = [
     "random_decisions",
     "hunting_band",
     "backoff_walk_and_clear",
+    "memory_step_conditions",
+    "memory_step_restarts_window",
+    "memory_step_at_window_end",
+    "memory_step_backoff_clear",
+    "memory_climb",
+    "random_memory_steps",
 ]
 
 

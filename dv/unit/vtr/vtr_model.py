@@ -53,6 +53,8 @@ class ClusterInputs:
     settled: int = 0
     backoff_ack: int = 0
     trim: int = 0
+    deeper: int = 0
+    memory: int = 0
     clear: int = 0
 
 
@@ -68,13 +70,14 @@ class Cluster:
     warned: int = 0
     counts: list[int] = field(default_factory=lambda: [0, 0, 0])
 
-    def decide(self, now: ClusterInputs) -> tuple[int, bool, int]:
-        """Command, window end and window minimum of the cycle."""
+    def decide(self, now: ClusterInputs) -> tuple[int, bool, bool, int]:
+        """Command, window end, memory step and window minimum of the cycle."""
         cfg = now.settings
         minimum = min(self.minimum, now.minimum)
-        quiet = cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency
+        quiet = bool(cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency)
         end = bool(quiet and now.strobe and self.lag == 0 and self.count == self.window - 1)
         edge = now.warning and not self.warned
+        step = bool(quiet and now.deeper and now.trim < cfg.limit and self.holdoff == 0 and not end)
 
         if not cfg.enable or now.emergency:
             command = CLEAR
@@ -84,13 +87,15 @@ class Cluster:
             command = LOWER
         elif end and minimum < self.lower and now.trim > 0:
             command = RAISE
+        elif quiet and now.deeper and now.trim < cfg.limit and self.holdoff == 0:
+            command = LOWER
         else:
             command = KEEP
-        return command, end, minimum
+        return command, end, step, minimum
 
     def step(self, now: ClusterInputs) -> None:
         cfg = now.settings
-        command, end, minimum = self.decide(now)
+        command, end, step, minimum = self.decide(now)
         quiet = cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency
 
         if not cfg.enable:
@@ -102,7 +107,7 @@ class Cluster:
         else:
             holdoff = self.holdoff
 
-        if not quiet or end:
+        if not quiet or end or step:
             self.count, self.minimum, self.lag = 0, CODE_MAX, LAG_CYCLES
             self.lower, self.upper, self.window = cfg.lower, cfg.upper, cfg.window
         elif self.lag:
@@ -131,6 +136,9 @@ class VtrModel:
 
     def commands(self, inputs: list[ClusterInputs]) -> list[int]:
         return [cluster.decide(now)[0] for cluster, now in zip(self.clusters, inputs)]
+
+    def decisions(self, inputs: list[ClusterInputs]) -> list[tuple[int, bool, bool, int]]:
+        return [cluster.decide(now) for cluster, now in zip(self.clusters, inputs)]
 
     def step(self, inputs: list[ClusterInputs]) -> None:
         for cluster, now in zip(self.clusters, inputs):
