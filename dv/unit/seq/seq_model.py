@@ -133,6 +133,36 @@ def vid_point(vid: int) -> tuple[int, int]:
     return row.vsq, row.vinv
 
 
+# ---- Trim memory ------------------------------------------------------------------
+
+
+def memory_forget(trim_enable: bool, clears: bool, known: bool, checked: bool, errors: bool) -> bool:
+    """The causes that clear the whole memory of a domain in a cycle. clears is a
+    TrimClear or TrimBackoff command, errors a timeout bit set or firing."""
+    return not trim_enable or clears or not known or checked or errors
+
+
+@dataclass
+class TrimMemory:
+    """Trim memory of one domain, one value per table entry."""
+
+    entries: int = ENTRIES
+    values: list = field(default_factory=lambda: [0] * ENTRIES)
+
+    def deeper(self, entry: int, trim: int) -> bool:
+        return self.values[entry] > trim
+
+    def clear(self) -> None:
+        self.values = [0] * self.entries
+
+    def step(self, entry: int, trim: int, after: int, settled: bool, forget: bool) -> None:
+        """End of a cycle at the goal entry with t, the new t and the settled flag."""
+        if forget:
+            self.clear()
+        elif settled and (not self.deeper(entry, trim) or after < trim):
+            self.values[entry] = after
+
+
 # ---- Accounting -----------------------------------------------------------------
 
 

@@ -8,11 +8,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from seq_model import (ENTRIES, Row, check_table, floor_entry, force_after_ack, make_row, minimum_vid,
-                       move_requests, random_table, raise_threshold, request_trim, select, trim_after_backoff,
-                       trim_after_move, trimmed_vid, vid_point)
+from seq_model import (ENTRIES, Row, TrimMemory, check_table, floor_entry, force_after_ack, make_row,
+                       memory_forget, minimum_vid, move_requests, random_table, raise_threshold, request_trim,
+                       select, trim_after_backoff, trim_after_move, trimmed_vid, vid_point)
 
 N = 9
+# domains with a trim and a trim memory
+CLUSTERS = 8
 
 # table bus bound of the specification, 2J + 4 with J = ENTRIES + 3
 TABLE_WAIT_MAX = 2 * (ENTRIES + 3) + 4
@@ -36,6 +38,20 @@ def pack(values, width: int) -> int:
     for index, value in enumerate(values):
         word |= (value & ((1 << width) - 1)) << (index * width)
     return word
+
+
+# fields of seq_trim_t, most significant first
+TRIM_FIELDS = (("settled", 1), ("backoff_ack", 1), ("trim", 5), ("implied", 8), ("untrimmed", 1),
+               ("deeper", 1), ("memory", 5))
+TRIM_STATE_W = sum(width for _, width in TRIM_FIELDS)
+
+
+def unpack_trim(value: int) -> dict:
+    state = {}
+    for name, width in reversed(TRIM_FIELDS):
+        state[name] = value & ((1 << width) - 1)
+        value >>= width
+    return state
 
 
 # ---- Regulator model -------------------------------------------------------------
@@ -179,9 +195,17 @@ class Bench:
         self.trim_enable = [0] * N
         self.trim_limit = [0] * N
         self.trim_backoff = [1] * N
+        # trim memory model, and what its monitor has seen
+        self.memory = [TrimMemory() for _ in range(N)]
+        self.memory_before = [None] * N
+        self.memory_checked = [False] * N
+        self.memory_faults = []
+        self.memory_seen = {"cycles": 0, "deeper": 0, "held": 0, "forgets": 0, "commits": 0}
 
     async def start(self):
         dut = self.dut
+        width = len(dut.trim_o)
+        assert width == TRIM_STATE_W * N, f"trim_o is {width} bits, the bench reads {TRIM_STATE_W} per domain"
         cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
         for name in ("enable_i", "grant_valid_i", "grant_drop_i", "grant_i", "droop_busy_i",
                      "table_i", "commit_i", "error_clear_i", "clear_i", "div_ack_i",
@@ -197,6 +221,7 @@ class Bench:
         self.set_hysteresis(0)
         await self.reset()
         cocotb.start_soon(self.models())
+        cocotb.start_soon(self.watch_memory())
 
     def set_hysteresis(self, shift):
         self.shift = shift
@@ -246,6 +271,95 @@ class Bench:
                     self.answers[d].append("failed")
             self.timeout_events += int(dut.timeout_event_o.value)
             self.bad_events += int(dut.bad_ack_event_o.value)
+
+    # ---- trim memory ----
+
+    async def watch_memory(self):
+        """Trim memory of every domain against the model. Each sample is taken
+        once the inputs of the cycle are in, so it holds the whole cycle."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if not int(dut.rst_ni.value):
+                for d in range(N):
+                    self.memory[d].clear()
+                    self.memory_before[d] = None
+                    self.memory_checked[d] = False
+                continue
+            for d, now in enumerate(self.memory_samples()):
+                self.follow_memory(d, self.memory_before[d], now)
+                self.memory_before[d] = now
+            assert not self.memory_faults, f"trim memory: {self.memory_faults[:3]}"
+
+    def memory_samples(self):
+        dut = self.dut
+        trim = int(dut.trim_o.value)
+        status = int(dut.domain_status_o.value)
+        oppoint = int(dut.oppoint_o.value)
+        errors = int(dut.ack_timeout_o.value) | int(dut.ready_timeout_o.value) | int(dut.div_timeout_o.value)
+        enable = int(dut.trim_enable_i.value)
+        commands = int(dut.trim_cmd_i.value)
+        limits = int(dut.trim_limit_i.value)
+        commits = int(dut.commit_i.value)
+        answers = int(dut.commit_o.value)
+        samples = []
+        for d in range(N):
+            answer = field(answers, d, 3)
+            sample = unpack_trim(field(trim, d, TRIM_STATE_W))
+            sample.update({
+                "target": (field(status, d, 28) >> 18) & 31,
+                "known": field(oppoint, d, 81) >> 80,
+                "errors": (errors >> d) & 1,
+                # the uncore is never trimmed, whatever its enable input carries
+                "enable": (enable >> d) & 1 if d < CLUSTERS else 0,
+                "command": field(commands, d, TRIM_CMD_W),
+                "limit": field(limits, d, 5),
+                "commit": (commits >> d) & 1,
+                "answer": {4: "done", 2: "refused", 1: "failed"}.get(answer),
+            })
+            samples.append(sample)
+        return samples
+
+    def follow_memory(self, d, before, now):
+        memory = self.memory[d]
+        where = f"cycle {self.cycle_number} domain {d}"
+        if before is not None:
+            # a timeout bit seen in the next cycle has fired in this one
+            errors = before["errors"] or now["errors"]
+            checked = self.memory_checked[d] or now["answer"] in ("done", "failed")
+            clears = before["command"] in (TRIM_CLEAR, TRIM_BACKOFF)
+            forget = memory_forget(before["enable"], clears, before["known"], checked, errors)
+            self.memory_seen["forgets"] += int(forget and any(memory.values))
+            memory.step(before["target"], before["trim"], now["trim"], before["settled"], forget)
+
+            # The cycle in which a commit check passes is not seen at the
+            # ports. A pending commit that clears a nonzero memory marks it.
+            if before["commit"] and not forget and memory.values[now["target"]] and now["memory"] == 0:
+                memory.clear()
+                self.memory_checked[d] = True
+                self.memory_seen["commits"] += 1
+
+            if now["trim"] > before["trim"] and not (
+                    before["command"] == TRIM_LOWER and before["settled"] and before["trim"] < before["limit"]
+                    and now["trim"] == before["trim"] + 1):
+                self.memory_faults.append(f"{where}: t rose from {before['trim']} to {now['trim']}")
+
+        if now["answer"] is not None or not now["commit"]:
+            if now["answer"] == "refused" and self.memory_checked[d]:
+                self.memory_faults.append(f"{where}: memory cleared by a refused commit")
+            self.memory_checked[d] = False
+
+        expected = memory.values[now["target"]]
+        deeper = int(expected > now["trim"])
+        if (now["memory"], now["deeper"]) != (expected, deeper):
+            self.memory_faults.append(f"{where} entry {now['target']} t {now['trim']}: memory {now['memory']} "
+                                      f"deeper {now['deeper']}, model {expected} and {deeper}")
+        if now["memory"] > now["limit"]:
+            self.memory_faults.append(f"{where}: memory {now['memory']} above L = {now['limit']}")
+        self.memory_seen["cycles"] += 1
+        self.memory_seen["deeper"] += deeper
+        self.memory_seen["held"] += int(expected > 0)
 
     def oppoint(self, d):
         value = field(int(self.dut.oppoint_o.value), d, 81)
@@ -410,9 +524,7 @@ class Bench:
         self.drive_trim()
 
     def trim_state(self, d):
-        value = field(int(self.dut.trim_o.value), d, 16)
-        return {"settled": value >> 15, "backoff_ack": (value >> 14) & 1, "trim": (value >> 9) & 31,
-                "implied": (value >> 1) & 0xFF, "untrimmed": value & 1}
+        return unpack_trim(field(int(self.dut.trim_o.value), d, TRIM_STATE_W))
 
     async def wait_trim_settled(self, d, limit=4000):
         for _ in range(limit):
@@ -1463,3 +1575,403 @@ async def trim_random(dut):
         state = bench.trim_state(d)
         assert state["trim"] == 0 and state["implied"] == 0 and state["untrimmed"], (d, state)
         bench.check_point(d, bench.status(d)["applied"])
+
+
+# ---- Trim memory tests ------------------------------------------------------------------
+
+
+def memory_of(bench, d):
+    state = bench.trim_state(d)
+    return state["memory"], state["deeper"]
+
+
+async def memory_steps(bench, d, limit=40):
+    """TrimLower in every settled cycle while the domain is deeper, as pmc_vtr
+    issues its memory steps. Returns t before each step."""
+    trims = []
+    for _ in range(limit):
+        await bench.wait_trim_settled(d)
+        state = bench.trim_state(d)
+        if not state["deeper"]:
+            return trims
+        assert state["trim"] < bench.trim_limit[d], f"deeper at L: {state}"
+        trims.append(state["trim"])
+        await bench.trim_command({d: TRIM_LOWER})
+    raise AssertionError(f"domain {d} still deeper after {limit} steps")
+
+
+async def expect_memory_at(bench, d, entry, memory, deeper):
+    """Moves the domain to the entry and checks what it shows from the goal change on."""
+    grants = [0] * N
+    grants[d] = bench.tables[d][entry].nominal
+    await bench.grant(grants)
+    await wait_for(bench, lambda: bench.status(d)["target"] == entry, 10, f"goal entry {entry} not taken")
+    while not bench.trim_state(d)["settled"]:
+        state = bench.trim_state(d)
+        assert (state["memory"], state["deeper"]) == (memory, deeper), f"entry {entry}: {state}"
+        await FallingEdge(bench.dut.clk_i)
+    await bench.settle([d])
+    await bench.wait_trim_settled(d)
+
+
+async def seed_memory(bench, d):
+    """Memory 2 at entry 18 and 3 at entry 20, settled at 20 with t = 3."""
+    await bench.go_to({d: 18})
+    await bench.trim_to(d, 2)
+    await bench.go_to({d: 20})
+    await bench.wait_trim_settled(d)
+    assert memory_of(bench, d) == (0, 0), bench.trim_state(d)
+    await bench.trim_to(d, 3)
+    await FallingEdge(bench.dut.clk_i)
+    assert memory_of(bench, d) == (3, 0), bench.trim_state(d)
+
+
+async def expect_forgotten(bench, d):
+    """Both seeded entries read 0 once the domain is back."""
+    await bench.settle([d])
+    await bench.wait_trim_settled(d)
+    await expect_memory_at(bench, d, 18, 0, 0)
+    await expect_memory_at(bench, d, 20, 0, 0)
+
+
+@cocotb.test()
+async def memory_settled_writes(dut):
+    """The memory follows t only while settled and is frozen during a move."""
+    bench = await trimmed_bench(dut, 51, [0], trim=3)
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (3, 0), bench.trim_state(0)
+
+    # TrimLower writes in its settled cycle, a TrimRaise before the move leaves it
+    dut.droop_busy_i.value = 1
+    await bench.trim_command({0: TRIM_LOWER})
+    state = bench.trim_state(0)
+    assert state["trim"] == 4 and state["memory"] == 4 and not state["settled"], state
+    await bench.trim_command({0: TRIM_RAISE})
+    assert bench.trim_state(0)["trim"] == 3 and memory_of(bench, 0) == (4, 1), bench.trim_state(0)
+    dut.droop_busy_i.value = 0
+    await bench.wait_trim_settled(0)
+    for _ in range(30):
+        await FallingEdge(dut.clk_i)
+        state = bench.trim_state(0)
+        assert state["settled"] and state["trim"] == 3 and memory_of(bench, 0) == (4, 1), state
+    bench.check_trimmed(0, 20, 3)
+    assert await memory_steps(bench, 0) == [3]
+    bench.check_trimmed(0, 20, 4)
+    assert memory_of(bench, 0) == (4, 0)
+
+    # a slow move to entry 19 writes neither entry, whatever t does meanwhile
+    bench.clk.delay = 30
+    grants = [0] * N
+    grants[0] = LINEAR_ROWS[19].nominal
+    await bench.grant(grants)
+    await wait_for(bench, lambda: bench.status(0)["target"] == 19, 10, "goal entry 19 not taken")
+    trim = trim_after_move(4, LINEAR_ROWS[20].vid, LINEAR_ROWS[19].vid, False)
+    assert bench.trim_state(0)["trim"] == trim and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
+    assert not bench.trim_state(0)["settled"]
+    await bench.trim_command({0: TRIM_LOWER})
+    assert bench.trim_state(0)["trim"] == trim, "TrimLower applied during a move"
+    await bench.trim_command({0: TRIM_RAISE})
+    trim -= 1
+    while not bench.trim_state(0)["settled"]:
+        state = bench.trim_state(0)
+        assert state["trim"] == trim and memory_of(bench, 0) == (0, 0), state
+        await FallingEdge(dut.clk_i)
+    bench.clk.delay = 3
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (trim, 0), bench.trim_state(0)
+    bench.check_trimmed(0, 19, trim)
+
+    # entry 20 kept the 4 it had when the move began
+    await expect_memory_at(bench, 0, 20, 4, 1)
+    bench.check_trimmed(0, 20, 0)
+
+
+@cocotb.test()
+async def memory_review_r29(dut):
+    """Entry 11 at t = 14, a rise to 12 and a cut back to 11 climb back to 14."""
+    bench = await trimmed_bench(dut, 52, [0], entry=11, trim=14, limit=16)
+    rows = LINEAR_ROWS
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (14, 0), bench.trim_state(0)
+
+    # the untrimmed raise of the faster entry shows and writes entry 12 alone
+    await expect_memory_at(bench, 0, 12, 0, 0)
+    bench.check_trimmed(0, 12, 0)
+
+    # back at 11 the domain is deeper with memory 14 from the goal change on
+    await expect_memory_at(bench, 0, 11, 14, 1)
+    bench.check_trimmed(0, 11, 0)
+    assert memory_of(bench, 0) == (14, 1)
+
+    # one acknowledged trim decrease per step
+    start = len(bench.reg.accepted)
+    assert await memory_steps(bench, 0) == list(range(14))
+    bench.check_trimmed(0, 11, 14)
+    assert memory_of(bench, 0) == (14, 0)
+    assert accepted_on(bench, 0, start) == [rows[11].vid - step for step in range(1, 15)], bench.reg.accepted[start:]
+
+
+@cocotb.test()
+async def memory_forget_causes(dut):
+    """Every cause of forget clears the memory of every entry."""
+    bench = await trimmed_bench(dut, 53, [0], trim=0)
+    rows = LINEAR_ROWS
+
+    # trimming disabled for one cycle
+    await seed_memory(bench, 0)
+    bench.set_trim(0, 0)
+    await FallingEdge(dut.clk_i)
+    bench.set_trim(0, 1)
+    state = bench.trim_state(0)
+    assert state["trim"] == 0 and memory_of(bench, 0) == (0, 0), state
+    await expect_forgotten(bench, 0)
+
+    # TrimClear
+    await seed_memory(bench, 0)
+    await bench.trim_command({0: TRIM_CLEAR})
+    state = bench.trim_state(0)
+    assert state["trim"] == 0 and memory_of(bench, 0) == (0, 0), state
+    await expect_forgotten(bench, 0)
+
+    # TrimBackoff, after which the memory follows the new t once settled
+    await seed_memory(bench, 0)
+    await bench.trim_command({0: TRIM_BACKOFF})
+    trim = trim_after_backoff(3, rows[20].vid, rows[20].vid - 3, 2)
+    state = bench.trim_state(0)
+    assert trim > 0 and state["trim"] == trim and memory_of(bench, 0) == (0, 0), state
+    await bench.wait_trim_settled(0)
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (trim, 0), bench.trim_state(0)
+    await expect_memory_at(bench, 0, 18, 0, 0)
+    await expect_memory_at(bench, 0, 20, trim, 1)
+    await bench.trim_command({0: TRIM_CLEAR})
+
+    # a checked commit clears t and the memory in the same cycle
+    await seed_memory(bench, 0)
+    await bench.write_table(0, rows)
+    answers = len(bench.answers[0])
+    cleared = False
+    dut.commit_i.value = 1
+    for _ in range(2000):
+        await FallingEdge(dut.clk_i)
+        state = bench.trim_state(0)
+        assert (state["trim"] == 0) == (state["memory"] == 0), f"commit: {state}"
+        cleared |= state["memory"] == 0
+        if len(bench.answers[0]) > answers:
+            break
+    dut.commit_i.value = 0
+    assert bench.answers[0][-1] == "done" and cleared
+    assert memory_of(bench, 0) == (0, 0)
+    await expect_forgotten(bench, 0)
+
+    # a rail acknowledge timeout clears it in the cycle in which it fires
+    await seed_memory(bench, 0)
+    bench.set_timeouts(60, 4000, 4000)
+    bench.reg.withhold.add(0)
+    await bench.trim_command({0: TRIM_LOWER})
+    assert memory_of(bench, 0) == (4, 0), bench.trim_state(0)
+    await wait_for(bench, lambda: int(dut.ack_timeout_o.value) & 1 or memory_of(bench, 0) != (4, 0), 200,
+                   "no acknowledge timeout")
+    assert int(dut.ack_timeout_o.value) & 1 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
+    bench.reg.withhold.clear()
+    dut.error_clear_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    bench.set_timeouts(4000, 4000, 4000)
+    await expect_forgotten(bench, 0)
+
+    # a ready timeout
+    await seed_memory(bench, 0)
+    bench.set_timeouts(4000, 50, 4000)
+    bench.reg.stall = True
+    await bench.trim_command({0: TRIM_LOWER})
+    assert memory_of(bench, 0) == (4, 0), bench.trim_state(0)
+    await wait_for(bench, lambda: int(dut.ready_timeout_o.value) & 1 or memory_of(bench, 0) != (4, 0), 200,
+                   "no ready timeout")
+    assert int(dut.ready_timeout_o.value) & 1 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
+    bench.reg.stall = False
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 1 << N
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    bench.set_timeouts(4000, 4000, 4000)
+    await expect_forgotten(bench, 0)
+
+    # a divider timeout on a move to entry 19, which shows its own empty memory
+    await seed_memory(bench, 0)
+    bench.set_timeouts(4000, 4000, 40)
+    bench.clk.withhold.add(0)
+    grants = [0] * N
+    grants[0] = rows[19].nominal
+    await bench.grant(grants)
+    await wait_for(bench, lambda: (int(dut.div_timeout_o.value) & 1), 200, "no divider timeout")
+    state = bench.trim_state(0)
+    assert state["trim"] == 0 and memory_of(bench, 0) == (0, 0), state
+    bench.clk.withhold.clear()
+    dut.error_clear_i.value = 1 << (2 * N)
+    await FallingEdge(dut.clk_i)
+    dut.error_clear_i.value = 0
+    bench.set_timeouts(4000, 4000, 4000)
+    await expect_forgotten(bench, 0)
+
+    # A reset, with trimming left enabled. The point is not known until the
+    # first transition, so no memory can be written before it.
+    await seed_memory(bench, 0)
+    await bench.reset()
+    assert memory_of(bench, 0) == (0, 0) and not bench.oppoint(0)["known"]
+    await bench.bring_up_rows({0: rows})
+    await bench.go_to({0: 20})
+    await bench.wait_trim_settled(0)
+    assert bench.trim_state(0)["trim"] == 0
+    await expect_memory_at(bench, 0, 18, 0, 0)
+    await expect_memory_at(bench, 0, 20, 0, 0)
+    # six forgets of a nonzero memory, and the commit check seen by its clear
+    assert bench.memory_seen["forgets"] >= 6 and bench.memory_seen["commits"] >= 1, bench.memory_seen
+
+
+@cocotb.test()
+async def memory_raise_while_deeper(dut):
+    """TrimRaise while deeper writes the lower t and ends the climb."""
+    bench = await trimmed_bench(dut, 54, [0], trim=0)
+    await seed_memory(bench, 0)
+    await expect_memory_at(bench, 0, 18, 2, 1)
+    assert bench.trim_state(0)["trim"] == 0
+
+    # a TrimRaise at t = 0 does not lower t, so the memory stays
+    await bench.trim_command({0: TRIM_RAISE})
+    assert bench.trim_state(0)["trim"] == 0 and memory_of(bench, 0) == (2, 1), bench.trim_state(0)
+
+    # one memory step, then TrimRaise in a settled cycle
+    await bench.wait_trim_settled(0)
+    await bench.trim_command({0: TRIM_LOWER})
+    assert bench.trim_state(0)["trim"] == 1 and memory_of(bench, 0) == (2, 1), bench.trim_state(0)
+    await bench.wait_trim_settled(0)
+    bench.check_trimmed(0, 18, 1)
+    await bench.trim_command({0: TRIM_RAISE})
+    assert bench.trim_state(0)["trim"] == 0 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
+    await bench.wait_trim_settled(0)
+    bench.check_trimmed(0, 18, 0)
+    assert await memory_steps(bench, 0) == []
+
+    # entry 20 keeps its 3
+    await expect_memory_at(bench, 0, 20, 3, 1)
+
+
+@cocotb.test()
+async def memory_write_forget_same_cycle(dut):
+    """A TrimBackoff in a settled cycle that would write a nonzero t leaves every value at 0."""
+    bench = await trimmed_bench(dut, 55, [0], trim=0, backoff=1)
+    rows = LINEAR_ROWS
+    await seed_memory(bench, 0)
+    await bench.wait_trim_settled(0)
+    state = bench.trim_state(0)
+    assert state["settled"] and memory_of(bench, 0) == (3, 0), state
+    await bench.trim_command({0: TRIM_BACKOFF})
+    trim = trim_after_backoff(3, rows[20].vid, rows[20].vid - 3, 1)
+    state = bench.trim_state(0)
+    assert trim == 2 and state["trim"] == trim and memory_of(bench, 0) == (0, 0), state
+    await bench.wait_trim_settled(0)
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (trim, 0), bench.trim_state(0)
+    await expect_memory_at(bench, 0, 18, 0, 0)
+
+    # the same while deeper, where t does not move
+    assert bench.trim_state(0)["trim"] == 0
+    await bench.go_to({0: 20})
+    await bench.wait_trim_settled(0)
+    await bench.trim_to(0, 2)
+    await expect_memory_at(bench, 0, 18, 0, 0)
+    await bench.trim_to(0, 1)
+    await expect_memory_at(bench, 0, 20, 2, 1)
+    await bench.trim_command({0: TRIM_BACKOFF})
+    assert bench.trim_state(0)["trim"] == 0 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
+
+
+@cocotb.test()
+async def memory_within_limit(dut):
+    """The memory stops at L, and a new L comes only with the memory cleared."""
+    bench = await trimmed_bench(dut, 56, [0], trim=4, limit=4)
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (4, 0)
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(30):
+        await FallingEdge(dut.clk_i)
+        assert bench.trim_state(0)["trim"] == 4 and memory_of(bench, 0) == (4, 0), bench.trim_state(0)
+
+    await expect_memory_at(bench, 0, 18, 0, 0)
+    await expect_memory_at(bench, 0, 20, 4, 1)
+    assert await memory_steps(bench, 0) == [0, 1, 2, 3]
+    bench.check_trimmed(0, 20, 4)
+    assert memory_of(bench, 0) == (4, 0)
+
+    # L falls to 2 while trimming is disabled and the rail is back at the table VID
+    bench.set_trim(0, 0)
+    await FallingEdge(dut.clk_i)
+    assert memory_of(bench, 0) == (0, 0)
+    await wait_for(bench, lambda: bench.trim_state(0)["untrimmed"] and not bench.status(0)["busy"], 400,
+                   "rail not back at the table VID")
+    bench.set_trim(0, 0, limit=2)
+    await FallingEdge(dut.clk_i)
+    bench.set_trim(0, 1)
+    await bench.trim_to(0, 2)
+    await bench.trim_command({0: TRIM_LOWER})
+    for _ in range(30):
+        await FallingEdge(dut.clk_i)
+        assert bench.trim_state(0)["trim"] == 2 and memory_of(bench, 0) == (2, 0), bench.trim_state(0)
+    await expect_memory_at(bench, 0, 18, 0, 0)
+    await expect_memory_at(bench, 0, 20, 2, 1)
+
+
+@cocotb.test()
+async def memory_random(dut):
+    """Random moves between a few entries, window commands and memory steps, against the memory model."""
+    bench = await new_bench(dut, 57)
+    rng = bench.rng
+    domains = [0, 1, 2, 3]
+    tables = {d: random_table(rng, 40, 150) for d in domains}
+    await bench.bring_up_rows(tables)
+    await bench.go_to({d: 31 for d in domains})
+    choices = {d: rng.sample(range(8, 32), 3) for d in domains}
+    for d in domains:
+        bench.set_trim(d, 1, rng.randint(2, 12), rng.randint(1, 4))
+    steps = climbs = 0
+    for cycle in range(12000):
+        if cycle % 500 == 499:
+            await bench.grant([tables[d][rng.choice(choices[d])].nominal if d in domains else 0 for d in range(N)])
+            continue
+        if cycle % 3000 == 2999:
+            d = rng.choice(domains)
+            bench.set_trim(d, 0)
+            await FallingEdge(dut.clk_i)
+            bench.set_trim(d, 1)
+            continue
+        dut.droop_busy_i.value = sum(1 << d for d in domains if rng.random() < 0.03)
+        commands = {}
+        for d in domains:
+            state = bench.trim_state(d)
+            if state["settled"] and state["deeper"] and state["trim"] < bench.trim_limit[d] and rng.random() < 0.7:
+                commands[d] = TRIM_LOWER
+                steps += 1
+            elif rng.random() < 0.01:
+                commands[d] = rng.choice([TRIM_LOWER] * 8 + [TRIM_RAISE] * 3 + [TRIM_BACKOFF, TRIM_CLEAR])
+        before = {d: bench.trim_state(d) for d in domains}
+        if commands:
+            await bench.trim_command(commands)
+        else:
+            await FallingEdge(dut.clk_i)
+        for d in domains:
+            state = bench.trim_state(d)
+            climbs += int(before[d]["deeper"] and not state["deeper"] and state["trim"] == state["memory"] > 0)
+    dut.droop_busy_i.value = 0
+    seen = bench.memory_seen
+    dut._log.info("memory steps %d, climbs to the memory %d, monitor %s", steps, climbs, seen)
+    assert steps >= 100 and climbs >= 10, (steps, climbs)
+    assert seen["deeper"] >= 1000 and seen["forgets"] >= 20, seen
+
+    for d in domains:
+        bench.set_trim(d, 0)
+    await bench.settle(domains)
+    for d in domains:
+        state = bench.trim_state(d)
+        assert state["trim"] == 0 and memory_of(bench, d) == (0, 0) and state["untrimmed"], (d, state)

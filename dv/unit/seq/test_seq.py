@@ -43,6 +43,13 @@ TESTS = [
     "trim_commit_untrimmed",
     "trim_force_from_queued",
     "trim_random",
+    "memory_settled_writes",
+    "memory_review_r29",
+    "memory_forget_causes",
+    "memory_raise_while_deeper",
+    "memory_write_forget_same_cycle",
+    "memory_within_limit",
+    "memory_random",
 ]
 
 
