@@ -334,6 +334,7 @@
 #define PMC_VTR_HOLDOFF_LSB       24
 #define PMC_VTR_TRIM_LSB          0
 #define PMC_VTR_IMPLIED_LSB       8
+#define PMC_VTR_MEMORY_LSB        16
 
 #define PMC_VTR_WINDOW_MIN        1u
 #define PMC_VTR_WINDOW_MAX        256u

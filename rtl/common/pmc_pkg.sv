@@ -439,6 +439,8 @@ package pmc_pkg;
     trim_t                                 trim;
     vid_t                                  implied;
     logic                                  untrimmed;
+    logic                                  deeper;
+    trim_t                                 memory;
   } seq_trim_t;
 
   // ===========================================================================

@@ -333,6 +333,7 @@ package pmc_reg_pkg;
   localparam int unsigned VtrHoldoffLsb     = 24;
   localparam int unsigned VtrTrimLsb        = 0;
   localparam int unsigned VtrImpliedLsb     = 8;
+  localparam int unsigned VtrMemoryLsb      = 16;
 
   // VTR_WINDOW writes outside these ranges are refused, and so is a
   // VTR_TARGET write with LOWER above UPPER

@@ -201,6 +201,7 @@ module pmc_reg_status
     for (int c = 0; c < NumClusters; c++) begin
       vtr_words[VtrStatusWord+c][VtrTrimLsb+:TrimW]   = seq_trim_i[c].trim;
       vtr_words[VtrStatusWord+c][VtrImpliedLsb+:VidW] = seq_trim_i[c].implied;
+      vtr_words[VtrStatusWord+c][VtrMemoryLsb+:TrimW] = seq_trim_i[c].memory;
       vtr_words[VtrLoweredWord+c]                     = vtr_status_i.lowered[c];
       vtr_words[VtrRaisedWord+c]                      = vtr_status_i.raised[c];
       vtr_words[VtrBackoffsWord+c]                    = vtr_status_i.backoffs[c];
@@ -252,7 +253,8 @@ module pmc_reg_status
   always_comb begin
     unused_trim = 1'b0;
     for (int c = 0; c < NumClusters; c++) begin
-      unused_trim ^= seq_trim_i[c].settled ^ seq_trim_i[c].backoff_ack ^ seq_trim_i[c].untrimmed;
+      unused_trim ^= seq_trim_i[c].settled ^ seq_trim_i[c].backoff_ack ^ seq_trim_i[c].untrimmed ^
+                     seq_trim_i[c].deeper;
     end
   end
 

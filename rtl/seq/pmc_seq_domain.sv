@@ -133,9 +133,12 @@ module pmc_seq_domain
   trim_t      trim_force;
   logic       err_ack;
   logic       err_ready;
+  logic       rail_fire;
 
   // trim
   trim_t      trim;
+  logic       trim_deeper;
+  trim_t      trim_memory;
 
   // ===========================================================================
   // Wanted point
@@ -374,6 +377,7 @@ module pmc_seq_domain
   vid_t goal_vid;
   vid_t take_vid;
   logic trim_zero;
+  logic trim_forget;
   logic trim_settled;
   logic backoff_take;
 
@@ -385,26 +389,36 @@ module pmc_seq_domain
   assign trim_zero = !known_q || checked_i || err_div || div_fire ||
                      (ready_active_q && row_active_q.divider > div_high);
 
+  // The divider term of trim_zero is left out, because it is the zero of a
+  // move to a faster entry, which must keep the memory.
+  assign trim_forget = !known_q || checked_i || any_error || div_fire || rail_fire;
+
   assign trim_settled = enable_i && table_valid_i && trim_enable_i && known_q && !commit_i &&
                         !checked_i && !refetch && goal_valid_q && ready_active_q && div_at_want &&
                         rail_settled && !any_error;
 
-  pmc_seq_trim u_trim (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .enable_i  (trim_enable_i),
-      .limit_i   (trim_limit_i),
-      .backoff_i (trim_backoff_i),
-      .cmd_i     (trim_cmd_i),
-      .zero_i    (trim_zero),
-      .settled_i (trim_settled),
-      .move_i    (refetch),
-      .faster_i  (!goal_valid_q || take_entry > goal_entry_q),
-      .goal_vid_i(goal_vid),
-      .move_vid_i(take_vid),
-      .high_i    (vid_high),
-      .trim_o    (trim),
-      .backoff_o (backoff_take)
+  pmc_seq_trim #(
+      .Entries(Entries)
+  ) u_trim (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (trim_enable_i),
+      .limit_i     (trim_limit_i),
+      .backoff_i   (trim_backoff_i),
+      .cmd_i       (trim_cmd_i),
+      .zero_i      (trim_zero),
+      .forget_i    (trim_forget),
+      .settled_i   (trim_settled),
+      .move_i      (refetch),
+      .faster_i    (!goal_valid_q || take_entry > goal_entry_q),
+      .goal_entry_i(goal_entry_q),
+      .goal_vid_i  (goal_vid),
+      .move_vid_i  (take_vid),
+      .high_i      (vid_high),
+      .trim_o      (trim),
+      .backoff_o   (backoff_take),
+      .deeper_o    (trim_deeper),
+      .memory_o    (trim_memory)
   );
 
   // back-off outstanding until its raise is made or no longer needed
@@ -568,7 +582,7 @@ module pmc_seq_domain
       .error_clear_i    (error_clear_i[1:0]),
       .err_ack_o        (err_ack),
       .err_ready_o      (err_ready),
-      .fire_o           (rail_fire_o)
+      .fire_o           (rail_fire)
   );
 
   // Point known once divider and rail are both acknowledged. Not in the
@@ -592,6 +606,7 @@ module pmc_seq_domain
   assign err_ack_o           = err_ack;
   assign err_ready_o         = err_ready;
   assign err_div_o           = err_div;
+  assign rail_fire_o         = rail_fire;
   assign div_fire_o          = div_fire;
 
   assign oppoint_o.known     = known_q;
@@ -619,6 +634,8 @@ module pmc_seq_domain
   assign trim_o.trim = trim;
   assign trim_o.implied = (known_q && goal_vid > vid_low) ? goal_vid - vid_low : '0;
   assign trim_o.untrimmed = trim_force == '0;
+  assign trim_o.deeper = trim_deeper;
+  assign trim_o.memory = trim_memory;
 
   // ===========================================================================
   // Checks

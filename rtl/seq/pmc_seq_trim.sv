@@ -1,12 +1,14 @@
 // =============================================================================
-// pmc_seq_trim.sv : trim register of one domain
+// pmc_seq_trim.sv : trim register and trim memory of one domain
 // =============================================================================
 
 `include "pmc_assert.svh"
 
 module pmc_seq_trim
   import pmc_pkg::*;
-(
+#(
+    parameter int unsigned Entries = PstateEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,16 +21,20 @@ module pmc_seq_trim
     input trim_cmd_e cmd_i,
 
     // domain state
-    input logic zero_i,
-    input logic settled_i,
-    input logic move_i,
-    input logic faster_i,
-    input vid_t goal_vid_i,
-    input vid_t move_vid_i,
-    input vid_t high_i,
+    input logic       zero_i,
+    input logic       forget_i,
+    input logic       settled_i,
+    input logic       move_i,
+    input logic       faster_i,
+    input entry_idx_t goal_entry_i,
+    input vid_t       goal_vid_i,
+    input vid_t       move_vid_i,
+    input vid_t       high_i,
 
     output trim_t trim_o,
-    output logic  backoff_o
+    output logic  backoff_o,
+    output logic  deeper_o,
+    output trim_t memory_o
 );
 
   localparam int unsigned WideW = VidW + 2;
@@ -89,9 +95,13 @@ module pmc_seq_trim
   end
 
   trim_t trim_d;
+  trim_t lower_trim;
+  trim_t raise_trim;
   logic  lower_ok;
 
-  assign lower_ok = settled_i && !move_i && trim_q < limit_i && vid_t'(trim_q) < goal_vid_i;
+  assign lower_ok   = settled_i && !move_i && trim_q < limit_i && vid_t'(trim_q) < goal_vid_i;
+  assign lower_trim = lower_ok ? trim_q + trim_t'(1) : base;
+  assign raise_trim = (base != '0) ? base - trim_t'(1) : '0;
 
   // The items follow the priority of pmc_vtr and each reads its own command
   // bit, so the back-off and the clear never wait for the window bits. The
@@ -102,16 +112,8 @@ module pmc_seq_trim
     priority case (1'b1)
       cmd_i[TrimClearBit]:   trim_d = '0;
       cmd_i[TrimBackoffBit]: trim_d = backoff_trim;
-      cmd_i[TrimLowerBit]: begin
-        if (lower_ok) begin
-          trim_d = trim_q + trim_t'(1);
-        end
-      end
-      cmd_i[TrimRaiseBit]: begin
-        if (base != '0) begin
-          trim_d = base - trim_t'(1);
-        end
-      end
+      cmd_i[TrimLowerBit]:   trim_d = lower_trim;
+      cmd_i[TrimRaiseBit]:   trim_d = raise_trim;
       default: ;
     endcase
     if (!enable_i || zero_i) begin
@@ -131,6 +133,63 @@ module pmc_seq_trim
   assign backoff_o = enable_i && !zero_i && cmd_i[TrimBackoffBit];
 
   // ===========================================================================
+  // Trim memory
+  // ===========================================================================
+
+  trim_t [Entries-1:0] memory_d;
+  trim_t [Entries-1:0] memory_q;
+  trim_t               memory_goal;
+  logic                deeper;
+  logic                forget;
+  logic                fall;
+  logic                remember;
+
+  assign memory_goal = memory_q[goal_entry_i];
+  assign deeper      = memory_goal > trim_q;
+
+  // The fall of t is decoded beside trim_d from the same terms, so that the
+  // command bits, which arrive late from pmc_vtr, select the write of the
+  // memory without a compare behind trim_d.
+  always_comb begin
+    fall = base < trim_q;
+    priority case (1'b1)
+      cmd_i[TrimClearBit]:   fall = trim_q != '0;
+      cmd_i[TrimBackoffBit]: fall = backoff_trim < trim_q;
+      cmd_i[TrimLowerBit]:   fall = lower_trim < trim_q;
+      cmd_i[TrimRaiseBit]:   fall = raise_trim < trim_q;
+      default: ;
+    endcase
+    if (!enable_i || zero_i) begin
+      fall = trim_q != '0;
+    end
+  end
+
+  assign forget   = !enable_i || cmd_i[TrimClearBit] || cmd_i[TrimBackoffBit] || forget_i;
+  assign remember = settled_i && (!deeper || fall);
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      memory_d[e] = memory_q[e];
+      if (forget) begin
+        memory_d[e] = '0;
+      end else if (remember && goal_entry_i == entry_idx_t'(e)) begin
+        memory_d[e] = trim_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      memory_q <= '0;
+    end else begin
+      memory_q <= memory_d;
+    end
+  end
+
+  assign deeper_o = deeper;
+  assign memory_o = memory_goal;
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
@@ -143,5 +202,13 @@ module pmc_seq_trim
   `PMC_ASSERT(TrimWithinLimit, trim_q <= limit_i)
   `PMC_ASSERT(MoveNeverLowersRail, !move_i || trim_d <= base)
   `PMC_ASSERT(BackoffSteps, !(cmd_i == TrimBackoff) || trim_d == '0 || trim_d < base)
+  `PMC_ASSERT(FallMatchesTrim, fall == (trim_d < trim_q))
+  `PMC_ASSERT(DeeperIsMemoryAboveTrim, deeper_o == (memory_o > trim_o))
+  `PMC_ASSERT(MemoryOffIsZero, enable_i || memory_d == '0)
+  `PMC_ASSERT(ClimbOneStep, !deeper || move_i || {1'b0, trim_d} <= {1'b0, trim_q} + (TrimW + 1)'(1))
+
+  for (genvar e = 0; e < Entries; e++) begin : g_memory_check
+    `PMC_ASSERT(MemoryWithinLimit, !enable_i || memory_q[e] <= limit_i)
+  end
 
 endmodule

@@ -110,6 +110,7 @@ module pmc_vtr_cluster
   lag_t      lag_q;
   logic      quiet;
   logic      window_end;
+  logic      memory_step;
   logic      restart;
   logic      above_upper;
   logic      below_lower;
@@ -119,7 +120,7 @@ module pmc_vtr_cluster
 
   assign quiet          = cfg_i.enable && seq_i.settled && !droop_busy_i && !warning && !emergency;
   assign window_end     = quiet && strobe_i && (lag_q == '0) && (count_next == window_q);
-  assign restart        = !quiet || window_end;
+  assign restart        = memory_step || !quiet || window_end;
 
   // both compares run beside the minimum rather than behind it
   assign above_upper    = (minimum_q > upper_q) && (cluster_min_i > upper_q);
@@ -179,18 +180,23 @@ module pmc_vtr_cluster
   holdoff_t            holdoff_q;
   logic                may_lower;
   logic                may_raise;
+  logic                window_raise;
 
-  assign may_lower = (seq_i.trim < cfg_i.limit) && (holdoff_q == '0);
-  assign may_raise = seq_i.trim != '0;
+  assign may_lower    = (seq_i.trim < cfg_i.limit) && (holdoff_q == '0);
+  assign may_raise    = seq_i.trim != '0;
+  assign memory_step  = quiet && seq_i.deeper && may_lower;
+  assign window_raise = window_end && below_lower && may_raise;
 
   // Each command bit is formed from its own condition, clear over back-off
-  // over lower over raise. The clear and back-off bits must not depend on
-  // the window decision, because pmc_seq drops a queued decrease on the
-  // back-off bit in the same cycle.
+  // over the window's lower and raise over the memory step. The clear and
+  // back-off bits must not depend on the window decision or the memory,
+  // because pmc_seq drops a queued decrease on the back-off bit in the same
+  // cycle.
   assign cmd_clear   = !cfg_i.enable || emergency;
   assign cmd_backoff = !cmd_clear && (warning_edge || (warning && seq_i.backoff_ack));
-  assign cmd_lower   = !cmd_clear && !cmd_backoff && (window_end && above_upper && may_lower);
-  assign cmd_raise   = !cmd_clear && !cmd_backoff && !cmd_lower && (window_end && below_lower && may_raise);
+  assign cmd_lower   = !cmd_clear && !cmd_backoff &&
+                       ((window_end && above_upper && may_lower) || (memory_step && !window_raise));
+  assign cmd_raise   = !cmd_clear && !cmd_backoff && !cmd_lower && window_raise;
 
   always_comb begin
     cmd_bits                 = '0;
@@ -260,10 +266,10 @@ module pmc_vtr_cluster
   assign raised_o   = raised_q;
   assign backoffs_o = backoffs_q;
 
-  // B goes from the register block to pmc_seq, and the other two fields to
-  // the register block
+  // B goes from the register block to pmc_seq, and the other fields to the
+  // register block
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.backoff, seq_i.implied, seq_i.untrimmed};
+  assign unused_inputs = ^{cfg_i.backoff, seq_i.implied, seq_i.untrimmed, seq_i.memory};
 
   // ===========================================================================
   // Assertions
@@ -277,12 +283,12 @@ module pmc_vtr_cluster
   `PMC_ASSERT(ClearWhenOffOrEmergency, (cmd == TrimClear) == (!cfg_i.enable || emergency))
   `PMC_ASSERT(BackoffOnWarning, (cmd == TrimBackoff) == (cfg_i.enable && !emergency && warning &&
                                                          (!warned_q || seq_i.backoff_ack)))
-  `PMC_ASSERT(LowerAtWindowEnd, cmd != TrimLower || (window_end && holdoff_q == '0 &&
-                                                     seq_i.trim < cfg_i.limit &&
-                                                     window_minimum > upper_q))
+  `PMC_ASSERT(LowerAtWindowEnd, cmd != TrimLower || (holdoff_q == '0 && seq_i.trim < cfg_i.limit &&
+                                                     ((window_end && window_minimum > upper_q) ||
+                                                      (quiet && seq_i.deeper))))
   `PMC_ASSERT(RaiseAtWindowEnd, cmd != TrimRaise || (window_end && seq_i.trim != '0 &&
                                                      window_minimum < lower_q))
-  `PMC_ASSERT(KeepInWindow, !quiet || window_end || cmd == TrimKeep)
+  `PMC_ASSERT(KeepInWindow, !quiet || window_end || memory_step || cmd == TrimKeep)
   `PMC_ASSERT(CountInWindow, count_q < window_q && window_q >= window_t'(VtrWindowMin) &&
                              window_q <= window_t'(VtrWindowMax))
   `PMC_ASSERT(TargetsOrdered, lower_q <= upper_q)
