@@ -1634,6 +1634,23 @@ async def expect_forgotten(bench, d):
     await expect_memory_at(bench, d, 20, 0, 0)
 
 
+async def expect_forgotten_blocked(bench, d, clear):
+    """Entry 18 reads 0 from a goal change while the rail is still blocked, and
+    entry 20 reads 0 on the return. A retry that settles at 20 first would write
+    t there again, as the memory follows t while settled."""
+    grants = [0] * N
+    grants[d] = bench.tables[d][18].nominal
+    await bench.grant(grants)
+    await wait_for(bench, lambda: bench.status(d)["target"] == 18, 10, "goal entry 18 not taken")
+    for _ in range(20):
+        assert memory_of(bench, d) == (0, 0), bench.trim_state(d)
+        await FallingEdge(bench.dut.clk_i)
+    await clear()
+    await bench.settle([d])
+    await bench.wait_trim_settled(d)
+    await expect_memory_at(bench, d, 20, 0, 0)
+
+
 @cocotb.test()
 async def memory_settled_writes(dut):
     """The memory follows t only while settled and is frozen during a move."""
@@ -1773,12 +1790,15 @@ async def memory_forget_causes(dut):
     await wait_for(bench, lambda: int(dut.ack_timeout_o.value) & 1 or memory_of(bench, 0) != (4, 0), 200,
                    "no acknowledge timeout")
     assert int(dut.ack_timeout_o.value) & 1 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
-    bench.reg.withhold.clear()
-    dut.error_clear_i.value = 1
-    await FallingEdge(dut.clk_i)
-    dut.error_clear_i.value = 0
-    bench.set_timeouts(4000, 4000, 4000)
-    await expect_forgotten(bench, 0)
+
+    async def clear_ack():
+        bench.reg.withhold.clear()
+        dut.error_clear_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.error_clear_i.value = 0
+        bench.set_timeouts(4000, 4000, 4000)
+
+    await expect_forgotten_blocked(bench, 0, clear_ack)
 
     # a ready timeout
     await seed_memory(bench, 0)
@@ -1789,14 +1809,17 @@ async def memory_forget_causes(dut):
     await wait_for(bench, lambda: int(dut.ready_timeout_o.value) & 1 or memory_of(bench, 0) != (4, 0), 200,
                    "no ready timeout")
     assert int(dut.ready_timeout_o.value) & 1 and memory_of(bench, 0) == (0, 0), bench.trim_state(0)
-    bench.reg.stall = False
-    for _ in range(100):
+
+    async def clear_ready():
+        bench.reg.stall = False
+        for _ in range(100):
+            await FallingEdge(dut.clk_i)
+        dut.error_clear_i.value = 1 << N
         await FallingEdge(dut.clk_i)
-    dut.error_clear_i.value = 1 << N
-    await FallingEdge(dut.clk_i)
-    dut.error_clear_i.value = 0
-    bench.set_timeouts(4000, 4000, 4000)
-    await expect_forgotten(bench, 0)
+        dut.error_clear_i.value = 0
+        bench.set_timeouts(4000, 4000, 4000)
+
+    await expect_forgotten_blocked(bench, 0, clear_ready)
 
     # a divider timeout on a move to entry 19, which shows its own empty memory
     await seed_memory(bench, 0)
@@ -1932,12 +1955,12 @@ async def memory_random(dut):
     tables = {d: random_table(rng, 40, 150) for d in domains}
     await bench.bring_up_rows(tables)
     await bench.go_to({d: 31 for d in domains})
-    choices = {d: rng.sample(range(8, 32), 3) for d in domains}
+    choices = {d: rng.sample(range(8, 32), rng.choice([2, 3])) for d in domains}
     for d in domains:
         bench.set_trim(d, 1, rng.randint(2, 12), rng.randint(1, 4))
     steps = climbs = 0
-    for cycle in range(12000):
-        if cycle % 500 == 499:
+    for cycle in range(16000):
+        if cycle % 300 == 299:
             await bench.grant([tables[d][rng.choice(choices[d])].nominal if d in domains else 0 for d in range(N)])
             continue
         if cycle % 3000 == 2999:
@@ -1953,8 +1976,10 @@ async def memory_random(dut):
             if state["settled"] and state["deeper"] and state["trim"] < bench.trim_limit[d] and rng.random() < 0.7:
                 commands[d] = TRIM_LOWER
                 steps += 1
-            elif rng.random() < 0.01:
-                commands[d] = rng.choice([TRIM_LOWER] * 8 + [TRIM_RAISE] * 3 + [TRIM_BACKOFF, TRIM_CLEAR])
+            elif rng.random() < 0.02:
+                commands[d] = rng.choice([TRIM_LOWER] * 3 + [TRIM_RAISE])
+            elif rng.random() < 0.001:
+                commands[d] = rng.choice([TRIM_BACKOFF, TRIM_CLEAR])
         before = {d: bench.trim_state(d) for d in domains}
         if commands:
             await bench.trim_command(commands)
@@ -1966,8 +1991,8 @@ async def memory_random(dut):
     dut.droop_busy_i.value = 0
     seen = bench.memory_seen
     dut._log.info("memory steps %d, climbs to the memory %d, monitor %s", steps, climbs, seen)
-    assert steps >= 100 and climbs >= 10, (steps, climbs)
-    assert seen["deeper"] >= 1000 and seen["forgets"] >= 20, seen
+    assert steps >= 150 and climbs >= 50, (steps, climbs)
+    assert seen["deeper"] >= 4000 and seen["forgets"] >= 25, seen
 
     for d in domains:
         bench.set_trim(d, 0)
