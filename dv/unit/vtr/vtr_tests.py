@@ -79,12 +79,15 @@ class Bench:
         width = len(self.dut.seq_i)
         assert width == SEQ_W * NUM_CLUSTERS, f"seq_i is {width} bits, the bench packs {SEQ_W} per cluster"
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        # A reset that is low from time zero has no falling edge, so the flops
+        # take their reset values at the first clock edge. The first check waits for it.
         self.dut.rst_ni.value = 0
-        for _ in range(3):
+        for cycle in range(4):
             await FallingEdge(self.dut.clk_i)
             self.drive()
             await ReadOnly()
-            self.check([CLEAR] * NUM_CLUSTERS)
+            if cycle:
+                self.check([CLEAR] * NUM_CLUSTERS)
         await FallingEdge(self.dut.clk_i)
         self.model.reset()
         self.dut.rst_ni.value = 1
