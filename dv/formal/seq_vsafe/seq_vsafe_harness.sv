@@ -383,6 +383,9 @@ module seq_vsafe_harness
           captured_in_ram : assert (!checking || count < 6'(e + 2) ||
                                     shadow_pair[e] == {checked_div[e], checked_vid[e]});
 
+          // trim memory, cleared on every L write
+          memory_limit : assert (u_seq.gen_domain[d].u_domain.u_trim.memory_q[e] <= trim_limit_i[d]);
+
           // VID mirror
           column_tracked : assert (!valid ||
                                    u_seq.u_store.gen_domain[d].gen_vid_column.column_q[e] ==
@@ -591,6 +594,7 @@ module seq_vsafe_harness
       decrease_while_known : cover (oppoint[0].known && vid_falling[0]);
       trimmed_settled : cover (oppoint[0].known && seq_trim[0].settled && seq_trim[0].trim != '0);
       backoff_acknowledged : cover (oppoint[0].known && seq_trim[0].backoff_ack);
+      memory_deeper : cover (oppoint[0].known && seq_trim[0].deeper);
       table_wait_worst : cover (u_seq.u_store.table_waiting &&
                                 u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end
