@@ -609,7 +609,10 @@ register block and pmc_seq guarantee:
   before,
 * a transition to a lower entry goes to a VID no higher than that of the goal
   entry, because a commit of a table whose VID falls from one entry to the
-  next is refused.
+  next is refused,
+* the goal entry is one of the four entries that the proof builds, because
+  pmc_seq keeps its goal entry inside its table, and the forget input and the
+  goal entry are otherwise free.
 
 The proof tasks are listed below. ``decisions`` and ``trim`` are unbounded
 (``abc pdr``), and each ends within about six minutes.
@@ -634,8 +637,8 @@ The proof tasks are listed below. ``decisions`` and ``trim`` are unbounded
    * - ``reach``
      - cover of a rise of t from above zero, a fall of t after a warning edge
        to a value above zero, t at L, a TrimRaise at a window end, a back-off
-       on an acknowledge and a window end at which the hold-off blocks
-       TrimLower, each within 24 cycles.
+       on an acknowledge, a window end at which the hold-off blocks
+       TrimLower and a memory step, each within 24 cycles.
 
 The properties of the trim t are listed below.
 
@@ -657,3 +660,12 @@ The properties of the trim t are listed below.
    * - ``TrimFallsAfterWarning``
      - after a rising edge of W in cycle w with t above zero in cycle w, t in
        cycle w+1 is below t in cycle w
+   * - ``MemoryWithinLimit``
+     - every memory value is at most L
+   * - ``MemoryZeroWhileDisabled``, ``MemoryZeroAfterCommand``,
+       ``MemoryZeroAfterForget``
+     - every memory value is 0 in the cycle after trimming was disabled, after
+       TrimBackoff or TrimClear, and after a forget cause of pmc_seq
+   * - ``MemoryWrittenWhenSettled``
+     - a memory value changes only to 0, or to the new t in a cycle in which
+       the domain was settled at that entry

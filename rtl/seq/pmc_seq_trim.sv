@@ -205,10 +205,14 @@ module pmc_seq_trim
   `PMC_ASSERT(FallMatchesTrim, fall == (trim_d < trim_q))
   `PMC_ASSERT(DeeperIsMemoryAboveTrim, deeper_o == (memory_o > trim_o))
   `PMC_ASSERT(MemoryOffIsZero, enable_i || memory_d == '0)
+  `PMC_ASSERT(MemoryForgets, !forget || memory_d == '0)
   `PMC_ASSERT(ClimbOneStep, !deeper || move_i || {1'b0, trim_d} <= {1'b0, trim_q} + (TrimW + 1)'(1))
 
   for (genvar e = 0; e < Entries; e++) begin : g_memory_check
     `PMC_ASSERT(MemoryWithinLimit, !enable_i || memory_q[e] <= limit_i)
+    `PMC_ASSERT(MemoryWrittenWhenSettled,
+                memory_d[e] == memory_q[e] || memory_d[e] == '0 ||
+                (settled_i && goal_entry_i == entry_idx_t'(e) && memory_d[e] == trim_d))
   end
 
 endmodule
