@@ -38,13 +38,14 @@ class Unit:
         self.ack = False
         self.minimum = 200
         self.busy = False
+        self.deeper = False
         # the window registers take the settings in the last cycle with ENABLE at 0
         self.cycle()
         for c in range(CLUSTERS):
             self.model.set_register(f"VTR_CTRL[{c}]", int(enable))
 
     def cycle(self, strobe: bool = False, clears: int = 0) -> vtr.Decision:
-        seq = [vtr.SeqTrim(self.settled, self.ack, self.trim, 0, self.trim == 0)] * CLUSTERS
+        seq = [vtr.SeqTrim(self.settled, self.ack, self.trim, 0, self.trim == 0, self.deeper)] * CLUSTERS
         inputs = (strobe, [self.minimum] * CLUSTERS, [self.warning] * MONITORS, [self.emergency] * MONITORS,
                   [self.busy] * CLUSTERS, seq)
         decision = self.model.evaluate(*inputs)[0]
@@ -182,6 +183,123 @@ def test_strobe_in_restart_or_lag_not_counted():
     for _ in range(vtr.LAG_CYCLES):
         assert unit.cycle(strobe=True).command == vtr.KEEP
     assert unit.cycle(strobe=True).command == vtr.LOWER
+
+
+def test_memory_step_outside_window_end():
+    unit = Unit(window=4, holdoff=0)
+    unit.lag()
+    unit.deeper = True
+    decision = unit.cycle()
+    assert decision.command == vtr.LOWER and decision.reason == "memory_step" and not decision.window_end
+    assert decision.restart and unit.model.read("VTR_LOWERED[0]") == 1
+    # the step restarts the window, and the unsettled domain waits
+    unit.settled = False
+    assert unit.cycle().command == vtr.KEEP
+    assert unit.model.clusters[0].strobes == 0 and unit.model.clusters[0].lag == vtr.LAG_CYCLES
+    unit.settled = True
+    unit.trim = 1
+    assert unit.cycle().command == vtr.LOWER
+    assert unit.model.read("VTR_LOWERED[0]") == 2
+
+
+def test_memory_step_conditions():
+    # hold-off, t at L, a warning, a busy droop response and an unsettled domain each block it
+    unit = Unit(window=4, holdoff=1, limit=5)
+    unit.warning = True
+    assert unit.cycle().command == vtr.BACKOFF
+    unit.warning = False
+    unit.deeper = True
+    assert unit.cycle().command == vtr.KEEP
+    assert unit.model.clusters[0].holdoff == 1
+    unit2 = Unit(window=4, holdoff=0, limit=5)
+    unit2.deeper = True
+    unit2.trim = 5
+    assert unit2.cycle().command == vtr.KEEP
+    unit2.trim = 4
+    unit2.busy = True
+    assert unit2.cycle().command == vtr.KEEP
+    unit2.busy = False
+    unit2.settled = False
+    assert unit2.cycle().command == vtr.KEEP
+    unit2.settled = True
+    unit2.warning = True
+    assert unit2.cycle().command == vtr.BACKOFF
+    # the back-off has cleared the memory, so pmc_seq no longer reports it deeper
+    unit2.warning = False
+    unit2.deeper = False
+    assert unit2.cycle().command == vtr.KEEP
+    assert unit2.model.read("VTR_LOWERED[0]") == 0
+
+
+def test_memory_step_at_window_end_and_raise_first():
+    unit = Unit(window=1, holdoff=0, lower=100, upper=120)
+    unit.minimum = 110
+    unit.lag()
+    unit.deeper = True
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.LOWER and decision.reason == "memory_step"
+    assert unit.model.read("VTR_LOWERED[0]") == 1
+    unit.deeper = False
+    unit.lag()
+    unit.minimum = 90
+    unit.trim = 3
+    unit.deeper = True
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.RAISE
+    # at t = 0 a minimum below LOWER gives no raise, so the memory step applies
+    unit.trim = 0
+    unit.deeper = False
+    unit.lag()
+    unit.deeper = True
+    decision = unit.cycle(strobe=True)
+    assert decision.window_end and decision.command == vtr.LOWER and decision.reason == "memory_step"
+
+
+def test_memory_write_rule():
+    memory = vtr.TrimMemory()
+    # settled and not deeper, m[e] follows t
+    assert memory.step(0, 20, True, 3, 4, False) == "written"
+    assert memory.memory(0, 20) == 4
+    # not settled, frozen
+    assert memory.step(0, 20, False, 4, 0, False) == "frozen"
+    assert memory.memory(0, 20) == 4
+    # deeper: a rise of t leaves m[e], a fall writes it
+    assert memory.deeper(0, 20, 0)
+    assert memory.step(0, 20, True, 0, 1, False) == "climbing"
+    assert memory.memory(0, 20) == 4
+    assert memory.step(0, 20, True, 2, 1, False) == "raise_ends_climb"
+    assert memory.memory(0, 20) == 1 and not memory.deeper(0, 20, 1)
+    # other entries and clusters are untouched, and a forget clears every entry of the cluster
+    memory.step(0, 16, True, 7, 7, False)
+    memory.step(1, 16, True, 5, 5, False)
+    assert memory.step(0, 16, True, 7, 7, True) == "forgot"
+    assert memory.values[0] == [0] * vtr.ENTRIES and memory.memory(1, 16) == 5
+
+
+@pytest.mark.parametrize("enable, command, known, checked, timeout, expected", [
+    (True, vtr.KEEP, True, False, False, False), (True, vtr.LOWER, True, False, False, False),
+    (True, vtr.RAISE, True, False, False, False), (False, vtr.KEEP, True, False, False, True),
+    (True, vtr.CLEAR, True, False, False, True), (True, vtr.BACKOFF, True, False, False, True),
+    (True, vtr.KEEP, False, False, False, True), (True, vtr.KEEP, True, True, False, True),
+    (True, vtr.KEEP, True, False, True, True),
+])
+def test_forget_causes(enable, command, known, checked, timeout, expected):
+    assert vtr.forgets(enable, command, known, checked, timeout) == expected
+
+
+def test_seq_trim_fields_round_trip():
+    fields = vtr.package_fields()
+    assert {name for name, _ in fields} <= {name for name, _ in vtr.SeqTrim.FIELDS}
+    state = vtr.SeqTrim(True, False, 17, 200, False, True, 23)
+    present = {name for name, _ in fields}
+    decoded = vtr.SeqTrim.decode(state.encode(fields), fields)
+    for name, _ in vtr.SeqTrim.FIELDS:
+        assert getattr(decoded, name) == (getattr(state, name) if name in present else getattr(vtr.SeqTrim(), name))
+    assert vtr.SeqTrim.decode(state.encode()) == state
+
+
+def test_status_word_fields():
+    assert vtr.status_word(31, 0xAB, 17) == 31 | 0xAB << 8 | 17 << 16
 
 
 @pytest.mark.parametrize("command, trim, settled, expected", [

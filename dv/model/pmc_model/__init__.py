@@ -225,7 +225,8 @@ def _build_map() -> list[Register]:
             add(f"VTR_TARGET[{c}]",   r.PMC_VTR_TARGET(c),   RW, True, r.PMC_VTR_TARGET_RESET, _bits(15))
             add(f"VTR_WINDOW[{c}]",   r.PMC_VTR_WINDOW(c),   RW, True, r.PMC_VTR_WINDOW_RESET,
                 _bits(8) | _bits(20, 16) | _bits(31, 24))
-            add(f"VTR_STATUS[{c}]",   r.PMC_VTR_STATUS(c),   RO, False, 0, _bits(4) | _bits(15, 8), live=True)
+            add(f"VTR_STATUS[{c}]",   r.PMC_VTR_STATUS(c),   RO, False, 0, _bits(4) | _bits(15, 8) | _bits(20, 16),
+                live=True)
             add(f"VTR_LOWERED[{c}]",  r.PMC_VTR_LOWERED(c),  RO, False, 0, MASK32, live=True)
             add(f"VTR_RAISED[{c}]",   r.PMC_VTR_RAISED(c),   RO, False, 0, MASK32, live=True)
             add(f"VTR_BACKOFFS[{c}]", r.PMC_VTR_BACKOFFS(c), RO, False, 0, MASK32, live=True)

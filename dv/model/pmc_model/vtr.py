@@ -4,12 +4,14 @@
 
 from __future__ import annotations
 
+import re
 from dataclasses import dataclass, field
 from fractions import Fraction
+from pathlib import Path
 
 import regmap
 
-from .sequencer import VID_MAX
+from .sequencer import ENTRIES, VID_MAX
 
 CLUSTERS = 8
 MONITORS_PER_CLUSTER = 16
@@ -34,6 +36,11 @@ BACKOFF_RANGE = (regmap.PMC_VTR_BACKOFF_MIN, regmap.PMC_VTR_BACKOFF_MAX)
 
 TARGET_RESET = regmap.PMC_VTR_TARGET_RESET
 WINDOW_RESET = regmap.PMC_VTR_WINDOW_RESET
+
+# VTR_STATUS.MEMORY [20:16] of the register table, until the header carries its own define
+MEMORY_LSB = getattr(regmap, "PMC_VTR_MEMORY_LSB", 16)
+
+PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "pmc_pkg.sv"
 
 
 # =============================================================================
@@ -114,23 +121,62 @@ class SeqTrim:
     trim: int = 0
     implied: int = 0
     untrimmed: bool = True
+    deeper: bool = False
+    memory: int = 0
 
-    # packed order of seq_trim_t, first field in the high bits
-    WIDTH = 16
+    # fields of seq_trim_t in packed order, first field in the high bits
+    FIELDS = (("settled", 1), ("backoff_ack", 1), ("trim", 5), ("implied", 8), ("untrimmed", 1), ("deeper", 1),
+              ("memory", 5))
+    WIDTH = sum(width for _, width in FIELDS)
 
     @classmethod
-    def decode(cls, word: int) -> "SeqTrim":
-        return cls(bool(word >> 15 & 1), bool(word >> 14 & 1), (word >> 9) & 0x1F, (word >> 1) & 0xFF,
-                   bool(word & 1))
+    def decode(cls, word: int, fields: tuple[tuple[str, int], ...] | None = None) -> "SeqTrim":
+        values = {}
+        shift = sum(width for _, width in fields or cls.FIELDS)
+        for name, width in fields or cls.FIELDS:
+            shift -= width
+            value = (word >> shift) & ((1 << width) - 1)
+            values[name] = bool(value) if width == 1 else value
+        return cls(**values)
 
-    def encode(self) -> int:
-        return (int(self.settled) << 15 | int(self.backoff_ack) << 14 | self.trim << 9 | self.implied << 1
-                | int(self.untrimmed))
+    def encode(self, fields: tuple[tuple[str, int], ...] | None = None) -> int:
+        word = 0
+        for name, width in fields or self.FIELDS:
+            word = (word << width) | (int(getattr(self, name)) & ((1 << width) - 1))
+        return word
 
 
-def status_word(trim: int, implied: int) -> int:
-    """VTR_STATUS: TRIM and IMPLIED."""
-    return (trim << regmap.PMC_VTR_TRIM_LSB) | (implied << regmap.PMC_VTR_IMPLIED_LSB)
+def package_fields(path: Path = PACKAGE) -> tuple[tuple[str, int], ...]:
+    """Fields of seq_trim_t as the design package declares them, in packed order."""
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    widths = {name: int(value) for name, value in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*(\d+)\s*;",
+                                                             text)}
+    types = {"logic": 1}
+    for high, name in re.findall(r"typedef\s+logic\s*\[\s*(\w+)\s*-\s*1\s*:\s*0\s*\]\s*(\w+)\s*;", text):
+        if high in widths:
+            types[name] = widths[high]
+    match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*seq_trim_t\s*;", text)
+    if match is None:
+        raise ValueError(f"{path.name}: no seq_trim_t")
+    fields = []
+    for declaration in filter(str.strip, match.group(1).split(";")):
+        parts = re.fullmatch(r"\s*(\w+)\s*(?:\[\s*(\w+)\s*-\s*1\s*:\s*0\s*\])?\s*(\w+)\s*", declaration)
+        if parts is None or parts.group(1) not in types or (parts.group(2) and parts.group(1) != "logic"):
+            raise ValueError(f"{path.name}: unparsed seq_trim_t field {declaration.strip()!r}")
+        kind, high, name = parts.groups()
+        if high is not None and high not in widths:
+            raise ValueError(f"{path.name}: seq_trim_t field {name} of unknown width {high}")
+        fields.append((name, widths[high] if high else types[kind]))
+    unknown = {name for name, _ in fields} - {name for name, _ in SeqTrim.FIELDS}
+    if unknown:
+        raise ValueError(f"{path.name}: seq_trim_t fields {sorted(unknown)} unknown to the model")
+    return tuple(fields)
+
+
+def status_word(trim: int, implied: int, memory: int) -> int:
+    """VTR_STATUS: TRIM, IMPLIED and MEMORY."""
+    return ((trim << regmap.PMC_VTR_TRIM_LSB) | (implied << regmap.PMC_VTR_IMPLIED_LSB)
+            | (memory << MEMORY_LSB))
 
 
 # =============================================================================
@@ -186,7 +232,8 @@ class TrimDecisionModel:
         # event counts survive a reset, so a test can report them over its whole run
         if not hasattr(self, "counts"):
             self.counts = {name: 0 for name in ("window_end", "lowered", "raised", "kept", "held_off", "at_limit",
-                                                "backoff_edge", "backoff_walk", "emergency", "clear_meets_count")}
+                                                "backoff_edge", "backoff_walk", "emergency", "clear_meets_count",
+                                                "memory_step", "memory_step_at_end")}
 
     # ---- register block side ------------------------------------------------
 
@@ -221,16 +268,16 @@ class TrimDecisionModel:
                 decision = Decision(BACKOFF, "warning_edge", count="backoffs")
             elif warn and seq[c].backoff_ack:
                 decision = Decision(BACKOFF, "backoff_ack", count="backoffs")
+            elif window_end and minimum > state.upper and trim < settings.limit and state.holdoff == 0:
+                decision = Decision(LOWER, "above_upper", count="lowered")
+            elif window_end and minimum < state.lower and trim > 0:
+                decision = Decision(RAISE, "below_lower", count="raised")
+            elif quiet and seq[c].deeper and trim < settings.limit and state.holdoff == 0:
+                decision = Decision(LOWER, "memory_step", count="lowered")
             elif window_end and minimum > state.upper:
-                if trim < settings.limit and state.holdoff == 0:
-                    decision = Decision(LOWER, "above_upper", count="lowered")
-                else:
-                    decision = Decision(KEEP, "held_off" if state.holdoff else "at_limit")
+                decision = Decision(KEEP, "held_off" if state.holdoff else "at_limit")
             elif window_end and minimum < state.lower:
-                if trim > 0:
-                    decision = Decision(RAISE, "below_lower", count="raised")
-                else:
-                    decision = Decision(KEEP, "untrimmed")
+                decision = Decision(KEEP, "untrimmed")
             else:
                 decision = Decision(KEEP, "window_end" if window_end else "none")
             decision.window_end = window_end
@@ -259,6 +306,10 @@ class TrimDecisionModel:
                     self.counts["held_off"] += 1
                 elif decision.reason == "at_limit":
                     self.counts["at_limit"] += 1
+            if decision.reason == "memory_step":
+                self.counts["memory_step"] += 1
+                if decision.window_end:
+                    self.counts["memory_step_at_end"] += 1
             if decision.reason == "warning_edge":
                 self.counts["backoff_edge"] += 1
             elif decision.reason == "backoff_ack":
@@ -367,6 +418,54 @@ def sequencer_trim(command: int, trim: int, settled: bool, limit: int, table_vid
         base = slower_entry_trim(trim, old_vid, table_vid)
         return apply_command(command, trim, False, limit, table_vid, vid_high, backoff, base=base)
     return apply_command(command, trim, settled, limit, table_vid, vid_high, backoff)
+
+
+# =============================================================================
+# Trim memory (pmc_seq)
+# =============================================================================
+
+
+def forgets(enable: bool, command: int, known: bool, commit_checked: bool = False, timeout: bool = False) -> bool:
+    """The memory of every entry is cleared at the end of the cycle.
+
+    timeout covers a rail or divider timeout bit that is set or fires in the
+    cycle, and commit_checked a checked commit waiting for its flip.
+    """
+    return not enable or command in (CLEAR, BACKOFF) or not known or commit_checked or timeout
+
+
+class TrimMemory:
+    """m[i] of every cluster domain and entry, the trim last in force while settled at entry i."""
+
+    def __init__(self) -> None:
+        self.reset()
+
+    def reset(self) -> None:
+        self.values = [[0] * ENTRIES for _ in range(CLUSTERS)]
+
+    def memory(self, cluster: int, entry: int) -> int:
+        return self.values[cluster][entry]
+
+    def deeper(self, cluster: int, entry: int, trim: int) -> bool:
+        return self.values[cluster][entry] > trim
+
+    def forget(self, cluster: int) -> None:
+        self.values[cluster] = [0] * ENTRIES
+
+    def step(self, cluster: int, entry: int, settled: bool, trim: int, next_trim: int, forget: bool) -> str:
+        """Edge at the end of a cycle with goal entry, t and the t of the next cycle; returns what it did."""
+        if forget:
+            had = any(self.values[cluster])
+            self.forget(cluster)
+            return "forgot" if had else "zero"
+        deeper = self.deeper(cluster, entry, trim)
+        if settled and (not deeper or next_trim < trim):
+            old = self.values[cluster][entry]
+            self.values[cluster][entry] = next_trim
+            if deeper:
+                return "raise_ends_climb"
+            return "written" if next_trim != old else "kept"
+        return "climbing" if settled and deeper else "frozen"
 
 
 def implied_trim(table_vid: int, vid_low: int, known: bool) -> int:
