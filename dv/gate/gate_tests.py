@@ -278,8 +278,8 @@ async def gate_trim_steps_and_backoff(dut):
         start = first_ack(env, c, cycle)
     status = await read(env, f"VTR_STATUS[{c}]")
     lowered = await read(env, f"VTR_LOWERED[{c}]")
-    if status != vtr.status_word(TRIM_LIMIT, TRIM_LIMIT):
-        problems.append(f"VTR_STATUS 0x{status:08X} at L, expected 0x{vtr.status_word(TRIM_LIMIT, TRIM_LIMIT):08X}")
+    if status != vtr.status_word(TRIM_LIMIT, TRIM_LIMIT, TRIM_LIMIT):
+        problems.append(f"VTR_STATUS 0x{status:08X} at L, expected 0x{vtr.status_word(TRIM_LIMIT, TRIM_LIMIT, TRIM_LIMIT):08X}")
     if lowered != TRIM_LIMIT:
         problems.append(f"VTR_LOWERED {lowered} at L, expected {TRIM_LIMIT}")
     LOG.info("trim steps: requests %s, VTR_STATUS 0x%08X, VTR_LOWERED %d", climb, status, lowered)
@@ -304,9 +304,9 @@ async def gate_trim_steps_and_backoff(dut):
     elif edges and backoff[0][0] - edges[0] > REQUEST_DELAY:
         problems.append(f"back-off request in cycle {backoff[0][0]}, {backoff[0][0] - edges[0]} cycles after "
                         f"the warning edge in cycle {edges[0]}, bound {REQUEST_DELAY}")
-    if status != vtr.status_word(backed_trim, backed_trim):
+    if status != vtr.status_word(backed_trim, backed_trim, backed_trim):
         problems.append(f"VTR_STATUS 0x{status:08X} after the back-off, "
-                        f"expected 0x{vtr.status_word(backed_trim, backed_trim):08X}")
+                        f"expected 0x{vtr.status_word(backed_trim, backed_trim, backed_trim):08X}")
     if backoffs != 1:
         problems.append(f"VTR_BACKOFFS {backoffs}, expected 1")
 
@@ -325,8 +325,8 @@ async def gate_trim_steps_and_backoff(dut):
                                  "first step after the back-off")
     status = await read(env, f"VTR_STATUS[{c}]")
     lowered = await read(env, f"VTR_LOWERED[{c}]")
-    if status != vtr.status_word(TRIM_LIMIT, TRIM_LIMIT):
-        problems.append(f"VTR_STATUS 0x{status:08X} back at L, expected 0x{vtr.status_word(TRIM_LIMIT, TRIM_LIMIT):08X}")
+    if status != vtr.status_word(TRIM_LIMIT, TRIM_LIMIT, TRIM_LIMIT):
+        problems.append(f"VTR_STATUS 0x{status:08X} back at L, expected 0x{vtr.status_word(TRIM_LIMIT, TRIM_LIMIT, TRIM_LIMIT):08X}")
     if lowered != 2 * TRIM_LIMIT - backed_trim:
         problems.append(f"VTR_LOWERED {lowered}, expected {2 * TRIM_LIMIT - backed_trim}")
     LOG.info("after the hold-off: requests %s, VTR_STATUS 0x%08X, VTR_LOWERED %d", climb, status, lowered)

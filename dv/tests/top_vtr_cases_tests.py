@@ -535,7 +535,9 @@ async def vtr_cut_on_trimmed_rail(dut):
     the rail is lowered to the untrimmed VID 80 and the carried trim is 0. Every
     regulator request of the domain after the cut is checked. Restoring the
     budget moves the rail to the untrimmed VID 90, acknowledged, before the
-    divider of entry 12 is requested.
+    divider of entry 12 is requested. The memory of entry 12 then holds the
+    trim of before the cut, so the domain climbs back to it by one step per
+    acknowledged request, each raised after the acknowledge of the one before.
     """
     bench = await trim_bench(dut, seed=25, nominal_domain=0)
     cluster = 0
@@ -571,16 +573,18 @@ async def vtr_cut_on_trimmed_rail(dut):
         bench.expect(trim == expected and implied == expected,
                      f"t = {limit}: VTR_STATUS after the cut TRIM {trim} IMPLIED {implied}, expected {expected}")
 
-        # raise back to the faster entry
+        # raise back to the faster entry, then the climb to its memory
         start = bench.now
         await bench.budget(FULL_BUDGET)
-        await bench.wait_idle(cluster, FAST, 0)
+        await bench.wait_idle(cluster, FAST, limit)
         requests = bench.log.rail_requests(cluster, start)
         dividers = bench.log.divider_requests(cluster, start)
         LOG.info("t = %d: raise, rail requests %s, divider requests %s", limit,
                  [(r.vid, r.raised, r.acked) for r in requests], dividers)
-        bench.expect([r.vid for r in requests] == [VIDS[FAST]],
-                     f"t = {limit}: raise requests {[r.vid for r in requests]}, expected [{VIDS[FAST]}] untrimmed")
+        climb = [VIDS[FAST] - step for step in range(1, limit + 1)]
+        bench.expect([r.vid for r in requests] == [VIDS[FAST]] + climb,
+                     f"t = {limit}: raise requests {[r.vid for r in requests]}, expected [{VIDS[FAST]}] untrimmed "
+                     f"and the climb {climb}")
         bench.expect([v for _, v in dividers] == [DIVIDERS[FAST]],
                      f"t = {limit}: raise divider requests {dividers}, expected [{DIVIDERS[FAST]}]")
         if requests and dividers:
@@ -588,10 +592,17 @@ async def vtr_cut_on_trimmed_rail(dut):
             bench.expect(acked is not None and acked < dividers[0][0],
                          f"t = {limit}: divider {DIVIDERS[FAST]} requested in cycle {dividers[0][0]}, rail "
                          f"acknowledged in cycle {acked}")
+            bench.expect(len(requests) < 2 or requests[1].raised > dividers[0][0],
+                         f"t = {limit}: climb request in cycle {requests[1].raised if len(requests) > 1 else None} "
+                         f"ahead of the divider request in cycle {dividers[0][0]}")
             hit("top.vtr.transition", "faster_untrimmed")
+        for before, after in zip(requests, requests[1:]):
+            bench.expect(before.acked is not None and before.acked < after.raised,
+                         f"t = {limit}: request {after.vid} raised in cycle {after.raised} before the acknowledge "
+                         f"of {before.vid} (cycle {before.acked})")
         trim, implied = await bench.status(cluster)
-        bench.expect(trim == 0 and implied == 0, f"t = {limit}: VTR_STATUS after the raise TRIM {trim} "
-                                                 f"IMPLIED {implied}, expected 0")
+        bench.expect(trim == limit and implied == limit, f"t = {limit}: VTR_STATUS after the raise TRIM {trim} "
+                                                         f"IMPLIED {implied}, expected the memory {limit}")
     bench.finish()
 
 

@@ -52,6 +52,10 @@ HOT_C          = 100.0
 COOL_C         = 60.0
 SEQ_FIELDS     = 28
 
+# seq_trim_t as the design package lays it out
+SEQ_TRIM_FIELDS = vtr.package_fields()
+SEQ_TRIM_WIDTH  = sum(width for _, width in SEQ_TRIM_FIELDS)
+
 # cycles from a back-off command to its request on a free channel
 BACKOFF_FREE_CYCLES = 3
 
@@ -104,10 +108,17 @@ class UnitProbe:
     PORTS = ("strobe_i", "cluster_min_i", "warning_i", "emergency_i", "droop_busy_i", "seq_i", "clear_i",
              "cmd_o", "status_o")
 
+    # pmc_seq ports that the trim memory depends on
+    SEQ_PORTS = ("domain_status_o", "ack_timeout_o", "ready_timeout_o", "div_timeout_o", "commit_i", "commit_o")
+
     def __init__(self, dut) -> None:
         self.unit = self._find(dut)
         self.handles = {name: getattr(self.unit, name) for name in self.PORTS}
-        self.domain_status = dut.u_seq.domain_status_o
+        self.sequencer = {name: getattr(dut.u_seq, name) for name in self.SEQ_PORTS}
+        width = len(self.handles["seq_i"])
+        if width != CLUSTERS * SEQ_TRIM_WIDTH:
+            raise AssertionError(f"seq_i of the trim unit is {width} bits, the package's seq_trim_t gives "
+                                 f"{CLUSTERS} x {SEQ_TRIM_WIDTH}")
 
     @staticmethod
     def _find(dut):
@@ -129,7 +140,7 @@ class UnitProbe:
 
     def sample(self) -> dict[str, int]:
         values = {name: as_int(handle) for name, handle in self.handles.items()}
-        values["domain_status"] = as_int(self.domain_status)
+        values.update({name: as_int(handle) for name, handle in self.sequencer.items()})
         return values
 
 
@@ -138,7 +149,7 @@ class CycleSample:
 
     __slots__ = ("port_strobe", "unit", "seq", "commands", "goal", "known", "vid_low", "vid_high", "levels",
                  "ramping", "dividers", "req_valid", "req_ready", "req_rail", "req_vid", "ack_valid", "ack_rail",
-                 "valid")
+                 "valid", "timeouts", "commits", "commit_done")
 
     def __init__(self, env: TopEnv, probe: UnitProbe) -> None:
         dut = env.dut
@@ -147,8 +158,15 @@ class CycleSample:
         self.valid = all(value >= 0 for value in self.unit.values())
         seq_word = max(self.unit["seq_i"], 0)
         cmd_word = max(self.unit["cmd_o"], 0)
-        status = max(self.unit["domain_status"], 0)
-        self.seq = [vtr.SeqTrim.decode(seq_word >> (vtr.SeqTrim.WIDTH * c)) for c in range(CLUSTERS)]
+        status = max(self.unit["domain_status_o"], 0)
+        self.seq = [vtr.SeqTrim.decode(seq_word >> (SEQ_TRIM_WIDTH * c), SEQ_TRIM_FIELDS) for c in range(CLUSTERS)]
+        errors = [max(self.unit[name], 0) for name in ("ack_timeout_o", "ready_timeout_o", "div_timeout_o")]
+        # rail timeouts first, then the divider timeout, per cluster
+        self.timeouts = [(bool(errors[0] >> c & 1) or bool(errors[1] >> c & 1), bool(errors[2] >> c & 1))
+                         for c in range(CLUSTERS)]
+        self.commits = [bool(max(self.unit["commit_i"], 0) >> c & 1) for c in range(CLUSTERS)]
+        # commit_rsp_t is done, refused, failed from the high bit
+        self.commit_done = [bool(max(self.unit["commit_o"], 0) >> (3 * c + 2) & 1) for c in range(CLUSTERS)]
         codes = [(cmd_word >> (vtr.COMMAND_W * c)) & ((1 << vtr.COMMAND_W) - 1) for c in range(CLUSTERS)]
         # a code that is not one of the five stays negative and never matches a decision
         self.commands = [vtr.COMMAND_CODES.index(code) if code in vtr.COMMAND_CODES else -code for code in codes]
@@ -198,6 +216,7 @@ class VtrBench(DroopBench):
         self.hint_history: deque[list[int]] = deque([[0] * 64] * (HINT_LEAD + 1), maxlen=HINT_LEAD + 1)
         super().__init__(env, stimulus=self._drive_codes, mode="")
         self.trim = vtr.TrimDecisionModel()
+        self.memory = vtr.TrimMemory()
         self.probe = UnitProbe(env.dut)
         self.registers = model.RegisterModel()
         self.vtr_seen = 0
@@ -210,6 +229,8 @@ class VtrBench(DroopBench):
         self.command_mismatches = 0
         self.seq_mismatches = 0
         self.trim_checks = 0
+        self.memory_mismatches = 0
+        self.memory_checks = 0
         # results
         self.trims: list[list[tuple[int, int]]] = [[] for _ in range(CLUSTERS)]
         self.decisions: list[list[tuple[int, int, str]]] = [[] for _ in range(CLUSTERS)]
@@ -217,6 +238,12 @@ class VtrBench(DroopBench):
         self.warning_cycles = [0] * CLUSTERS
         self.emergency_cycles = [0] * CLUSTERS
         self.backoff_acks: list[list[int]] = [[] for _ in range(CLUSTERS)]
+        # memory of the goal entry whenever it changes, and every action of the memory model
+        self.memories: list[list[tuple[int, int, int]]] = [[] for _ in range(CLUSTERS)]
+        self.memory_actions: list[list[tuple[int, str, int]]] = [[] for _ in range(CLUSTERS)]
+        self.settled_cycles: list[list[tuple[int, bool]]] = [[] for _ in range(CLUSTERS)]
+        self.window_reasons: list[list[tuple[int, str]]] = [[] for _ in range(CLUSTERS)]
+        self.model_busy: list[list[tuple[int, bool]]] = [[] for _ in range(CLUSTERS)]
         self.requests: list[tuple[int, int, int]] = []
         self.latency_cases: list[dict] = []
         self.open_backoffs: list[dict] = []
@@ -302,6 +329,7 @@ class VtrBench(DroopBench):
 
     def reset_hook(self, u: int) -> None:
         self.trim.reset()
+        self.memory.reset()
         self.vtr_samples.pop(u, None)
         self.vtr_changes.pop(u, None)
         self.vtr_clears.pop(u, None)
@@ -327,6 +355,7 @@ class VtrBench(DroopBench):
         if not sample.valid:
             self.fail(f"cycle {u}: trim unit ports unknown {[k for k, v in sample.unit.items() if v < 0]}")
         self._compare_inputs(u, sample, strobe, busy)
+        self._check_memory(u, sample)
         for c in range(CLUSTERS):
             if sample.commands[c] != decisions[c].command:
                 self.command_mismatches += 1
@@ -337,6 +366,9 @@ class VtrBench(DroopBench):
         self._check_reads(u, sample)
         self._check_sequencer(u, sample, decisions)
         self._record(u, sample, decisions, monitor)
+        for c in range(CLUSTERS):
+            if not self.model_busy[c] or self.model_busy[c][-1][1] != busy[c]:
+                self.model_busy[c].append((u, busy[c]))
         self.trim.step(strobe, monitor.cluster_live, monitor.warning_flags, monitor.emergency_flags, busy,
                        sample.seq, self.vtr_clears.pop(u, 0))
         self.last_sample = sample
@@ -374,7 +406,8 @@ class VtrBench(DroopBench):
             kind, _, rest = name.partition("[")
             if kind == "VTR_STATUS":
                 c = int(rest[:-1])
-                expected = vtr.status_word(sample.seq[c].trim, sample.seq[c].implied)
+                expected = vtr.status_word(sample.seq[c].trim, sample.seq[c].implied,
+                                           self.memory.memory(c, sample.goal[c]))
             elif kind in ("VTR_LOWERED", "VTR_RAISED", "VTR_BACKOFFS"):
                 expected = self.trim.read(name)
             else:
@@ -382,6 +415,49 @@ class VtrBench(DroopBench):
             self.reads_checked += 1
             if rdata != expected:
                 self.fail(f"cycle {u}: read {name} 0x{rdata & MASK32:08X}, expected 0x{expected:08X}")
+
+    def _check_memory(self, u: int, sample: CycleSample) -> None:
+        """Trim memory at the end of the cycle before, then the goal entry's memory and deeper of this cycle.
+
+        A timeout bit that is set in this cycle fired in the cycle before, so
+        the forget of that cycle reads both. The check of a commit and the
+        cycle in which it starts waiting for its flip are not seen at the
+        ports, so while commit_i is high a memory that reads 0 is taken as
+        the commit's forget, and every memory must be 0 once it is done.
+        """
+        for c in range(CLUSTERS):
+            seq = sample.seq[c]
+            goal = sample.goal[c]
+            previous = self.previous[c]
+            if previous is not None and previous["cycle"] == u - 1:
+                timeout = any(previous["timeouts"]) or any(sample.timeouts[c])
+                forget = vtr.forgets(previous["enable"], previous["command"], previous["known"], False, timeout)
+                action = self.memory.step(c, previous["goal"], previous["settled"], previous["trim"], seq.trim,
+                                          forget)
+                if action not in ("zero", "kept", "frozen", "climbing"):
+                    self.memory_actions[c].append((u - 1, action, previous["goal"]))
+                if (previous["commit"] or sample.commits[c]) and seq.memory == 0 and self.memory.memory(c, goal):
+                    self.memory.forget(c)
+                    self.memory_actions[c].append((u - 1, "commit", goal))
+            # a done commit has passed its check and waited for its flip
+            if sample.commit_done[c] and any(self.memory.values[c]):
+                self.memory.forget(c)
+                self.memory_actions[c].append((u, "commit_done", goal))
+            expected = self.memory.memory(c, goal)
+            deeper = expected > seq.trim
+            self.memory_checks += 1
+            if seq.memory != expected or seq.deeper != deeper:
+                self.memory_mismatches += 1
+                if self.memory_mismatches <= 20:
+                    self.fail(f"cycle {u}: cluster {c} seq_i memory {seq.memory} deeper {int(seq.deeper)} at entry "
+                              f"{goal} with t {seq.trim}, the model gives memory {expected} deeper {int(deeper)} "
+                              f"(settled {int(seq.settled)}, memory of every entry {self.memory.values[c]})")
+            if seq.memory > self.trim.settings[c].limit:
+                self.fail(f"cycle {u}: cluster {c} memory {seq.memory} above L {self.trim.settings[c].limit}")
+            if not self.memories[c] or self.memories[c][-1][1:] != (goal, seq.memory):
+                self.memories[c].append((u, goal, seq.memory))
+            if not self.settled_cycles[c] or self.settled_cycles[c][-1][1] != seq.settled:
+                self.settled_cycles[c].append((u, seq.settled))
 
     def _check_sequencer(self, u: int, sample: CycleSample, decisions: list) -> None:
         """t of this cycle from the command and state of the cycle before, and the settled point."""
@@ -394,17 +470,19 @@ class VtrBench(DroopBench):
             previous = self.previous[c]
             if previous is not None and previous["cycle"] == u - 1 and previous["valid"]:
                 changed = previous["goal"] != goal
+                divider_timeout = previous["timeouts"][1] or sample.timeouts[c][1]
                 arguments = dict(command=previous["command"], trim=previous["trim"], settled=previous["settled"],
                                  limit=previous["limit"], table_vid=rows[goal].vid, vid_high=previous["vid_high"],
                                  backoff=previous["backoff"],
-                                 forced_zero=not previous["enable"] or not previous["known"])
+                                 forced_zero=not previous["enable"] or not previous["known"] or divider_timeout)
                 if changed:
                     arguments.update(old_entry=previous["goal"], new_entry=goal, old_vid=rows[previous["goal"]].vid)
                 expected = vtr.sequencer_trim(**arguments)
-                # a goal row whose divider is above div_high also forces 0 (rule 1)
+                # a goal row whose divider is above div_high also forces 0 (rule 1), and so does a checked commit
                 faster_pending = rows[goal].divider > previous["divider"]
+                committing = previous["commit"] or sample.commits[c]
                 self.trim_checks += 1
-                if seq.trim != expected and not (faster_pending and seq.trim == 0):
+                if seq.trim != expected and not ((faster_pending or committing) and seq.trim == 0):
                     self.seq_mismatches += 1
                     self.fail(f"cycle {u}: cluster {c} t = {seq.trim}, expected {expected} after "
                               f"{vtr.COMMAND_NAMES[previous['command']]} with t {previous['trim']}, settled "
@@ -431,7 +509,8 @@ class VtrBench(DroopBench):
                                 "trim": seq.trim, "settled": seq.settled, "goal": goal, "known": sample.known[c],
                                 "vid_high": sample.vid_high[c], "limit": settings.limit,
                                 "backoff": settings.backoff, "enable": settings.enable,
-                                "divider": sample.dividers[c]}
+                                "divider": sample.dividers[c], "timeouts": sample.timeouts[c],
+                                "commit": sample.commits[c]}
 
     def _record(self, u: int, sample: CycleSample, decisions: list, monitor) -> None:
         for c in range(CLUSTERS):
@@ -444,6 +523,7 @@ class VtrBench(DroopBench):
                 self.last_command_cycle[c] = u
             if decision.window_end:
                 self.window_ends[c].append((u, decision.minimum, decision.command))
+                self.window_reasons[c].append((u, decision.reason))
             if self.trim.cluster_flag(monitor.warning_flags, c):
                 self.warning_cycles[c] += 1
             if self.trim.cluster_flag(monitor.emergency_flags, c):
@@ -549,8 +629,9 @@ class VtrBench(DroopBench):
         return self.trims[cluster][-1][1] if self.trims[cluster] else 0
 
     def finish(self) -> None:
-        LOG.info("trim checks: %d sequencer steps, %d command mismatches, %d input mismatches, %d t mismatches; "
-                 "model %s", self.trim_checks, self.command_mismatches, self.input_mismatches, self.seq_mismatches,
+        LOG.info("trim checks: %d sequencer steps, %d command mismatches, %d input mismatches, %d t mismatches, "
+                 "%d memory checks, %d memory mismatches; model %s", self.trim_checks, self.command_mismatches,
+                 self.input_mismatches, self.seq_mismatches, self.memory_checks, self.memory_mismatches,
                  self.trim.counts)
         super().finish()
 

@@ -68,6 +68,11 @@ POINTS = {
     "top.vtr.register":       ["refused_target", "refused_window", "clear_locked", "clear_with_count", "saturated"],
     "top.vtr.error":          ["backoff_timeout", "trim_timeout", "divider_timeout", "resumed"],
     "top.vtr.reset":          ["mid_trim", "first_cycle_access"],
+    "top.vtr.memory":         ["faster_climb", "slower_climb", "up_down_up", "clear_in_climb", "stale_hot_busy",
+                               "forget_backoff", "forget_emergency", "forget_commit", "forget_rail_timeout",
+                               "forget_divider_timeout", "forget_disable", "forget_limit", "forget_reset",
+                               "lowered_by_backoff", "lowered_by_emergency", "busy_at_return", "reset_mid_climb",
+                               "first_cycle_access", "status_readback", "lowered_counts_steps"],
 }
 
 
