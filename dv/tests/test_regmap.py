@@ -307,6 +307,7 @@ PAIRS = {
     "VtrHoldoffLsb":      "PMC_VTR_HOLDOFF_LSB",
     "VtrTrimLsb":         "PMC_VTR_TRIM_LSB",
     "VtrImpliedLsb":      "PMC_VTR_IMPLIED_LSB",
+    "VtrMemoryLsb":       "PMC_VTR_MEMORY_LSB",
     "VtrWindowMin":       "PMC_VTR_WINDOW_MIN",
     "VtrWindowMax":       "PMC_VTR_WINDOW_MAX",
     "VtrBackoffMin":      "PMC_VTR_BACKOFF_MIN",

@@ -37,8 +37,7 @@ BACKOFF_RANGE = (regmap.PMC_VTR_BACKOFF_MIN, regmap.PMC_VTR_BACKOFF_MAX)
 TARGET_RESET = regmap.PMC_VTR_TARGET_RESET
 WINDOW_RESET = regmap.PMC_VTR_WINDOW_RESET
 
-# VTR_STATUS.MEMORY [20:16] of the register table, until the header carries its own define
-MEMORY_LSB = getattr(regmap, "PMC_VTR_MEMORY_LSB", 16)
+MEMORY_LSB = regmap.PMC_VTR_MEMORY_LSB
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "pmc_pkg.sv"
 
