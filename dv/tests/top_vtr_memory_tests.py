@@ -55,6 +55,7 @@ HOT_C            = 100.0
 # channel register without allowing a wait for a window end.
 STEP_GAP       = 8
 REST_WINDOWS   = 60
+TRIM_STEPS     = 32
 BUSY_CYCLES    = 300
 
 
@@ -175,8 +176,15 @@ def forgets_since(bench: VtrBench, c: int, since: int) -> list[tuple[int, str, i
             and action[1] in ("forgot", "commit", "commit_done")]
 
 
-def check_steps(log: PortLog, c: int, requests, label: str, problems: list[str]) -> None:
-    """Consecutive requests one VID step apart, each raised within STEP_GAP cycles of the acknowledge before."""
+def check_steps(requests, reference: int | None, label: str, problems: list[str]) -> None:
+    """Climb requests one VID step apart, each raised within STEP_GAP cycles of the acknowledge before it.
+
+    reference is the last acknowledge ahead of the first climb request, of the
+    rail or the divider.
+    """
+    if requests and (reference is None or not 0 < requests[0].raised - reference <= STEP_GAP):
+        problems.append(f"{label}: first climb request {requests[0].vid} raised in cycle {requests[0].raised}, the "
+                        f"last acknowledge before it in cycle {reference}")
     for before, after in zip(requests, requests[1:]):
         if after.vid != before.vid - 1:
             problems.append(f"{label}: request {after.vid} follows {before.vid}, not one step below it")
@@ -189,32 +197,40 @@ def check_steps(log: PortLog, c: int, requests, label: str, problems: list[str])
 
 
 async def arrive(env: TopEnv, bench: VtrBench, log: PortLog, c: int, entry: int, remembered: int, label: str,
-                 problems: list[str]) -> dict:
+                 problems: list[str], counted_from: list[int] | None = None) -> dict:
     """Move to the entry and wait for the domain to settle at its remembered trim; returns the figures.
 
     The climb must be made of memory steps alone, one per acknowledged rail
-    request, with no window end involved.
+    request, with no window end involved. VTR_LOWERED must grow by the
+    TrimLower decisions between its two reads, or count from the cycle in
+    counted_from[0] when a VTR_CLEAR completed in that cycle.
     """
-    before = bench.last_sample
-    trim_before = before.seq[c].trim
-    old = before.goal[c]
+    old = bench.last_sample.goal[c]
     first = await env.apb.read(regmap.PMC_VTR_LOWERED(c))
     since = await move(env, c, entry)
     faster = entry > old
+    arrived = await wait_until(env, lambda: settled_at(bench, c, entry, remembered),
+                               2 * INTERVAL + (TRIM_STEPS + 2) * MOVE_CYCLES, f"{label}: arrival at t {remembered}")
+    await bench.settle()
+
+    # the goal changes in the cycle before the new entry shows, and the loop may move t at the old entry until then
+    changed = next(cycle for cycle, goal, _ in bench.memories[c] if cycle > since and goal == entry) - 1
+    trim_before = next(trim for cycle, trim in reversed(bench.trims[c]) if cycle <= changed)
     start = 0 if faster else vtr.slower_entry_trim(trim_before, TABLES[c][old].vid, TABLES[c][entry].vid)
     steps = max(0, remembered - start)
-    await wait_until(env, lambda: settled_at(bench, c, entry, remembered),
-                     2 * INTERVAL + (steps + 2) * MOVE_CYCLES, f"{label}: arrival at t {remembered}")
-    await bench.settle()
-    landed = next((cycle for cycle, trim in reversed(bench.trims[c]) if cycle >= since and trim == remembered), since)
+    landed = next((cycle for cycle, trim in reversed(bench.trims[c]) if cycle > changed and trim == remembered),
+                  changed)
     status_trim, memory = await read_status(env, bench, c)
     last = await env.apb.read(regmap.PMC_VTR_LOWERED(c))
     await bench.settle()
-    requests = [r for r in log.rail_requests(c, since) if r.raised <= landed]
-    dividers = log.divider_requests(c, since)
-    lowers = [d for d in decisions_since(bench, c, since, command=vtr.LOWER) if d[0] < landed]
+    requests = [r for r in log.rail_requests(c, changed) if r.raised <= arrived]
+    dividers = log.divider_requests(c, changed)
+    divider_acks = [cycle for cycle, domain, _ in log.div_acks if domain == c and cycle >= changed]
+    lowers = [d for d in decisions_since(bench, c, changed, command=vtr.LOWER) if d[0] < landed]
     memory_steps = [d for d in lowers if d[2] == "memory_step"]
-    counted = [d for d in decisions_since(bench, c, first.cycle - 1, command=vtr.LOWER) if d[0] < last.cycle - 1]
+    counted_since = counted_from[0] if counted_from else first.cycle - 1
+    base = 0 if counted_from else first.rdata
+    counted = [d for d in decisions_since(bench, c, counted_since, command=vtr.LOWER) if d[0] < last.cycle - 1]
     vid = TABLES[c][entry].vid
     level = TABLES[c][old].vid - trim_before
     LOG.info("%s: entry %d to %d, t %d to %d, requests %s, dividers %s, %d memory steps, %d cycles", label, old,
@@ -227,9 +243,9 @@ async def arrive(env: TopEnv, bench: VtrBench, log: PortLog, c: int, entry: int,
     if len(memory_steps) != steps or len(lowers) != steps:
         problems.append(f"{label}: {len(memory_steps)} memory steps and {len(lowers)} TrimLower decisions, "
                         f"expected {steps} memory steps only")
-    if (last.rdata - first.rdata) & MASK32 != len(counted) or len(counted) < steps:
+    if (last.rdata - base) & MASK32 != len(counted) or (not counted_from and len(counted) < steps):
         problems.append(f"{label}: VTR_LOWERED {first.rdata} to {last.rdata} over {len(counted)} TrimLower "
-                        f"decisions, {steps} of them memory steps")
+                        f"decisions since cycle {counted_since}, {steps} memory steps in the climb")
     if memory_steps:
         trims = [trim for cycle, trim in bench.trims[c] if memory_steps[0][0] < cycle <= landed]
         if trims != list(range(start + 1, remembered + 1)):
@@ -250,7 +266,9 @@ async def arrive(env: TopEnv, bench: VtrBench, log: PortLog, c: int, entry: int,
             if len(requests) > 1 and requests[1].raised <= dividers[0][0]:
                 problems.append(f"{label}: first climb request in cycle {requests[1].raised} ahead of the divider "
                                 f"raise in cycle {dividers[0][0]}")
-        check_steps(log, c, requests, label, problems)
+        acks = [cycle for cycle in divider_acks + [requests[0].acked if requests else None]
+                if cycle is not None and (len(requests) < 2 or cycle < requests[1].raised)]
+        check_steps(requests[1:], max(acks, default=None), label, problems)
         if len(requests) > 1 and landed - requests[1].raised > steps * MOVE_CYCLES:
             problems.append(f"{label}: climb of {steps} steps took {landed - requests[1].raised} cycles")
     else:
@@ -267,8 +285,11 @@ async def arrive(env: TopEnv, bench: VtrBench, log: PortLog, c: int, entry: int,
         elif requests and requests[0].raised <= dividers[0][0]:
             problems.append(f"{label}: rail request in cycle {requests[0].raised} ahead of the divider decrease in "
                             f"cycle {dividers[0][0]}")
-        check_steps(log, c, requests, label, problems)
-    return {"since": since, "landed": landed, "steps": steps, "start": start, "requests": requests}
+        climbing = requests[len(moved):]
+        acks = [cycle for cycle in divider_acks + [r.acked for r in requests[:len(moved)]]
+                if cycle is not None and (not climbing or cycle < climbing[0].raised)]
+        check_steps(climbing, max(acks, default=None), label, problems)
+    return {"since": changed, "landed": landed, "steps": steps, "start": start, "requests": requests}
 
 
 # =============================================================================
@@ -362,14 +383,18 @@ async def vtr_memory_up_down_up(dut):
     landings = []
     for turn, entry in enumerate((SLOW, FAST, SLOW, FAST)):
         label = f"turn {turn + 1} to entry {entry}"
+        cleared: list[int] = []
         if turn == 1:
-            clearing = cocotb.start_soon(clear_in_climb(env, bench, log, c))
-        figures = await arrive(env, bench, log, c, entry, remembered[entry], label, problems)
+            clearing = cocotb.start_soon(clear_in_climb(env, bench, log, c, cleared))
+        figures = await arrive(env, bench, log, c, entry, remembered[entry], label, problems,
+                               counted_from=cleared if turn == 1 else None)
         landings.append((entry, remembered[entry], figures["steps"]))
         if turn == 1:
-            cleared_at = await clearing
-            if cleared_at is None:
-                problems.append("no VTR_CLEAR completed inside the climb")
+            await clearing
+            climb = [d[0] for d in decisions_since(bench, c, figures["since"], reason="memory_step")]
+            if not cleared or not climb or not climb[0] < cleared[0] < climb[-1]:
+                problems.append(f"VTR_CLEAR completed in cycle {cleared[:1]}, not inside the climb "
+                                f"{climb[:1]} to {climb[-1:]}")
         await env.cycles(2 * INTERVAL)
         trim, memory = await read_status(env, bench, c)
         if memory != trim:
@@ -384,18 +409,18 @@ async def vtr_memory_up_down_up(dut):
     await finish(env, bench, problems)
 
 
-async def clear_in_climb(env: TopEnv, bench: VtrBench, log: PortLog, c: int) -> int | None:
-    """VTR_CLEAR of the cluster once the third climb request is on the rail; returns its completion cycle."""
+async def clear_in_climb(env: TopEnv, bench: VtrBench, log: PortLog, c: int, cleared: list[int]) -> None:
+    """VTR_CLEAR of the cluster once the third climb request is on the rail; its completion cycle goes in cleared."""
     start = env.cycle
-    for _ in range(4 * INTERVAL):
+    for _ in range(8 * INTERVAL):
         await FallingEdge(env.dut.clk_i)
         requests = [r for r in log.rail_requests(c, start) if r.accepted is not None]
         if len(requests) >= 3:
             done = await env.apb.write(regmap.PMC_VTR_CLEAR, 1 << c)
-            lowered = await read(env, f"VTR_LOWERED[{c}]")
-            LOG.info("VTR_CLEAR in the climb completed in cycle %d, VTR_LOWERED then %d", done.cycle, lowered)
-            return None if done.error else done.cycle
-    return None
+            if not done.error:
+                cleared.append(done.cycle)
+            LOG.info("VTR_CLEAR in the climb completed in cycle %d", done.cycle)
+            return
 
 
 # =============================================================================
@@ -429,11 +454,12 @@ async def vtr_memory_stale_hot_busy_channel(dut):
     await converge(env, bench, c, FAST, "cold at entry 20", problems, temperature=COLD_C)
 
     # heat by one VID step of margin every three windows
-    since = env.cycle
+    heating = env.cycle
+    since = heating
     ramp = int((HOT_C - COLD_C) / 8.0 * 3 * (WINDOW * INTERVAL + MOVE_CYCLES))
 
     def heat(t: int, margin) -> None:
-        progress = min(1.0, max(0.0, (t - since) / ramp))
+        progress = min(1.0, max(0.0, (t - heating) / ramp))
         margin.settings.temperature[c] = COLD_C + (HOT_C - COLD_C) * progress
 
     bench.temperature_hook = heat
@@ -561,10 +587,13 @@ async def no_climb(env: TopEnv, bench: VtrBench, c: int, entry: int, since: int,
     done = await env.apb.read(regmap.PMC_VTR_STATUS(c))
     await bench.settle()
     trim, memory = trim_field(done.rdata), memory_field(done.rdata)
-    lowers = [d for d in decisions_since(bench, c, since, command=vtr.LOWER) if d[0] < done.cycle - 1]
+    # the window loop may still lower t at the old entry before the goal changes
+    goal = next((cycle for cycle, entry_seen, _ in bench.memories[c] if cycle >= since and entry_seen == entry), since)
+    lowers = [d for d in decisions_since(bench, c, goal, command=vtr.LOWER) if d[0] < done.cycle - 1]
     if trim != len(lowers) or memory != trim:
-        problems.append(f"{label}: VTR_STATUS TRIM {trim} MEMORY {memory} when settled at entry {entry}, expected "
-                        f"{len(lowers)} from the window ends {lowers[:4]}")
+        problems.append(f"{label}: VTR_STATUS TRIM {trim} MEMORY {memory} set up in cycle {done.cycle - 1} when "
+                        f"settled at entry {entry}, expected {len(lowers)} from the window ends {lowers[:4]} "
+                        f"(t since the cause {[item for item in bench.trims[c] if item[0] >= since][:6]})")
     await env.cycles(INTERVAL // 2)
     steps = decisions_since(bench, c, since, reason="memory_step")
     if steps:
