@@ -579,7 +579,9 @@ listed below.
        regulator request of the domain is above the rail before the cut, the
        divider of entry 11 is the only divider request, and TRIM and IMPLIED
        read max(0, t - 10). Restoring the budget requests the untrimmed VID
-       90, and its acknowledge comes before the divider request of entry 12
+       90, and its acknowledge comes before the divider request of entry 12.
+       The domain then climbs back to the trim of entry 12 by one request
+       of one step per acknowledge, and TRIM and IMPLIED read t again
    * - vtr_warning_phases
      - a warning while a trim decrease waits behind a regulator that is not
        ready, while it is on the channel, after its acceptance and after its
@@ -727,3 +729,119 @@ checked. They are listed below.
      - mid_trim, first_cycle_access
      - reset is asserted with a trim decrease in flight, an access completes
        in cycle 1
+
+Trim memory cases
+-----------------
+
+The trim memory of the sequencer is checked at the top level by
+``top_vtr_memory_tests.py``, on the bench of the closed-loop trimming tests.
+The codes of every cluster come from the margin model of the rail, the entry
+in force and the temperature, and the table has entry 20 at VID 100 and entry
+16 at VID 88. In every cycle the bench compares ``cmd_o`` of pmc_vtr with the
+decision model, memory steps included, the next t of every cluster with the
+trim rules, and ``deeper`` and ``memory`` of ``seq_i`` with a model of the
+memory of every entry. The model applies the forget causes and the write rule
+of the sequencer from the state at the ports. A commit is checked and waits
+for its flip at cycles that the ports do not show, so while it is pending
+the model takes a memory that reads 0 as the commit's clear, and every memory
+must be 0 once it is done. Every read of VTR_STATUS, MEMORY included, and of
+the counts is compared with the models, and the port log of the trimming
+cases checks the voltage safety rule. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - vtr_memory_faster_move
+     - cluster 2 rests at entry 20, then at entry 16, and moves back. The
+       rail is acknowledged at VID 100 before the divider raise, and the
+       climb to the trim of entry 20 goes one step per request, each raised
+       within 8 cycles of the acknowledge before it, by memory steps alone.
+       VTR_LOWERED counts each step, and MEMORY reads each entry's trim at
+       rest
+   * - vtr_memory_slower_move
+     - cluster 3 rests at entry 16, moves up and rests at entry 20, and moves
+       back with a carried trim below the memory of entry 16. The divider
+       goes down first, no rail request rises, and the descent to the memory
+       goes one step per acknowledged request
+   * - vtr_memory_up_down_up
+     - design review R29. Cluster 4 goes down, up, down and up between
+       entries 16 and 20 and lands at the trim each entry had when the
+       domain left it, by memory steps alone. A VTR_CLEAR in one climb
+       restarts the lowered count and leaves the memory
+   * - vtr_memory_stale_hot_busy_channel
+     - design review R30. Cluster 0 rests at entry 16 at -40 degC, moves up
+       and is heated to 100 degC without a warning, so the memory of entry 16
+       would take the rail below the emergency code. Back at entry 16 the
+       steps stop at the first warning, while clusters 1 and 2 move between
+       entries and the regulator holds ready low for 300 cycles from the
+       back-off. The back-off raise waits, no request goes below the rail of
+       the warning, no emergency occurs and the memory is cleared
+   * - vtr_memory_backoff_emergency
+     - a warning at entry 16 clears every memory, MEMORY then reads the
+       backed-off t, the move to entry 20 finds no memory and the return to
+       entry 16 climbs only to the lowered value. An emergency at entry 16
+       clears every memory and leaves TRIM and MEMORY at 0
+   * - vtr_memory_commit_timeouts
+     - a commit of the unchanged table at entry 16, an acknowledge timeout
+       on the untrimmed raise of a move up and a divider timeout on its
+       divider raise. MEMORY of the goal entry reads its trim before each
+       timeout and 0 after it, and after the error clear the domain settles
+       with no memory step
+   * - vtr_memory_disable_limit
+     - a VTR_LIMIT write while enabled is refused and the memory still
+       climbs. Disabling clears every memory, and so does a VTR_LIMIT write
+       accepted while disabled
+   * - vtr_memory_droop_busy_at_return
+     - an emergency while the untrimmed raise of a return to a remembered
+       entry ramps. No TrimLower, rail decrease or divider raise while the
+       droop response is busy, and after it is idle t rises only at window
+       ends
+   * - vtr_memory_reset_mid_climb
+     - controller reset with the second climb request on the rail. A read of
+       VTR_STATUS set up in cycle 0 completes in cycle 1 with 0, and after
+       the bring-up neither entry climbs
+
+A busy droop response always starts with an emergency of the cluster, whose
+TrimClear clears the memory, so from the ports no memory step can be due
+while the droop response is busy. The rule that a step waits for the droop
+response is checked on the decision model by ``test_vtr_model.py``.
+
+The memory points are listed below. Each bin is hit when its case has been
+checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.vtr.memory
+     - faster_climb, slower_climb
+     - a move to a faster or a slower entry lands at the memory by steps
+   * -
+     - up_down_up, clear_in_climb
+     - four moves land at the memory, and a VTR_CLEAR completes in a climb
+   * -
+     - stale_hot_busy
+     - a stale memory on a hot cluster backs off behind a busy channel
+       without an emergency
+   * -
+     - forget_backoff, forget_emergency, forget_commit, forget_rail_timeout,
+       forget_divider_timeout, forget_disable, forget_limit, forget_reset
+     - the cause clears the memory of every entry
+   * -
+     - lowered_by_backoff, lowered_by_emergency
+     - MEMORY reads the t left by a back-off or an emergency
+   * -
+     - busy_at_return
+     - an emergency meets a return to a remembered entry
+   * -
+     - reset_mid_climb, first_cycle_access
+     - reset is asserted in a climb, an access completes in cycle 1
+   * -
+     - status_readback, lowered_counts_steps
+     - MEMORY reads the memory at rest, and VTR_LOWERED counts the steps
