@@ -19,7 +19,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
-from env.margin import EMERGENCY_CODE, WARNING_CODE, MarginSettings  # noqa: E402
+from env.margin import EMERGENCY_CODE, MarginSettings  # noqa: E402
 from pmc_model import vtr  # noqa: E402
 from pmc_model.droop import CLUSTERS, MONITORS_PER_CLUSTER  # noqa: E402
 from top_reg_tests import raw_apb  # noqa: E402
@@ -39,7 +39,6 @@ SLOW           = SLOWER_ENTRY
 VID_FAST       = TABLES[0][FAST].vid
 VID_SLOW       = TABLES[0][SLOW].vid
 DIVIDER_FAST   = TABLES[0][FAST].divider
-DIVIDER_SLOW   = TABLES[0][SLOW].divider
 WINDOW         = 1
 BACKOFF        = 2
 HOLDOFF        = 2
@@ -495,9 +494,10 @@ async def vtr_memory_stale_hot_busy_channel(dut):
     trims = [trim for cycle, trim in bench.trims[c] if cycle >= since]
     deepest = max(trims, default=0)
     lowest = VID_SLOW - deepest
+    handshakes = [(r.vid, r.raised, r.accepted, r.acked) for r in requests][:24]
     figure = (f"stale memory {stale} at entry {SLOW}, hot rest {hot_fast} at entry {FAST}, carried {carried}, "
               f"{len(steps)} memory steps, deepest t {deepest} (VID {lowest}), warning edge {edge}, busy from "
-              f"{held_at}, back-offs {backoffs[:4]}, requests {[(r.vid, r.raised, r.accepted, r.acked) for r in requests][:24]}")
+              f"{held_at}, back-offs {backoffs[:4]}, requests {handshakes}")
     LOG.info("stale hot memory: %s", figure)
     if edge is None:
         problems.append(f"no warning edge on the way down: {figure}")
@@ -614,7 +614,7 @@ async def vtr_memory_backoff_emergency(dut):
     """
     c = 0
     env, bench, log = await memory_bench(dut, [c])
-    await enable_trim(env, [c], window=WINDOW, holdoff=HOLDOFF)
+    await enable_trim(env, [c], window=WINDOW, backoff=BACKOFF, holdoff=HOLDOFF)
     problems: list[str] = []
     monitor = MONITORS_PER_CLUSTER * c + 5
 
