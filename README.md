@@ -98,7 +98,12 @@ hints ---->|pmc_ddt|---------------+
   back-off from the rail's high end on every warning edge and after every
   acknowledged back-off raise while the warning stays, ahead of trim
   decreases on the regulator channel; t cleared on an emergency; a hold-off
-  in windows. The sequencer never raises the rail on a move to a slower
+  in windows. Per cluster and P-state entry, a trim memory keeps the trim
+  last in force while the domain was settled at that entry, and a return to
+  the entry climbs back to it one step per acknowledged trim decrease, each
+  only while the cluster is settled, quiet and without hold-off; a back-off,
+  an emergency, a commit, a timeout or disabling clears the memory. The
+  sequencer never raises the rail on a move to a slower
   entry, targets the untrimmed VID for faster entries, commits and the first
   transition after reset, lowers the divider after a rail timeout to an entry
   the rail supports untrimmed, and takes V squared and 1/V of trimmed VIDs
@@ -123,7 +128,7 @@ hints ---->|pmc_ddt|---------------+
 | `make coverage` | `make test` with coverage, then the report: line, branch and cover-point figures against 90 % |
 | `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, each task must report PASS |
-| `make mutants` | the 38 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
+| `make mutants` | the 41 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make target3` | the full target 3 set, unit level and through `pmc_top` (`make test` runs a short set of each) |
 | `make didt` | idle-to-full load steps of one and of all eight clusters on the rail plant, prediction off and on, with hint size and resonance sweeps (`make test` runs the one cluster step) |
 | `make synth` | full-size synthesis of `pmc_top` on ASAP7 and timing at the slow and fast corners |
@@ -245,9 +250,9 @@ concurrent assertion in every simulation.
 | `dv/formal/ddt` `path` | one cluster through `pmc_cpm`, `pmc_ddt` and `pmc_drp` with free hints, codes and settings: an event in force gives a skip ratio and throttles at least SKIP and THROTTLE one edge later, and a qualifying hint pattern three edges after the input flops; the outputs are never below the pre-levels or the droop state machine's own; the skip ratio does not fall while the same-cycle emergency compare is set | unbounded (abc pdr) |
 | `dv/formal/ddt` `disabled`, `tied`, `ranges` | with every predictor disabled, or every hint at zero, the skip ratio, throttles and busy equal those of the released droop state machine, divider failures included; the unit's range check admits no setting that the register block refuses | unbounded (abc pdr), exhaustive (depth 3) |
 | `dv/formal/ddt/ddt_levels` | the predictor's single-expression level rules (levels at least the programmed ones on an event and in hold, no fall while the compare is set, zero when disabled) at one cluster | unbounded (k-induction, depth 4) |
-| `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
+| `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules, and the trim memory of each domain with them: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
 | `dv/formal/seq_vsafe` `prove_l0` | with L held at zero, the released property as written: a rail's voltage never falls below the table minimum for the applied frequency | unbounded (k-induction) |
-| `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts), and with `pmc_seq_trim` driven by `pmc_vtr`, t stays within 0 to L, rises only after a counted window end, and falls in the cycle after the warning edge | unbounded (abc pdr) |
+| `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts, memory steps), and with `pmc_seq_trim` driven by `pmc_vtr` and its trim memory free within its rules, t stays within 0 to L, rises only after a counted window end or a memory step (cluster quiet, hold-off zero, memory deeper), and falls in the cycle after the warning edge; every memory value stays within L, is zero after a disable, a back-off, a clear or a forget cause, and is written only while the domain is settled at its entry | unbounded (abc pdr) |
 | `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
 The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
@@ -353,11 +358,13 @@ with its reason.
    recommended settings themselves are checked for chatter by every held
    point of `make target3`.
 5. A burst from idle one PL1 window after enable at the 5 % point overshoots
-   PL2 by 2.38 % at unit level. The PL2 proportional term acts on the
-   average, not the forecast, to avoid a limit cycle, which slows the
-   response of a loop that already regulates. That burst was measured before
-   the selection hysteresis and not again. The bursts of the measured set
-   reach 1.70 % at 5 % and 1.78 % at 10 %.
+   PL2 by 2.40 % at unit level (the short unit-level set of `make test` run
+   at that point, `TARGET3_POINTS=5`, commit 6ddab59; 2.38 % when first
+   measured). The PL2 proportional term acts on the average, not the
+   forecast, to avoid a limit cycle, which slows the response of a loop that
+   already regulates. The unit-level bench has no sequencer, so the selection
+   hysteresis does not enter this figure. The bursts of the full set reach
+   1.70 % at 5 % and 1.78 % at 10 %.
 6. The old droop release, which held the emergency throttle through the
    whole skip staircase and dropped it with the last skip step, is kept as
    DRP_THROTTLE_STEP = 0. With that setting the rail plant still shows the
