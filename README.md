@@ -9,9 +9,10 @@ ASAP7 reference flow. The specification is `doc/interface.rst`.
 Version 1.1 is release 1.0 with predictive di/dt throttling from per-core
 issue-rate hints. Since then the droop response eases its throttle down the
 release staircase instead of dropping it in one cycle, and closed-loop
-voltage trimming from monitor headroom (`pmc_vtr`) has been added. Trimming is
-off after reset. With trimming on every cluster, target 3 misses its
-two-adjacent-entries check at two of its six points (known issues).
+voltage trimming from monitor headroom (`pmc_vtr`) has been added, with a
+trim memory per P-state entry that brings a domain back to the trim it had at
+an entry. Trimming is off after reset. With trimming on every cluster, target
+3 is met at all six points and after both tenfold steps.
 
 ## Block diagram
 
@@ -172,10 +173,10 @@ the CI run.
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
 | Target 3 through `pmc_top`, PL2 overshoot | at most 2 % | worst 1.74 % true (1.61 % on the estimate), a burst from idle at 10 %; from enable, bursts from idle and half-to-full steps included at every point | `make target3` |
 | Target 3 through `pmc_top`, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.041, 0.166, 0.209, 0.067, 0.102 and 0.083 at 5, 10, 25, 50, 75 and 100 %, 0.019 and 0.064 after the steps down and up | `make target3` |
-| Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.51 % to -0.68 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
-| Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.77 % true (1.66 % on the estimate), a burst from idle at 5 %; 0.03 % at the tenfold steps | `make target3` |
-| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | missed at 5 % (domain 3 at entries 3, 4 and 5) and at 25 % (the uncore at entries 12, 13 and 14), known issue 21, met at the other four points and after both tenfold steps; regulator requests per tick 0.683, 0.352, 0.867, 0.223, 0.496 and 0.381 at 5, 10, 25, 50, 75 and 100 %, 0.463 and 0.290 after the steps down and up | `make target3` |
-| Trim at rest, trimmed runs | | cluster c ends at trim 2 + 2c at 25 %, 75 % and 100 % and after the tenfold steps (cluster 7 at L = 16), and lower on a few clusters still trimming after a move to a faster entry at 5 %, 10 % and 50 %; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, PL1 settling | within 1 % | true power -0.52 % to -0.69 % at the six points (-0.51 % to -0.68 % on the estimate), -0.04 % and -0.50 % after the tenfold steps down and up | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.74 % true (1.65 % on the estimate), a burst from idle at 10 %; 0.02 % at the tenfold steps | `make target3` |
+| Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.451, 0.146, 1.737, 0.238, 0.459 and 0.823 at 5, 10, 25, 50, 75 and 100 %, 0.266 and 0.226 after the steps down and up (0.683, 0.352, 0.867, 0.223, 0.496, 0.381, 0.463 and 0.290 without the trim memory, known issue 21) | `make target3` |
+| Trim at rest, trimmed runs | | VTR_STATUS reads trim 2 + 2c for cluster c at the end of every run (cluster 7 at L = 16), with IMPLIED equal to it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
@@ -228,8 +229,9 @@ or if a trimming register moves. `LOOP_TOP_TRIM` selects the modes of
 `loop_top_target3.py` (`off`, `on` or `both`, the default).
 
 The target 3 figures through `pmc_top` and the tenfold steps were measured
-at commit 7a8e4e8, the trimmed ones at commit 78bed1a (5 % and the tenfold
-steps at commit a63779f, which differs only in the report), the unit-level target 3 figures at commit a39ddb3 (the
+at commit 7a8e4e8, the trimmed ones at commit 08ef88e, the first with the
+trim memory (the whole trimmed set in 37 min 17 s, two runs at a time, next
+to two layouts and a synthesis), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
 synthesis figures on the RTL of commit 5b61b0a, the netlist tests of commit
 0a25607 on that netlist, the
@@ -451,34 +453,20 @@ with its reason.
     `prove_l0` task 107 s and 147 s. The di/dt test took 237 s before and 117
     s after. No two-core CI run has been made since, so the new CI time and
     its margin to the limit are not measured.
-21. With trimming on every cluster, the 5 % and 25 % points of the target 3
-    set through `pmc_top` miss the two-adjacent-entries check. In the 4,096
-    settled intervals at 5 %, domain 3 is at entry 3 for 32 intervals, at
-    entry 4 for 3,870 and at entry 5 for 194, and the regulator requests per
-    tick rise from 0.041 untrimmed to 0.683. At 25 % the untrimmed uncore is
-    at entry 12 for 282 intervals, at 13 for 3,377 and at 14 for 437, and the
-    requests per tick rise from 0.209 to 0.867. PL1 and PL2 are met at both
-    points. The traces show the cause. A move to a faster entry targets the
-    untrimmed VID, so a cluster at entry 4 with t = 8 draws about 32 % more
-    after a raise to entry 5, the budget falls within about five intervals,
-    the cluster drops back and its trim walks down again, every 45 to 90
-    intervals. Most drops came while the grant still covered the cluster's
-    trimmed power, because the selection compares grants with nominal power.
-    A second attempt changed the selection of a trimmed domain in three ways
-    and ran the trimmed points with the same settings. (a) Keeping the goal
-    entry while the grant covers its trimmed power missed at both points.
-    (b) That rule, plus a raise that needs the grant to cover the power the
-    trim gives up, met the check at 5 %, 50 %, 75 % and 100 % (0.046 requests
-    per tick at 5 %), but the untrimmed uncore still visited entries 13, 14
-    and 15 at 25 % (23 of 4,096 intervals at 15), and at 10 % the held
-    clusters let the budget wind up by 27 % before a raise, so three clusters
-    visited three entries. (b) with half the given-up power missed at both
-    points. None of them landed: each changes the entries that existing
-    trimmed-mode tests expect, and (b) puts three chained multiplies into the
-    grant cycle. Making trimmed clusters share regulation with the uncore
-    needs the allocator to know the trimmed power, which neither attempt
-    changed. The trim settings were not changed to pass. After these two
-    attempts the miss stays listed here.
+21. With trimming on every cluster, the trim memory holds every domain of
+    `make target3` between two adjacent entries, but the moves between those
+    two entries cost more regulator requests than without trimming, because
+    every move to the faster entry runs at the untrimmed VID and then climbs
+    back one request per step. At 25 % clusters 3 and 6 move between entries
+    18 and 19 and between 19 and 20, and each return climbs 8 or 14 steps
+    (VTR_LOWERED 15,611 and 23,868 over the run), which gives 1.737 requests
+    per settled tick against 0.209 untrimmed and 0.867 before the memory. At
+    100 % the figure is 0.823 against 0.083 untrimmed and 0.381 before. The
+    selection compares grants with nominal power, so a trimmed cluster is
+    still raised and cut by the grant ripple that the hysteresis absorbs for
+    an untrimmed one. Without the memory, the 5 % and 25 % points missed the
+    two-adjacent-entries check (domain 3 over entries 3 to 5, the uncore over
+    12 to 14), and two attempts at the selection did not close it.
 22. The untrimmed half of the target 3 set through `pmc_top` ran again with
     the margin model (commit 5e77fd5, `LOOP_TOP_TRIM=off` on the bench of
     `make target3`, one core), except the 100 % point, which was stopped for
