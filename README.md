@@ -185,9 +185,9 @@ the CI run.
 | Branch coverage | 90 % | 100.00 % (922 of 922 branch arms) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 154 of 154 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`, whose rows moved in place with the one-hot trim command): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 605,060 cells, 84,763.1 um2 including the five RAM macros, on the RTL of commit 5b61b0a with voltage trimming (539,698 cells and 76,816.4 um2 at commit 14e8e33, before it) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +9.3 ps on the RTL of commit 5b61b0a, on a path from a sequencer domain's shadow row through its settled check, the window decision of `pmc_vtr` and the same-cycle drop of a queued trim decrease to the regulator request flop. The one-hot trim command that followed takes that drop off the window decision and has not been synthesized (known issue 23). +366.7 ps at commit 14e8e33 | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,137.3 ps on the RTL of commit 5b61b0a | `make synth` |
+| Synthesis of `pmc_top`, cells and area | | 616,220 cells, 86,226.6 um2 including the five RAM macros, on the RTL of commit 32e3ce6 with the trim memory (605,060 cells and 84,763.1 um2 at commit 5b61b0a, before the memory) | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +221.2 ps on the RTL of commit 32e3ce6 with the port delays of commit a60bf62, on paths from the regulator acknowledge input (`vr_ack_rail_i`, 500 ps input delay) to the sequencer's regulator request flops; every path between flops has at least that slack. +9.3 ps at commit 5b61b0a, before the one-hot trim command, on a path from the sequencer through the window decision of `pmc_vtr` and back | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,116.6 ps on the RTL of commit 32e3ce6 | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
@@ -233,9 +233,8 @@ at commit 7a8e4e8, the trimmed ones at commit 08ef88e, the first with the
 trim memory (the whole trimmed set in 37 min 17 s, two runs at a time, next
 to two layouts and a synthesis), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
-synthesis figures on the RTL of commit 5b61b0a, the netlist tests of commit
-0a25607 on that netlist, the
-coverage
+synthesis figures on the RTL of commit 32e3ce6, the netlist tests of commit
+0a25607 on the netlist of commit 5b61b0a, the coverage
 figures and the CI time at the commit that the CI row gives, and the layouts
 at the commits that the layout paragraph gives. Synthesis figures
 are before placement, with data pins timed only and no wire load.
@@ -474,16 +473,9 @@ with its reason.
     5 % to 75 % passed, with the requests per tick of the results table, PL1
     and PL2 inside its figures, every domain between two adjacent entries,
     no trim register moved and no monitor at the warning.
-23. The slow-corner slack of the trimming RTL before placement is only
-    +9.3 ps (results table), on a path that crosses from the sequencer into
-    `pmc_vtr` and back within one cycle. The trim command is now one-hot, so
-    that the sequencer's back-off and clear decodes read only bits that
-    `pmc_vtr` forms from the enable, emergency, warning and acknowledge
-    (small Yosys runs show the structural inputs of each decode), but
-    `make synth` was not run again on it, because the layouts had the
-    machine, so its slack is not measured. The layout of the changed
-    `pmc_seq` has not completed (item 3), and the figures of voltage trimming
-    in this file were measured once.
+23. The figures of voltage trimming and of the trim memory in this file were
+    each measured on one seed. The layout of `pmc_seq` with the trimming RTL
+    is item 3.
 24. The temperature rise of the trimming tests is set in the margin model,
     not taken from the thermal plant. The back-off bound on a busy channel is
     measured at the regulator ports, where requests queued inside the
