@@ -229,7 +229,7 @@ or if a trimming register moves. `LOOP_TOP_TRIM` selects the modes of
 `loop_top_target3.py` (`off`, `on` or `both`, the default).
 
 The target 3 figures through `pmc_top` and the tenfold steps were measured
-at commit 7a8e4e8, the trimmed ones at commit 08ef88e, the first with the
+at commit 7a8e4e8 and again, unchanged, at commit 08ef88e, the trimmed ones at commit 08ef88e, the first with the
 trim memory (the whole trimmed set in 37 min 17 s, two runs at a time, next
 to two layouts and a synthesis), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
@@ -454,25 +454,25 @@ with its reason.
     its margin to the limit are not measured.
 21. With trimming on every cluster, the trim memory holds every domain of
     `make target3` between two adjacent entries, but the moves between those
-    two entries cost more regulator requests than without trimming, because
-    every move to the faster entry runs at the untrimmed VID and then climbs
-    back one request per step. At 25 % clusters 3 and 6 move between entries
-    18 and 19 and between 19 and 20, and each return climbs 8 or 14 steps
-    (VTR_LOWERED 15,611 and 23,868 over the run), which gives 1.737 requests
-    per settled tick against 0.209 untrimmed and 0.867 before the memory. At
-    100 % the figure is 0.823 against 0.083 untrimmed and 0.381 before. The
-    selection compares grants with nominal power, so a trimmed cluster is
-    still raised and cut by the grant ripple that the hysteresis absorbs for
-    an untrimmed one. Without the memory, the 5 % and 25 % points missed the
-    two-adjacent-entries check (domain 3 over entries 3 to 5, the uncore over
-    12 to 14), and two attempts at the selection did not close it.
-22. The untrimmed half of the target 3 set through `pmc_top` ran again with
-    the margin model (commit 5e77fd5, `LOOP_TOP_TRIM=off` on the bench of
-    `make target3`, one core), except the 100 % point, which was stopped for
-    time at interval 31,744 of 32,768. The tenfold steps and the points from
-    5 % to 75 % passed, with the requests per tick of the results table, PL1
-    and PL2 inside its figures, every domain between two adjacent entries,
-    no trim register moved and no monitor at the warning.
+    two entries cost more regulator requests than without trimming. At 25 %
+    the budget ripples between about 137 W and 143 W, and domains 3 and 6
+    and the uncore step between adjacent entries every 11 to 12 intervals
+    (about 350 moves each in 4,096 settled intervals), as often as the
+    untrimmed clusters do at the same point. Without trimming a move is one
+    request. With trimming a move up raises the rail to the untrimmed VID and
+    climbs t memory steps back, and a move down carries the trim and climbs
+    the VID gap back, so a round trip costs about 21 requests for domain 6
+    (t = 14) and 14 for domain 3 (t = 8). That gives 1.737 requests per
+    settled tick against 0.209 untrimmed and 0.867 before the memory, and
+    0.823 against 0.083 and 0.381 at 100 %. Target 3 sets no limit on
+    regulator traffic. Without the memory, the 5 % and 25 % points missed
+    the two-adjacent-entries check, and two attempts at the selection did not
+    close it.
+22. Each target 3 point through `pmc_top` ran once, at one seed. The
+    untrimmed set ran again in full at commit 08ef88e with the trim memory
+    (35 min 52 s, two runs at a time) and gave every untrimmed figure of the
+    results table, with no trim register moved and no monitor at the
+    warning.
 23. The figures of voltage trimming and of the trim memory in this file were
     each measured on one seed. The layout of `pmc_seq` with the trimming RTL
     is item 3.
