@@ -258,7 +258,12 @@ concurrent assertion in every simulation.
 
 The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
 one unit at a time, at 400 MHz with separate minimum and maximum delays on
-every port. The flow here routes about 30,000 cells an hour, and 60,000 cells
+every port. From commit a60bf62 on, the port delays are counted from the
+clock pin of one of the unit's own flops (`-reference_pin`), so after clock
+tree synthesis they start from the tree's insertion delay at each corner,
+as the flop at the far end of the port sees it in the chip. Rows of earlier
+commits were run with the delays counted from the ideal edge at `clk_i`
+(known issue 28). The flow here routes about 30,000 cells an hour, and 60,000 cells
 need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
 parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
 with 32 sensors in two domains) or module by module (`pmc_lim` and `pmc_pwe`,
@@ -284,7 +289,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
 | `pmc_acc`, full size, nine residency counters | 5b61b0a | 23,504 | 2,769.9 | 57.0 % | 0 | 0 | +675.4 / +84.7 | +1,303.1 / +11.3 |
-| `pmc_bud`, full size | f130ae4 | 44,309 | 5,098.5 | 50.2 % | 0 | 0 | **-90.5** / +84.7 | +952.1 / +13.9 |
+| `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
 | `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
 | `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
@@ -294,7 +299,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_point` | 5b61b0a | 27,492 | 3,282.9 | 53.0 % | 0 | 0 | +648.8 / +83.2 | +1,344.5 / +17.1 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
-| `pmc_pwe_timer`, two reciprocals | 5b61b0a | 3,672 | 457.3 | 52.2 % | 0 | 0 | +1,047.5 / +68.4 | +1,514.4 / +17.8 |
+| `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_vtr`, full size | 5b61b0a | 14,581 | 1,596.2 | 57.8 % | 0 | 0 | +670.6 / +96.2 | +1,087.3 / +17.1 |
 
 The RTL of every unit in the table is unchanged since its run, except
@@ -494,16 +499,17 @@ with its reason.
     without a status file while the whole suite ran on four workers; it
     passed in every later run, including the CI run below.
     The cause was not found.
-28. The port delays of `syn/constraint.sdc` are counted from the ideal clock
-    edge, while a unit's flops see the clock after its tree (about 210 ps at
-    the fast corner in the register block after clock tree synthesis). At an
-    input, the hold check therefore asks for that insertion delay on top of
-    the 50 ps minimum, which hold repair meets with chains of buffers (17,148
-    hold buffers in `pmc_bud`, 9,062 in `pmc_acc`), and the setup check of an
-    input path is eased by the same amount. At an output the reverse holds.
-    In the chip the other end of each port is a flop on the same clock tree,
-    so neither is the true condition, and the input setup slack of each unit
-    layout would be smaller by up to one clock insertion with constraints
-    counted from the tree. Full-size synthesis times the paths between units
-    with ideal clocks and is not affected.
-
+28. Hold repair still buffers many unit inputs. Counting the port delays
+    from a flop of the unit (commit a60bf62) removed the clock insertion
+    delay from every input's hold check: after clock tree synthesis,
+    `pmc_acc` had 2,108 endpoints with hold violations and 4,926 hold buffers
+    instead of 3,364 and 9,062 at commit ac92d8d, `pmc_bud` 8,425 buffers
+    instead of 17,148 (commit 5e77fd5), and `pmc_reg` 6,113 instead of 9,208
+    (commit 5b61b0a). What remains at
+    an input is the 50 ps minimum input delay against the 50 ps clock
+    uncertainty, the flop's hold time and the 20 ps repair margin, about
+    30 ps at the fast corner, which is the true condition of a flop-to-flop
+    path with only 50 ps between the flops. The uncertainty is the same for
+    setup and hold, although jitter does not enter a hold check, and it was
+    not lowered. The reference is one flop of the unit, so the skew between
+    it and the far end of a port is covered only by the uncertainty.
