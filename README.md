@@ -181,10 +181,10 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 100.00 % (3,068 of 3,068 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text) | `make coverage` |
-| Branch coverage | 90 % | 100.00 % (922 of 922 branch arms) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 154 of 154 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 38 rows (the 30 drawn at release 1.0, four of `pmc_ddt` and four of `pmc_vtr`, whose rows moved in place with the one-hot trim command): 36 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
+| Line coverage | 90 % | 100.00 % (3,089 of 3,089 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the two-core CI run at commit 4bad081 | `make coverage` |
+| Branch coverage | 90 % | 100.00 % (928 of 928 branch arms) | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 174 of 174 bins hit, none listed as unreachable | `make coverage` |
+| Mutants | every one killed or waived (at most two) | 41 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, and two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, `scripts/mutants.py draw UNIT COUNT 31 6ddab59`): 39 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 616,220 cells, 86,226.6 um2 including the five RAM macros, on the RTL of commit 32e3ce6 with the trim memory (605,060 cells and 84,763.1 um2 at commit 5b61b0a, before the memory) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +221.2 ps on the RTL of commit 32e3ce6 with the port delays of commit a60bf62, on paths from the regulator acknowledge input (`vr_ack_rail_i`, 500 ps input delay) to the sequencer's regulator request flops; every path between flops has at least that slack. +9.3 ps at commit 5b61b0a, before the one-hot trim command, on a path from the sequencer through the window decision of `pmc_vtr` and back | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,116.6 ps on the RTL of commit 32e3ce6 | `make synth` |
@@ -192,7 +192,7 @@ the CI run.
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 34 min 19 s for `.ci/run` on a clean clone of main at commit a4e27cf with an empty home folder, while a layout's detailed routing ran on four threads: lint clean, 660 tests passed and 1 skipped with its reason (15 min 58 s), elaboration clean, 24 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. 35 min 12 s at commit 5b61b0a. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | 112 min 5 s for `.ci/run` on a clean clone at commit 9ca5881 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while two layouts ran on the other six: lint clean, 650 tests passed and 1 skipped with its reason (47 min 32 s), elaboration clean, 24 proof tasks PASS (printed as 25, with the `ddt_levels` task counted twice), 38 of 38 mutants killed or waived, coverage PASS. Inside the limit, but by less than 8 minutes (known issue 20) | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (34 min 0 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -439,24 +439,19 @@ with its reason.
     the conditional operators of continuous assignments, so the predictor's
     emergency hold and its compares are covered by cover points and the
     proof.
-20. CI on two cores took 112 min 5 s (results table), within the 120-minute
-    limit by less than 8 minutes. The tests took 47 min 32 s of it and, by the
-    file times of its build folder, the proofs 22 min 58 s, the mutants 35 min
-    58 s (10 min 22 s for the baseline and 25 min 36 s for the 38 rows),
-    elaboration 2 min 32 s, and the Python packages, lint and coverage report
-    about 1 min 20 s together. Since then the mutant baseline runs in one
-    session, every mutant build is compiled at -O0, the droop response bound
-    and the two prove tasks of `dv/formal/seq_vsafe` run on bitwuzla, and the
-    short di/dt test builds its bench at -O0. Each change was timed on its own
-    on the same two cores while other jobs shared them, so CPU time is the
-    figure compared. Mutant rows reg-02, ddt-01 and lim-01 with their baseline
-    took 1,019 s before and 349 s after. At -O0 the longest baseline test
-    (`test_pwe[accuracy]`) took 306 s instead of 231 s. The 24 response steps
-    took 139 s on bitwuzla, while yices had used more than 277 s for 20 of
-    them. The `prove` task took 267 s on bitwuzla and 672 s on yices, and the
-    `prove_l0` task 107 s and 147 s. The di/dt test took 237 s before and 117
-    s after. No two-core CI run has been made since, so the new CI time and
-    its margin to the limit are not measured.
+20. The two-core CI time of the results table was measured in two parts.
+    The elaboration of the first `.ci/run` was killed about two minutes in
+    when the machine ran out of memory next to a layout's detailed routing
+    and a netlist build, after the packages, lint and every test had passed.
+    Elaboration, proofs, mutants and the coverage report were then run with
+    the same make target on the same clone and cores. The sum (64 min 27 s)
+    includes those two lost minutes. Against the 112 min 5 s of commit
+    9ca5881, the mutant baseline now runs in one session, mutant builds are
+    compiled at -O0, the droop response bound and the two prove tasks of
+    `dv/formal/seq_vsafe` run on bitwuzla, and the short di/dt test builds
+    at -O0. The earlier run also shared its two cores with other work, which
+    this one did not, so the two figures are not a measure of those changes
+    alone.
 21. With trimming on every cluster, the trim memory holds every domain of
     `make target3` between two adjacent entries, but the moves between those
     two entries cost more regulator requests than without trimming. At 25 %
