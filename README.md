@@ -192,7 +192,7 @@ the CI run.
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 34 min 19 s for `.ci/run` on a clean clone of main at commit a4e27cf with an empty home folder, while a layout's detailed routing ran on four threads: lint clean, 660 tests passed and 1 skipped with its reason (15 min 58 s), elaboration clean, 24 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. 35 min 12 s at commit 5b61b0a. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (34 min 0 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
