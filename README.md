@@ -189,8 +189,8 @@ the CI run.
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +221.2 ps on the RTL of commit 32e3ce6 with the port delays of commit a60bf62, on paths from the regulator acknowledge input (`vr_ack_rail_i`, 500 ps input delay) to the sequencer's regulator request flops; every path between flops has at least that slack. +9.3 ps at commit 5b61b0a, before the one-hot trim command, on a path from the sequencer through the window decision of `pmc_vtr` and back | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,116.6 ps on the RTL of commit 32e3ce6 | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (513 s of simulation, netlist of the RTL of commit 5b61b0a) | `make gatesim` |
-| Netlist functional tests | pass | pass on the netlist of the RTL of commit 5b61b0a: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, in Verilator (21.0 s, 30.3 s, 4.9 s and 47.7 s of simulation after a 1,111 s build on a shared machine) | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (266 s of simulation, netlist of the RTL of commit 32e3ce6 with the trim memory; 513 s at commit 5b61b0a) | `make gatesim` |
+| Netlist functional tests | pass | pass on the netlist of the RTL of commit 32e3ce6: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, with VTR_STATUS read with its MEMORY field, in Verilator (12.4 s, 14.6 s, 2.0 s and 20.7 s of simulation after a 507 s build on a shared machine) | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 34 min 19 s for `.ci/run` on a clean clone of main at commit a4e27cf with an empty home folder, while a layout's detailed routing ran on four threads: lint clean, 660 tests passed and 1 skipped with its reason (15 min 58 s), elaboration clean, 24 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. 35 min 12 s at commit 5b61b0a. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
@@ -233,8 +233,7 @@ at commit 7a8e4e8 and again, unchanged, at commit 08ef88e, the trimmed ones at c
 trim memory (the whole trimmed set in 37 min 17 s, two runs at a time, next
 to two layouts and a synthesis), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
-synthesis figures on the RTL of commit 32e3ce6, the netlist tests of commit
-0a25607 on the netlist of commit 5b61b0a, the coverage
+synthesis figures and the netlist tests on the RTL of commit 32e3ce6, the coverage
 figures and the CI time at the commit that the CI row gives, and the layouts
 at the commits that the layout paragraph gives. Synthesis figures
 are before placement, with data pins timed only and no wire load.
@@ -289,6 +288,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
 | `pmc_acc`, full size, nine residency counters | 5b61b0a | 23,504 | 2,769.9 | 57.0 % | 0 | 0 | +675.4 / +84.7 | +1,303.1 / +11.3 |
+| `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
 | `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
@@ -313,47 +313,33 @@ trim command). The layouts of `pmc_seq` (two domains), `pmc_reg`,
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. The layout of `pmc_bud` at full size misses. Its best run (commit
-   f130ae4) routed every net with no DRC violation but missed setup at the
-   slow corner by 90.5 ps, on a path from the budget table input through the
-   commit check, which now reads a registered copy of the table (commit
-   9bd2405). The second run under the layout conditions (commit abbfaca, with
-   that fix) grew to 51,790 nets after placement and stopped in global routing
-   after 36 minutes with 377 overflows in local hot spots (GRT-0116), at 40 %
-   utilization. The run at 30 % (commit 5e77fd5) passed global routing with
-   no overflow and entered detailed routing with 53,051 cells, 17,148 of them
-   hold buffers (item 28), at 12.7 to 14.1 GB. Its violations fell from
-   14,543 after the first pass to 274 after the twelfth, 3 h 10 min after
-   its start, and it was still routing when these figures were taken.
-2. The layout of the register block `pmc_reg` has not completed. Its first
-   run under the layout conditions (commit 5b61b0a, pins on two layer pairs
-   at 20 % utilization) was stopped at 20 % of the first detailed routing
-   pass after 1 h 51 min, when its router had grown to 12.9 GB and the two
-   layouts to 21 GB together. From a netlist of 33,264 cells it entered
-   routing with 53,254 cells and 59,038 nets, with no global routing
-   overflow. The flow had added a buffer on each port (8,887 cells for 7,317
-   ports), a tie cell for each unused set or reset pin of its flops (3,987)
-   and 9,208 hold buffers on 6,760 endpoints. Those endpoints are the reset
-   removal checks, flops loaded straight from input ports (item 28) and the
-   configuration flops' own enable loops, which have about 3 ps of fast-corner
-   slack against the 50 ps clock uncertainty and so fall inside the 20 ps
-   repair margin. Clock tree synthesis run again on that placement with a
-   0 ps margin inserted 3,315 hold buffers and left 1,557 endpoints within
-   5 ps of zero. The margin was not lowered, because routing has cost up to
-   about 20 ps of fast-corner hold (the thermal sensing layout). The
-   register block's ports are now left unbuffered (`scripts/pnr.sh`), and
-   that run has not been made. Registering the APB inputs, the fix this item
-   named before, would not remove any of these cells.
-3. The layout of `pmc_seq` at two domains (commit e9cd9ff, before the
-   trimming changes) reached global routing with 38,104 cells and was stopped
-   for time after about 50 minutes of running, its second attempt. It has
-   not run with the trimming RTL. The layout of `pmc_pwe_energy` (38,837
-   cells after synthesis) stopped in global placement for time in its first
-   run. Its second run (commit 5e77fd5) reached detailed routing after
-   45 minutes, with 41,715 cells after placement and 10,527 hold buffers, and
-   was stopped at 10 % of the first pass (4.7 GB) when it and the detailed
-   routing of `pmc_bud` left 1.5 GB of the machine's memory free. Two
-   detailed routings of this size do not fit in the machine together.
+1. Only `pmc_bud`, `pmc_reg`, `pmc_pwe_timer` and the units of item 3 have
+   been laid out with the port delays counted from a flop of the unit
+   (commit a60bf62 or later). The other rows of the layout table were run
+   with the delays counted from the ideal edge, which gave every input path
+   the clock insertion delay (about 200 to 250 ps) for free in its setup
+   check, so their input setup slack may be smaller by up to that much:
+   `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_acc`, `pmc_tsn`, `pmc_lim_pi`,
+   `pmc_lim_ewma`, `pmc_lim_current`, `pmc_pwe_leak`, `pmc_pwe_coef`,
+   `pmc_pwe_point`, `pmc_pwe_mul` and `pmc_ddt`. A run of `pmc_acc` with the
+   new delays was stopped in detailed routing when the machine ran out of
+   memory, after its clock tree synthesis had given the hold figures of
+   item 28.
+2. The layout of the register block `pmc_reg` misses setup at the slow
+   corner. Its run with the new port delays (commit a60bf62, pins on two
+   layer pairs at 20 % utilization, ports not buffered) routed every net
+   with no DRC violation and met hold at both corners, in 2 h 13 min, with
+   its router at up to 15.3 GB. Its worst path, -120.7 ps, runs from
+   `paddr_i` (500 ps after the reference flop's clock) through the address
+   decode and the read multiplexer of every register to the `prdata` flop,
+   about 2,055 ps of logic, because a register read samples its data in the
+   setup cycle to complete without a wait state. With the delays counted
+   from the ideal edge, the same path had the clock insertion of about
+   240 ps for free. The fix is in the RTL, a registered decode in the setup
+   cycle and the read multiplexer in the cycle after it, which adds one wait
+   state to every register read and changes the APB timing of the
+   specification, and it has not been made. The first run (commit 5b61b0a)
+   was stopped in detailed routing.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
@@ -397,10 +383,8 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-11. The netlist tests ran on a netlist of the RTL of commit 5b61b0a, which
-    has the allocator's registered commit check, the eased throttle release
-    and voltage trimming. The one-hot trim command that followed has not been
-    synthesized or simulated at gate level.
+11. The netlist tests ran on the synthesized netlist only (commit 32e3ce6),
+    not on a routed one, because no layout of the whole block is made.
 12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
     the Liberty model over 16 cycles from an all-zero start, not over every
