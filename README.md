@@ -303,10 +303,10 @@ The figures of each run follow, with slack in ps.
 | `pmc_vtr`, full size | 5b61b0a | 14,581 | 1,596.2 | 57.8 % | 0 | 0 | +670.6 / +96.2 | +1,087.3 / +17.1 |
 
 The RTL of every unit in the table is unchanged since its run, except
-`pmc_bud` (registered commit check since its run) and `pmc_vtr` (one-hot
-trim command). The layouts of `pmc_seq` (two domains), `pmc_reg`,
-`pmc_pwe_energy` and a new run of `pmc_bud` did not complete
-(known issues 1 to 3).
+`pmc_vtr` (one-hot trim command and trim memory step since its run) and
+`pmc_reg` (the MEMORY field of VTR_STATUS since its run). The layouts of
+`pmc_seq` (two domains) and `pmc_pwe_energy` did not complete, and
+`pmc_reg` misses setup (known issues 1 to 3).
 
 ## Known issues
 
@@ -340,6 +340,17 @@ with its reason.
    state to every register read and changes the APB timing of the
    specification, and it has not been made. The first run (commit 5b61b0a)
    was stopped in detailed routing.
+3. The layout of `pmc_seq` at two domains with the trimming RTL and the
+   trim memory (commit 08ef88e, the third attempt, the first two before
+   trimming) had not completed when these figures were taken: it reached
+   detailed routing after 35 minutes with its router at 14.1 GB and 8,457
+   violations after the first pass. The layout of `pmc_pwe_energy` (38,837
+   cells after synthesis) was not run again. Its second run (commit 5e77fd5)
+   reached detailed routing and was stopped at 10 % of the first pass when
+   it and another detailed routing left 1.5 GB of the machine's memory free.
+   Two detailed routings of this size do not fit in the machine together.
+   The layout of `pmc_vtr` with the one-hot trim command and the trim memory
+   (commit 08ef88e) had not completed either.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
