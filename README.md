@@ -271,6 +271,10 @@ block's 7,321 pins sit on two layer pairs and are not buffered. Hold repair aims
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
 placed with a 2 um halo. At most two layouts ran at a time. The runs of
+commits a60bf62 and 08ef88e ran on three cores each next to unit and
+top-level tests, two target 3 sets, a full-size synthesis, a netlist
+simulation and a two-core CI run held to the other two cores, and the newer
+of two layouts was paused while less than 2.5 GB of memory was free. The runs of
 commit 5e77fd5 ran on four cores each, held to six cores, next to unit tests,
 one top-level loop run and single proof and mutant timings on the other two,
 and the detailed routing of `pmc_bud` overlapped a CI run. The runs of
