@@ -325,9 +325,9 @@ with its reason.
    `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_acc`, `pmc_tsn`, `pmc_lim_pi`,
    `pmc_lim_ewma`, `pmc_lim_current`, `pmc_pwe_leak`, `pmc_pwe_coef`,
    `pmc_pwe_point`, `pmc_pwe_mul` and `pmc_ddt`. A run of `pmc_acc` with the
-   new delays was stopped in detailed routing when the machine ran out of
-   memory, after its clock tree synthesis had given the hold figures of
-   item 28.
+   new delays was stopped in detailed routing to free memory for the
+   register block's routing, after its clock tree synthesis had given the
+   hold figures of item 28.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
@@ -436,9 +436,9 @@ with its reason.
     emergency hold and its compares are covered by cover points and the
     proof.
 20. The two-core CI time of the results table was measured in two parts.
-    The elaboration of the first `.ci/run` was killed about two minutes in
-    when the machine ran out of memory next to a layout's detailed routing
-    and a netlist build, after the packages, lint and every test had passed.
+    The elaboration of the first `.ci/run` was killed about two minutes in,
+    to free memory while a layout's detailed routing and a netlist build
+    shared the machine, after the packages, lint and every test had passed.
     Elaboration, proofs, mutants and the coverage report were then run with
     the same make target on the same clone and cores. The sum (64 min 27 s)
     includes those two lost minutes. Against the 112 min 5 s of commit
