@@ -304,20 +304,21 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
+| `pmc_seq`, two domains, trimming and trim memory | 08ef88e | 48,433 | 8,062.4 | 44.5 % | 0 | 0 | +59.5 / +57.0 | +1,016.4 / +14.0 |
 | `pmc_vtr`, full size, trim memory step | 08ef88e | 11,302 | 1,353.9 | 49.0 % | 0 | 0 | +881.8 / +40.6 | +1,186.3 / +18.9 |
 
 The RTL of every unit in the table is unchanged since its run, except
-`pmc_reg` (the MEMORY field of VTR_STATUS since its run). The layouts of
-`pmc_seq` (two domains) and `pmc_pwe_energy` did not complete, and
-`pmc_reg` misses setup (known issues 1 to 3).
+`pmc_reg` (the MEMORY field of VTR_STATUS since its run). The layout of
+`pmc_pwe_energy` did not complete, and `pmc_reg` misses setup (known issues
+1 to 3).
 
 ## Known issues
 
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. Only `pmc_bud`, `pmc_reg`, `pmc_pwe_timer` and `pmc_vtr` have been laid
-   out with the port delays counted from a flop of the unit
+1. Only `pmc_bud`, `pmc_reg`, `pmc_seq`, `pmc_pwe_timer` and `pmc_vtr` have
+   been laid out with the port delays counted from a flop of the unit
    (commit a60bf62 or later). The other rows of the layout table were run
    with the delays counted from the ideal edge, which gave every input path
    the clock insertion delay (about 200 to 250 ps) for free in its setup
@@ -343,15 +344,14 @@ with its reason.
    state to every register read and changes the APB timing of the
    specification, and it has not been made. The first run (commit 5b61b0a)
    was stopped in detailed routing.
-3. The layout of `pmc_seq` at two domains with the trimming RTL and the
-   trim memory (commit 08ef88e, the third attempt, the first two before
-   trimming) had not completed when these figures were taken: it reached
-   detailed routing after 35 minutes with its router at 14.1 GB and 8,457
-   violations after the first pass. The layout of `pmc_pwe_energy` (38,837
-   cells after synthesis) was not run again. Its second run (commit 5e77fd5)
-   reached detailed routing and was stopped at 10 % of the first pass when
-   it and another detailed routing left 1.5 GB of the machine's memory free.
-   Two detailed routings of this size do not fit in the machine together.
+3. The layout of `pmc_pwe_energy` (38,837 cells after synthesis) was not
+   run again. Its second run (commit 5e77fd5) reached detailed routing and
+   was stopped at 10 % of the first pass when it and another detailed
+   routing left 1.5 GB of the machine's memory free. Two detailed routings
+   of this size do not fit in the machine together. The layout of
+   `pmc_seq` at two domains passed only at its third attempt, the first
+   with the trimming RTL, with 59.5 ps of slow-corner setup slack, and its
+   router reached 14.1 GB.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
