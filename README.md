@@ -348,10 +348,7 @@ with its reason.
    run again. Its second run (commit 5e77fd5) reached detailed routing and
    was stopped at 10 % of the first pass when it and another detailed
    routing left 1.5 GB of the machine's memory free. Two detailed routings
-   of this size do not fit in the machine together. The layout of
-   `pmc_seq` at two domains passed only at its third attempt, the first
-   with the trimming RTL, with 59.5 ps of slow-corner setup slack, and its
-   router reached 14.1 GB.
+   of this size do not fit in the machine together.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
