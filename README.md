@@ -291,7 +291,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_drp`, full size, eased throttle release | 05d7fa2 | 10,352 | 1,100.5 | 49.6 % | 0 | 0 | +761.2 / +97.7 | +1,402.4 / +18.9 |
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
 | `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
-| `pmc_acc`, full size, nine residency counters | 5b61b0a | 23,504 | 2,769.9 | 57.0 % | 0 | 0 | +675.4 / +84.7 | +1,303.1 / +11.3 |
+| `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
@@ -317,18 +317,15 @@ The RTL of every unit in the table is unchanged since its run, except
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. Only `pmc_bud`, `pmc_reg`, `pmc_seq`, `pmc_pwe_timer` and `pmc_vtr` have
-   been laid out with the port delays counted from a flop of the unit
+1. Only `pmc_acc`, `pmc_bud`, `pmc_reg`, `pmc_seq`, `pmc_pwe_timer` and
+   `pmc_vtr` have been laid out with the port delays counted from a flop of the unit
    (commit a60bf62 or later). The other rows of the layout table were run
    with the delays counted from the ideal edge, which gave every input path
    the clock insertion delay (about 200 to 250 ps) for free in its setup
    check, so their input setup slack may be smaller by up to that much:
-   `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_acc`, `pmc_tsn`, `pmc_lim_pi`,
+   `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_tsn`, `pmc_lim_pi`,
    `pmc_lim_ewma`, `pmc_lim_current`, `pmc_pwe_leak`, `pmc_pwe_coef`,
-   `pmc_pwe_point`, `pmc_pwe_mul` and `pmc_ddt`. A run of `pmc_acc` with the
-   new delays was stopped in detailed routing to free memory for the
-   register block's routing, after its clock tree synthesis had given the
-   hold figures of item 28.
+   `pmc_pwe_point`, `pmc_pwe_mul` and `pmc_ddt`.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
@@ -491,7 +488,8 @@ with its reason.
     from a flop of the unit (commit a60bf62) removed the clock insertion
     delay from every input's hold check: after clock tree synthesis,
     `pmc_acc` had 2,108 endpoints with hold violations and 4,926 hold buffers
-    instead of 3,364 and 9,062 at commit ac92d8d, `pmc_bud` 8,425 buffers
+    instead of 3,364 and 9,062 at commit ac92d8d (19,370 cells after routing
+    instead of 23,504), `pmc_bud` 8,425 buffers
     instead of 17,148 (commit 5e77fd5), and `pmc_reg` 6,113 instead of 9,208
     (commit 5b61b0a). What remains at
     an input is the 50 ps minimum input delay against the 50 ps clock
