@@ -557,6 +557,8 @@ The exact latency of each step is given in the unit's section.
 
 .. include:: spec/vtr.rst
 
+.. include:: spec/ldo.rst
+
 .. include:: spec/errors.rst
 
 .. include:: spec/testplan.rst

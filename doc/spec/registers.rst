@@ -1044,8 +1044,127 @@ restarts the three counts of its cluster.
      -
      - [c] restart the three counts of cluster c
 
-VTR_CLEAR is the only register at 0xD00 to 0xDFC, and the other words of
-that page are unmapped.
+VTR_CLEAR and the LDO counts below are the only registers at 0xD00 to
+0xDFC, and the other words of that page are unmapped.
+
+LDO registers
+-------------
+
+The LDO settings are set per cluster, c = 0 to 7, and the core status per
+core, k = 0 to 63, core k in cluster k / 8 (section `Per-core LDO control
+(pmc_ldo)`_). LDO control is off after reset, because every ENABLE resets to
+zero, and every core is then in bypass. LIMIT counts VID steps of 5 mV, LOWER
+and UPPER are calibrated monitor codes compared like those of VTR_TARGET, and
+COARSE, RAMP and FLOOR count legs. Every setting reaches pmc_ldo in the cycle
+after the completion cycle of its write.
+
+Three kinds of write are refused with PSLVERR and change nothing (section
+`Access rules`_):
+
+* a write to LDO_LIMIT[c] unless LDO_CTRL[c].ENABLE is 0 and every core of
+  cluster c is in bypass (all eight counts at 255), both taken in the setup
+  cycle of the write;
+* a write to LDO_TARGET[c] with LOWER (bits [7:0]) above UPPER (bits
+  [15:8]);
+* a write to LDO_LOOP[c] with COARSE (bits [3:0]) or RAMP (bits [15:8])
+  equal to 0.
+
+LDO_CORE[k] reads the state of core k: its trim u, its live count, its mode
+(0 bypass, 1 regulation, 2 ramp) and its fault. The fault is sticky and
+cleared by writing 1 to its bit in LDO_FAULT[c], which stays writable under
+the lock. The five counts are 32 bits and saturate at 2^32 - 1, and LDO_CLEAR
+takes a clear vector like VTR_CLEAR: a write sends bits [7:0] to pmc_ldo as a
+one-cycle pulse per cluster, and every bit that is 1 restarts the five counts
+of its cluster.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0xD40 + 4c
+     - LDO_LOWERED[c]
+     - RO
+     -
+     - 0
+     - core trim steps down (u up by one) in cluster c since the last
+       clear, saturating at 2^32 - 1
+   * - 0xD60 + 4c
+     - LDO_RAISED[c]
+     - RO
+     -
+     - 0
+     - core trim steps up (u down by one at a window end)
+   * - 0xD80 + 4c
+     - LDO_BACKOFFS[c]
+     - RO
+     -
+     - 0
+     - core back-offs by a warning edge or an emergency
+   * - 0xDA0 + 4c
+     - LDO_TRANSFERS[c]
+     - RO
+     -
+     - 0
+     - trim decreases of the rail issued as transfers
+   * - 0xDC0 + 4c
+     - LDO_DROPOUT[c]
+     - RO
+     -
+     - 0
+     - cycles with at least one core of cluster c in dropout
+   * - 0xE00 + 4k
+     - LDO_CORE[k]
+     - RO
+     -
+     - 0x0000FF00
+     - [3:0] U, core trim u, [15:8] COUNT, leg count, [17:16] MODE, 0
+       bypass, 1 regulation, 2 ramp, [24] FAULT
+   * - 0xF00 + 4c
+     - LDO_CTRL[c]
+     - RW
+     - yes
+     - 0xFF00
+     - [0] ENABLE (0), [15:8] MASK, bit j enables core 8c + j (0xFF)
+   * - 0xF20 + 4c
+     - LDO_LIMIT[c]
+     - RW
+     - yes
+     - 0
+     - [3:0] LIMIT, core trim limit L_ldo in VID steps, 0 to 15 (0)
+   * - 0xF40 + 4c
+     - LDO_TARGET[c]
+     - RW
+     - yes
+     - 0xFF00
+     - [7:0] LOWER target code (0), [15:8] UPPER target code (255)
+   * - 0xF60 + 4c
+     - LDO_LOOP[c]
+     - RW
+     - yes
+     - 0x04200804
+     - [3:0] COARSE in legs, 1 to 15 (4), [15:8] RAMP in legs per cycle,
+       1 to 255 (8), [23:16] FLOOR in legs (32), [31:24] HOLDOFF in
+       windows (4)
+   * - 0xF80 + 4c
+     - LDO_FAULT[c]
+     - W1C
+     -
+     - 0
+     - [j] fault of core 8c + j
+   * - 0xFA0
+     - LDO_CLEAR
+     - WO
+     -
+     -
+     - [c] restart the five counts of cluster c
+
+The other words of 0xE00 to 0xFFC are unmapped.
 
 Tables
 ------
@@ -1126,6 +1245,10 @@ above. Every other address is unmapped, including the gaps inside a group
   [15:8]);
 * a write to VTR_WINDOW[c] with WINDOW (bits [8:0]) outside 1 to 256 or
   BACKOFF (bits [20:16]) equal to 0;
+* a write to LDO_LIMIT[c] while LDO_CTRL[c].ENABLE is 1 or while a core of
+  cluster c is not in bypass;
+* a write to LDO_TARGET[c] with LOWER above UPPER;
+* a write to LDO_LOOP[c] with COARSE or RAMP equal to 0;
 * a write to a shadow whose commit is pending (a P-state domain with its
   PST_COMMIT bit set, a coefficient word of a cluster with its COEF_COMMIT
   bit set, the leakage or budget table with its TBL_COMMIT bit set);
@@ -1143,7 +1266,9 @@ mark stay writable, so status clears, error clears, interrupt enables,
 snapshots, operating system requests and counter clears (DDT_CLEAR and
 VTR_CLEAR among them) keep working while locked. The predictor settings
 DDT_CTRL, DDT_DETECT, DDT_RESPONSE and DDT_TIMING are locked, and so are the
-trimming settings VTR_CTRL, VTR_LIMIT, VTR_TARGET and VTR_WINDOW.
+trimming settings VTR_CTRL, VTR_LIMIT, VTR_TARGET and VTR_WINDOW, and the
+LDO settings LDO_CTRL, LDO_LIMIT, LDO_TARGET and LDO_LOOP. LDO_FAULT and
+LDO_CLEAR are not locked.
 
 Lock and pending state are checked in the setup cycle of the access (section
 `APB timing`_). Neither can become set between the setup cycle and the end
@@ -1379,6 +1504,10 @@ one-cycle event pulses from the units.
    * - 17
      - FLOOR_BIND
      - the floors started to bind the budget
+   * - 18
+     - LDO_FAULT
+     - a comparator fault of any core set (``status_o.fault_event`` of
+       pmc_ldo)
 
 Requests that meet
 ------------------

@@ -88,6 +88,13 @@ package pmc_pkg;
   localparam int unsigned TrimWindowW  = 9;
   localparam int unsigned HoldoffW     = 8;
 
+  // per-core digital LDO control
+  localparam int unsigned LdoCmpW      = 4;
+  localparam int unsigned LegW         = 8;
+  localparam int unsigned LdoTrimW     = 4;
+  localparam int unsigned LdoCoarseW   = 4;
+  localparam int unsigned LdoModeW     = 2;
+
   // ===========================================================================
   // Number formats
   // ===========================================================================
@@ -158,6 +165,9 @@ package pmc_pkg;
   typedef logic [HintW-1:0]         hint_t;
   typedef logic [HintSumW-1:0]      hint_sum_t;
   typedef logic [TrimW-1:0]         trim_t;
+  typedef logic [LdoCmpW-1:0]       ldo_cmp_t;
+  typedef logic [LegW-1:0]          legs_t;
+  typedef logic [LdoTrimW-1:0]      ldo_trim_t;
 
   // fraction and shift pair, value = frac / 2^16 / 2^shift
   typedef struct packed {
@@ -432,6 +442,45 @@ package pmc_pkg;
     vtr_cluster_t [NumClusters-1:0]        cluster;
   } cfg_vtr_t;
 
+  // window of one cluster as pmc_vtr counts it, for pmc_ldo
+  typedef struct packed {
+    logic                                  restart;   // window restarts this cycle
+    logic                                  take;      // window takes this cycle's minimum
+    logic                                  last;      // counted window ends this cycle
+    logic                                  lower;     // TrimLower issued this cycle
+    logic                                  transfer;  // that TrimLower is a transfer
+  } vtr_window_t;
+
+  // LDO settings of one cluster
+  typedef struct packed {
+    logic                                  enable;
+    logic [CoresPerCluster-1:0]            mask;
+    ldo_trim_t                             limit;
+    mon_code_t                             lower;
+    mon_code_t                             upper;
+    logic [LdoCoarseW-1:0]                 coarse;
+    legs_t                                 ramp;
+    legs_t                                 floor;
+    logic [HoldoffW-1:0]                   holdoff;
+  } ldo_cluster_t;
+
+  typedef struct packed {
+    ldo_cluster_t [NumClusters-1:0]        cluster;
+  } cfg_ldo_t;
+
+  // LDO modes
+  typedef enum logic [LdoModeW-1:0] {
+    LdoBypass   = 2'd0,
+    LdoRegulate = 2'd1,
+    LdoRamp     = 2'd2
+  } ldo_mode_e;
+
+  // supply of one core, to pmc_pwe
+  typedef struct packed {
+    logic                                  regulating;
+    vid_t                                  vid;
+  } ldo_core_t;
+
   // sequencer state of one domain for the trim loop
   typedef struct packed {
     logic                                  settled;
@@ -543,5 +592,22 @@ package pmc_pkg;
     logic [NumClusters-1:0][31:0]          raised;
     logic [NumClusters-1:0][31:0]          backoffs;
   } vtr_status_t;
+
+  typedef struct packed {
+    ldo_trim_t                             trim;
+    legs_t                                 count;
+    ldo_mode_e                             mode;
+    logic                                  fault;
+  } ldo_core_status_t;
+
+  typedef struct packed {
+    ldo_core_status_t [NumCores-1:0]       core;
+    logic [NumClusters-1:0][31:0]          lowered;
+    logic [NumClusters-1:0][31:0]          raised;
+    logic [NumClusters-1:0][31:0]          backoffs;
+    logic [NumClusters-1:0][31:0]          transfers;
+    logic [NumClusters-1:0][31:0]          dropout;
+    logic                                  fault_event;
+  } ldo_status_t;
 
 endpackage
