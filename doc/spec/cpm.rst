@@ -55,6 +55,10 @@ register block.
      - out
      - 8
      - emergency of any input-flop code of the cluster, same cycle
+   * - ``core_emergency_now_o``
+     - out
+     - 64
+     - emergency of either input-flop code of the core, same cycle
    * - ``status_o``
      - out
      - 144 x U8
@@ -125,6 +129,12 @@ flops, so it leads the registered flags by exactly one cycle:
 ``emergency_now_o[c]`` in cycle t equals the OR of ``emergency_o`` of the
 cluster in cycle t+1. The droop response unit uses it to block a step-down in
 the same cycle (section `Release staircase`_).
+
+``core_emergency_now_o[k]`` in cycle t is the OR of ``emergency[2k]`` and
+``emergency[2k+1]`` of cycle t, taken from the same compares, so the OR of
+the eight core signals of a cluster equals ``emergency_now_o`` of the
+cluster. The LDO control unit uses it to switch every leg of the core on
+(section `Fast loop`_).
 
 To keep the adder out of this path, the unit holds a raw threshold per
 monitor, ``raw[m]``, and compares the input flop with it directly. The raw
@@ -206,4 +216,5 @@ Reset
 
 While reset is asserted the input flops, the registered calibrated codes and
 the minima hold 255, the offsets, thresholds, flags and the table answer are
-zero, and ``emergency_now_o`` is low. The unit accepts a table request in cycle 0.
+zero, and ``emergency_now_o`` and ``core_emergency_now_o`` are low. The unit
+accepts a table request in cycle 0.

@@ -38,6 +38,7 @@ module pmc_cpm
     output logic [NumMonitors-1:0] emergency_o,
     output logic [NumMonitors-1:0] warning_o,
     output logic [NumClusters-1:0] emergency_now_o,
+    output logic [   NumCores-1:0] core_emergency_now_o,
 
     // minima in the layout of cpm_status_t
     output mon_code_t [StatusCodes-1:0] status_o
@@ -45,7 +46,8 @@ module pmc_cpm
 
   `include "pmc_assert.svh"
 
-  localparam int unsigned MonitorIdxW = $clog2(NumMonitors);
+  localparam int unsigned MonitorIdxW     = $clog2(NumMonitors);
+  localparam int unsigned CoresPerCluster = MonitorsPerCluster / MonitorsPerCore;
 
   // ===========================================================================
   // Input flops and threshold copy
@@ -161,6 +163,11 @@ module pmc_cpm
     assign emergency_now_o[c] = |emergency_fast[c*MonitorsPerCluster+:MonitorsPerCluster];
   end
 
+  // per core for the LDO fast loop, from the same compares
+  for (genvar k = 0; k < NumCores; k++) begin : g_core_now
+    assign core_emergency_now_o[k] = |emergency_fast[k*MonitorsPerCore+:MonitorsPerCore];
+  end
+
   // ===========================================================================
   // Minima
   // ===========================================================================
@@ -204,6 +211,11 @@ module pmc_cpm
 
   // table bus answer bound of one cycle
   `PMC_ASSERT_SEQ(TableAnsweredInTime, table_i.valid && !table_o.ready |=> table_o.ready)
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_core_now_check
+    `PMC_ASSERT(CoreNowMatchesCluster, emergency_now_o[c] ==
+                                       |core_emergency_now_o[c*CoresPerCluster+:CoresPerCluster])
+  end
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_lead
     `PMC_ASSERT_SEQ(NowLeadsFlags,
