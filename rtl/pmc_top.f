@@ -54,4 +54,7 @@ rtl/ddt/pmc_ddt_cluster.sv
 rtl/ddt/pmc_ddt.sv
 rtl/vtr/pmc_vtr_cluster.sv
 rtl/vtr/pmc_vtr.sv
+rtl/ldo/pmc_ldo_core.sv
+rtl/ldo/pmc_ldo_cluster.sv
+rtl/ldo/pmc_ldo.sv
 rtl/top/pmc_top.sv

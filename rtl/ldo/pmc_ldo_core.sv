@@ -1,0 +1,346 @@
+// =============================================================================
+// pmc_ldo_core.sv : fast loop and core trim of one LDO
+// =============================================================================
+
+module pmc_ldo_core
+  import pmc_pkg::MonitorsPerCore;
+  import pmc_pkg::LegW;
+  import pmc_pkg::HoldoffW;
+  import pmc_pkg::LdoCoarseW;
+  import pmc_pkg::mon_code_t;
+  import pmc_pkg::vid_t;
+  import pmc_pkg::ldo_cmp_t;
+  import pmc_pkg::legs_t;
+  import pmc_pkg::ldo_trim_t;
+  import pmc_pkg::ldo_mode_e;
+  import pmc_pkg::LdoBypass;
+  import pmc_pkg::LdoRegulate;
+  import pmc_pkg::LdoRamp;
+#(
+    localparam int unsigned StepW = LdoCoarseW + 1,
+    localparam int unsigned SumW  = LegW + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // settings, the loop ones from the cluster's window copy
+    input logic                       selected_i,
+    input ldo_trim_t                  limit_i,
+    input mon_code_t                  lower_i,
+    input mon_code_t                  upper_i,
+    input logic      [LdoCoarseW-1:0] coarse_i,
+    input legs_t                      ramp_i,
+    input legs_t                      floor_i,
+    input logic      [  HoldoffW-1:0] holdoff_i,
+
+    input ldo_cmp_t                        cmp_i,
+    input mon_code_t                       core_min_i,
+    input logic      [MonitorsPerCore-1:0] warning_i,
+    input logic                            emergency_now_i,
+    input logic                            window_restart_i,
+    input logic                            window_take_i,
+    input logic                            window_last_i,
+    input logic                            rail_lowered_i,
+    input vid_t                            rail_low_i,
+    input vid_t                            rail_fall_i,
+    input logic                            hold_i,
+    input logic                            fault_clear_i,
+
+    output legs_t     count_o,
+    output vid_t      vref_o,
+    output ldo_mode_e mode_o,
+    output ldo_trim_t trim_o,
+    output logic      fault_o,
+    output logic      regulating_o,
+    output logic      bypass_next_o,
+    output logic      transfer_ok_o,
+
+    // events of this cycle for the cluster counts
+    output logic lowered_o,
+    output logic raised_o,
+    output logic backoff_o,
+    output logic dropout_o,
+    output logic fault_set_o
+);
+
+  `include "pmc_assert.svh"
+
+  typedef logic [HoldoffW-1:0] holdoff_t;
+  typedef logic signed [StepW-1:0] step_t;
+  typedef logic signed [ SumW-1:0] sum_t;
+
+  localparam legs_t     LegsMax = '1;
+  localparam mon_code_t CodeMax = '1;
+
+  // comparator codes, bit i set above comparator i
+  localparam ldo_cmp_t CmpFarBelow = 4'b0000;
+  localparam ldo_cmp_t CmpBelow    = 4'b0001;
+  localparam ldo_cmp_t CmpInBand   = 4'b0011;
+  localparam ldo_cmp_t CmpAbove    = 4'b0111;
+  localparam ldo_cmp_t CmpFarAbove = 4'b1111;
+
+  // ===========================================================================
+  // Input flops and flags
+  // ===========================================================================
+
+  ldo_cmp_t  cmp_q;
+  mon_code_t code_q;
+  logic      warned_q;
+  logic      fault_q;
+  logic      warning;
+  logic      warning_edge;
+  logic      emergency;
+  logic      enabled;
+  logic      thermometer;
+  logic      bad;
+  logic      zero;
+
+  assign warning      = |warning_i;
+  assign warning_edge = warning && !warned_q;
+  assign emergency    = emergency_now_i;
+  assign enabled      = selected_i && !fault_q;
+  assign thermometer  = cmp_q inside {CmpFarBelow, CmpBelow, CmpInBand, CmpAbove, CmpFarAbove};
+  assign bad          = selected_i && !thermometer;
+  assign zero         = !enabled || hold_i || emergency || warning_edge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_q    <= CmpInBand;
+      code_q   <= CodeMax;
+      warned_q <= 1'b0;
+    end else begin
+      cmp_q    <= cmp_i;
+      code_q   <= core_min_i;
+      warned_q <= warning;
+    end
+  end
+
+  // set wins over a clear in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else if (bad) begin
+      fault_q <= 1'b1;
+    end else if (fault_clear_i) begin
+      fault_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Window minimum
+  // ===========================================================================
+
+  mon_code_t minimum_d;
+  mon_code_t minimum_q;
+  mon_code_t window_minimum;
+  logic      above_upper;
+  logic      below_lower;
+
+  assign window_minimum = (code_q < minimum_q) ? code_q : minimum_q;
+
+  // both compares run beside the minimum rather than behind it
+  assign above_upper = (minimum_q > upper_i) && (code_q > upper_i);
+  assign below_lower = (minimum_q < lower_i) || (code_q < lower_i);
+
+  always_comb begin
+    minimum_d = minimum_q;
+    if (window_restart_i) begin
+      minimum_d = CodeMax;
+    end else if (window_take_i) begin
+      minimum_d = window_minimum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      minimum_q <= CodeMax;
+    end else begin
+      minimum_q <= minimum_d;
+    end
+  end
+
+  // ===========================================================================
+  // Core trim and hold-off
+  // ===========================================================================
+
+  ldo_mode_e mode_q;
+  ldo_trim_t trim_d;
+  ldo_trim_t trim_q;
+  ldo_trim_t trim_window;
+  holdoff_t  holdoff_d;
+  holdoff_t  holdoff_q;
+  vid_t      vref_d;
+  vid_t      vref_q;
+  logic      rise;
+  logic      fall;
+  logic      trim_kept;
+
+  assign rise = window_last_i && above_upper && (trim_q < limit_i) &&
+                (rail_low_i > vid_t'(trim_q)) && (holdoff_q == '0) && !rail_lowered_i &&
+                (mode_q != LdoRamp);
+  assign fall = window_last_i && below_lower && (trim_q != '0);
+
+  always_comb begin
+    if (zero) begin
+      trim_window = '0;
+    end else if (fall) begin
+      trim_window = trim_q - ldo_trim_t'(1);
+    end else if (rise) begin
+      trim_window = trim_q + ldo_trim_t'(1);
+    end else begin
+      trim_window = trim_q;
+    end
+  end
+
+  // A fall of R_low comes off u in the cycle it is seen, so the reference
+  // registered below holds still while the rail moves down.
+  assign trim_kept = vid_t'(trim_window) > rail_fall_i;
+  assign trim_d    = trim_kept ? trim_window - ldo_trim_t'(rail_fall_i) : '0;
+  assign vref_d    = (rail_low_i >= vid_t'(trim_d)) ? rail_low_i - vid_t'(trim_d) : '0;
+
+  always_comb begin
+    if (!enabled) begin
+      holdoff_d = '0;
+    end else if (emergency || warning_edge) begin
+      holdoff_d = holdoff_i;
+    end else if (window_last_i && holdoff_q != '0) begin
+      holdoff_d = holdoff_q - holdoff_t'(1);
+    end else begin
+      holdoff_d = holdoff_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_q    <= '0;
+      holdoff_q <= '0;
+      vref_q    <= '0;
+    end else begin
+      trim_q    <= trim_d;
+      holdoff_q <= holdoff_d;
+      vref_q    <= vref_d;
+    end
+  end
+
+  // ===========================================================================
+  // Fast loop
+  // ===========================================================================
+
+  legs_t     count_d;
+  legs_t     count_q;
+  legs_t     count_regulate;
+  legs_t     count_ramp;
+  ldo_mode_e mode_d;
+  logic      regulating_q;
+  step_t     step;
+  step_t     coarse;
+  sum_t      regulate_sum;
+  logic      [LegW:0] ramp_sum;
+
+  assign coarse = step_t'(coarse_i);
+
+  // a code that is not a thermometer code counts as far below
+  always_comb begin
+    unique case (cmp_q)
+      CmpBelow:    step = step_t'(1);
+      CmpInBand:   step = '0;
+      CmpAbove:    step = -step_t'(1);
+      CmpFarAbove: step = -coarse;
+      default:     step = coarse;
+    endcase
+  end
+
+  // Both next counts are formed beside each other from the flops and picked
+  // by the mode, so the trim decision only drives the final select.
+  assign regulate_sum = sum_t'(count_q) + sum_t'(step);
+  assign ramp_sum     = {1'b0, count_q} + {1'b0, ramp_i};
+
+  always_comb begin
+    if (regulate_sum > sum_t'(LegsMax)) begin
+      count_regulate = LegsMax;
+    end else if (regulate_sum < sum_t'(floor_i)) begin
+      count_regulate = floor_i;
+    end else begin
+      count_regulate = legs_t'(regulate_sum);
+    end
+  end
+
+  assign count_ramp = ramp_sum[LegW] ? LegsMax : ramp_sum[LegW-1:0];
+
+  always_comb begin
+    if (emergency) begin
+      count_d = LegsMax;
+      mode_d  = LdoBypass;
+    end else if (mode_q == LdoBypass) begin
+      count_d = LegsMax;
+      mode_d  = trim_kept ? LdoRegulate : LdoBypass;
+    end else if (mode_q == LdoRegulate && trim_kept) begin
+      count_d = count_regulate;
+      mode_d  = LdoRegulate;
+    end else begin
+      count_d = count_ramp;
+      mode_d  = (count_ramp == LegsMax) ? LdoBypass : LdoRamp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= LegsMax;
+      mode_q       <= LdoBypass;
+      regulating_q <= 1'b0;
+    end else begin
+      count_q      <= count_d;
+      mode_q       <= mode_d;
+      regulating_q <= mode_d == LdoRegulate;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs and events
+  // ===========================================================================
+
+  assign count_o       = count_q;
+  assign vref_o        = vref_q;
+  assign mode_o        = mode_q;
+  assign trim_o        = trim_q;
+  assign fault_o       = fault_q;
+  assign regulating_o  = regulating_q;
+  assign bypass_next_o = mode_d == LdoBypass;
+  assign transfer_ok_o = (trim_q != '0) && !below_lower;
+
+  assign lowered_o   = rise && !zero && !fall;
+  assign raised_o    = fall && !zero;
+  assign backoff_o   = enabled && (warning_edge || (emergency && mode_q != LdoBypass));
+  assign dropout_o   = (mode_q == LdoRegulate) && (count_q == LegsMax) &&
+                       !(cmp_q inside {CmpInBand, CmpAbove, CmpFarAbove});
+  assign fault_set_o = bad && (!fault_q || fault_clear_i);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PMC_ASSERT(ModeLegal, mode_q inside {LdoBypass, LdoRegulate, LdoRamp})
+  `PMC_ASSERT(BypassAt255, mode_q != LdoBypass || count_q == LegsMax)
+  `PMC_ASSERT(RegulateWithinFloor, (mode_q != LdoRegulate || trim_q != '0) &&
+                                   (mode_d != LdoRegulate || count_d >= floor_i))
+  `PMC_ASSERT(TrimWithinLimit, trim_d <= limit_i && (enabled || trim_d == '0))
+  `PMC_ASSERT(ReferenceAboveZero, rail_low_i >= vid_t'(trim_d))
+  `PMC_ASSERT(RegulatingFlag, regulating_q == (mode_q == LdoRegulate))
+
+  // concurrent forms
+  `PMC_ASSERT_SEQ(EmergencyTo255, emergency |=> count_q == LegsMax && mode_q == LdoBypass)
+  `PMC_ASSERT_SEQ(CountStepsRegulate,
+                  mode_q == LdoRegulate && mode_d == LdoRegulate |=>
+                  count_q == $past(count_q) || count_q == $past(count_q) + legs_t'(1) ||
+                  count_q == $past(count_q) - legs_t'(1) ||
+                  count_q == $past(count_q) + legs_t'($past(coarse_i)) ||
+                  count_q == $past(count_q) - legs_t'($past(coarse_i)) ||
+                  count_q == $past(floor_i) || count_q == LegsMax)
+  `PMC_ASSERT_SEQ(CountStepsRamp,
+                  mode_q != LdoBypass && !emergency && mode_d != LdoRegulate |=>
+                  count_q == (({1'b0, $past(count_q)} + {1'b0, $past(ramp_i)} > 9'(LegsMax)) ?
+                              LegsMax : $past(count_q) + $past(ramp_i)))
+  `PMC_ASSERT_SEQ(NoFallWithRail, rail_fall_i != '0 && vid_t'(trim_q) >= rail_fall_i &&
+                                  !lowered_o |=> vref_q >= $past(vref_q))
+
+endmodule
