@@ -1,0 +1,1 @@
+-f rtl/ldo/pmc_ldo.f
