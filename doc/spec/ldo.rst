@@ -110,10 +110,15 @@ settings`_).
      - u, count, mode and fault per core, five counts per cluster and the
        fault event pulse
 
-``transfer_ok_o`` is combinational from the unit's own flops, and pmc_vtr
-uses it in the same cycle. ``bypass_o`` and ``core_o`` come straight from
-flops. ``status_o.fault_event`` is a one-cycle pulse in the cycle after a
-fault of any core is set and goes to INT_STATUS.LDO_FAULT.
+``transfer_ok_o`` is combinational from the unit's own flops and ENABLE, and
+pmc_vtr uses it in the same cycle. ``bypass_o`` and ``core_o`` come straight
+from flops. The regulating flag of ``core_o`` is high while the core is in
+mode Regulate, and its VID is ``vref_o``. ``status_o.fault_event`` is a
+one-cycle pulse in the cycle after a fault of any core is set and goes to
+INT_STATUS.LDO_FAULT. A fault is set in a cycle in which ``bad`` holds
+(section `Core state`_) and the fault is either clear or cleared by
+``fault_clear_i`` in the same cycle, so a set that meets a clear raises the
+event again.
 
 Top-level ports
 ---------------
@@ -250,6 +255,10 @@ copy in every cycle in which pmc_vtr restarts the cluster's window
 to the reset values above. A window restarts in every cycle in which
 trimming of the cluster is disabled or the domain is not settled, so a write
 takes effect within a cycle while the cluster is not in a window.
+
+The unit relies on the register rule for LDO_LIMIT: L_ldo changes only in a
+cycle in which ENABLE is 0 and was 0 in the cycle before, so every u of the
+cluster is zero when a new limit arrives.
 
 The slow loop needs the windows of pmc_vtr, which are counted only while
 trimming of the cluster is enabled (VTR_CTRL[c].ENABLE). To run LDO control
@@ -412,8 +421,11 @@ when R_low does not move, and by rule 5, R - u' is unchanged or higher when
 it falls, so the clamp acts only as a guard and is checked by an assertion.
 A fall of R_low in cycle t-1 (the edge that ends cycle t-1 lowers
 ``vid_low``) is seen in cycle t, and ``vref_o`` in cycle t+1 equals
-``vref_o`` in cycle t when u was at least d. In bypass u is 0 and the
-reference follows R_low, which the regulator ignores.
+``vref_o`` in cycle t when u was at least d and rules 3 and 4 leave u alone
+in cycle t. Rule 3 can only raise the reference in that cycle, and a rise of
+u at a window end in the same cycle lowers it by the one step of the rise.
+In bypass u is 0 and the reference follows R_low, which the regulator
+ignores.
 
 Fast loop
 ---------
@@ -456,7 +468,7 @@ the core's ENABLE and MASK are set, and a set in the same cycle as a clear
 wins.
 
 Dropout: a core is in dropout in a cycle in which it is in mode Regulate,
-its count is 255 and its code is below, far below or not a thermometer code.
+its count is 255 and ``cmp`` is below, far below or not a thermometer code.
 
 Transfer to the rail
 --------------------
@@ -575,7 +587,7 @@ section `LDO proof`_ proves them at one core.
    * - ``EmergencyTo255``
      - concurrent
      - X in cycle t gives count 255 and mode Bypass in cycle t+1
-   * - ``CountSteps``
+   * - ``CountStepsRegulate``, ``CountStepsRamp``
      - concurrent
      - in Regulate the count changes only by 0, 1 or COARSE in either
        direction, or up to the floor or to 255; in Ramp it rises by RAMP or
@@ -583,14 +595,31 @@ section `LDO proof`_ proves them at one core.
    * - ``NoFallWithRail``
      - concurrent
      - ``vref`` does not fall in a cycle after a cycle with d > 0 and
-       u >= d
+       u >= d, unless u rose at a window end in that cycle
+   * - ``ModeLegal``, ``RegulatingFlag``
+     - single
+     - the mode is one of the three, and the regulating flag of ``core_o``
+       is high exactly in mode Regulate
+   * - ``BypassAllCores``
+     - single
+     - ``bypass_o`` is high exactly when every core of the cluster is in
+       mode Bypass
+   * - ``SettingsInRange``, ``CopyInRange``
+     - single
+     - LOWER is at most UPPER and COARSE and RAMP are not zero, in the
+       settings and in the window copy
 
 LDO proof
 ---------
 
 The LDO proof runs with SymbiYosys (``dv/formal/ldo``) on one cluster of one
-core, with every input free except the ranges of the settings. It proves
+core, with every input free except the ranges of the settings and the
+LDO_LIMIT rule of section `LDO settings`_. It proves
 that the count stays between the floor and 255 in Regulate and is 255 in
 Bypass, that it moves only by the steps of section `Fast loop`_, that it is
-255 in the cycle after an emergency, and the single-expression assertions of
-section `LDO checks`_.
+255 in the cycle after an emergency, that u stays within L_ldo, that
+``vref_o`` equals R_low of the cycle before less u (so the clamp never acts),
+that ``NoFallWithRail`` holds, and the single-expression assertions of
+section `LDO checks`_. A cover task of the same job reaches regulation below
+255 legs, a step onto the floor, an emergency from regulation, the ramp and
+a rail fall with the reference held.
