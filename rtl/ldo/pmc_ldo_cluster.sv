@@ -77,6 +77,7 @@ module pmc_ldo_cluster
   holdoff_t              holdoff_q;
   vid_t                  rail_low_q;
   vid_t                  rail_fall;
+  vid_t                  rail_top;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,6 +106,7 @@ module pmc_ldo_cluster
   end
 
   assign rail_fall = (rail_low_q > rail_low_i) ? rail_low_q - rail_low_i : '0;
+  assign rail_top  = (rail_low_q > rail_low_i) ? rail_low_q : rail_low_i;
 
   // ===========================================================================
   // Cores
@@ -141,6 +143,7 @@ module pmc_ldo_cluster
         .rail_lowered_i  (window_i.lower),
         .rail_low_i      (rail_low_i),
         .rail_fall_i     (rail_fall),
+        .rail_top_i      (rail_top),
         .hold_i          (hold_i),
         .fault_clear_i   (fault_clear_i[j]),
         .count_o         (core_status_o[j].count),
@@ -190,14 +193,23 @@ module pmc_ldo_cluster
     return total;
   endfunction
 
-  // The additions of a clear cycle count after the clear.
+  // Only the low bits take the addition. The high part is incremented beside
+  // it from the flops and picked by the carry, so the event logic drives a
+  // short adder and a select instead of the full carry chain. The additions
+  // of a clear cycle count after the clear.
   function automatic count_t counted(count_t count, add_t add, logic clear);
-    logic [CountW:0] sum;
+    logic [AddW:0]        low;
+    logic [CountW-AddW-1:0] high;
+    high = count[CountW-1:AddW];
+    low  = {1'b0, count[AddW-1:0]} + {1'b0, add};
     if (clear) begin
       return count_t'(add);
+    end else if (!low[AddW]) begin
+      return {high, low[AddW-1:0]};
+    end else if (&high) begin
+      return '1;
     end
-    sum = {1'b0, count} + (CountW + 1)'(add);
-    return sum[CountW] ? '1 : sum[CountW-1:0];
+    return {high + 1'b1, low[AddW-1:0]};
   endfunction
 
   count_t lowered_q;

@@ -43,6 +43,7 @@ module pmc_ldo_core
     input logic                            rail_lowered_i,
     input vid_t                            rail_low_i,
     input vid_t                            rail_fall_i,
+    input vid_t                            rail_top_i,
     input logic                            hold_i,
     input logic                            fault_clear_i,
 
@@ -166,37 +167,74 @@ module pmc_ldo_core
   ldo_mode_e mode_q;
   ldo_trim_t trim_d;
   ldo_trim_t trim_q;
-  ldo_trim_t trim_window;
   holdoff_t  holdoff_d;
   holdoff_t  holdoff_q;
   vid_t      vref_d;
   vid_t      vref_q;
+  logic      rise_ready;
+  logic      fall_ready;
   logic      rise;
   logic      fall;
   logic      trim_kept;
 
-  assign rise = window_last_i && above_upper && (trim_q < limit_i) &&
-                (rail_low_i > vid_t'(trim_q)) && (holdoff_q == '0) && !rail_lowered_i &&
-                (mode_q != LdoRamp);
-  assign fall = window_last_i && below_lower && (trim_q != '0);
-
-  always_comb begin
-    if (zero) begin
-      trim_window = '0;
-    end else if (fall) begin
-      trim_window = trim_q - ldo_trim_t'(1);
-    end else if (rise) begin
-      trim_window = trim_q + ldo_trim_t'(1);
-    end else begin
-      trim_window = trim_q;
-    end
-  end
+  assign rise_ready = above_upper && (trim_q < limit_i) && (rail_low_i > vid_t'(trim_q)) &&
+                      (holdoff_q == '0) && (mode_q != LdoRamp);
+  assign fall_ready = below_lower && (trim_q != '0);
+  assign rise       = window_last_i && !rail_lowered_i && rise_ready;
+  assign fall       = window_last_i && fall_ready;
 
   // A fall of R_low comes off u in the cycle it is seen, so the reference
   // registered below holds still while the rail moves down.
-  assign trim_kept = vid_t'(trim_window) > rail_fall_i;
-  assign trim_d    = trim_kept ? trim_window - ldo_trim_t'(rail_fall_i) : '0;
-  assign vref_d    = (rail_low_i >= vid_t'(trim_d)) ? rail_low_i - vid_t'(trim_d) : '0;
+  typedef struct packed {
+    logic      kept;
+    ldo_trim_t trim;
+    vid_t      vref;
+  } outcome_t;
+
+  // R - max(0, uw - d) is R itself unless u is kept, and then it equals the
+  // higher of R and R_low of the cycle before less uw, which needs no
+  // subtraction after the kept compare.
+  function automatic outcome_t outcome(ldo_trim_t window_trim, vid_t rail_fall, vid_t rail_top,
+                                       vid_t rail_low);
+    outcome_t result;
+    result.kept = vid_t'(window_trim) > rail_fall;
+    result.trim = result.kept ? window_trim - ldo_trim_t'(rail_fall) : '0;
+    if (!result.kept) begin
+      result.vref = rail_low;
+    end else if (rail_top >= vid_t'(window_trim)) begin
+      result.vref = rail_top - vid_t'(window_trim);
+    end else begin
+      result.vref = '0;
+    end
+    return result;
+  endfunction
+
+  // The window flags of pmc_vtr arrive late in the cycle, so the outcome of
+  // each window decision is formed ahead of them and they only pick one.
+  outcome_t keep_outcome;
+  outcome_t fall_outcome;
+  outcome_t rise_outcome;
+  outcome_t next_outcome;
+
+  assign keep_outcome = outcome(trim_q, rail_fall_i, rail_top_i, rail_low_i);
+  assign fall_outcome = outcome(trim_q - ldo_trim_t'(1), rail_fall_i, rail_top_i, rail_low_i);
+  assign rise_outcome = outcome(trim_q + ldo_trim_t'(1), rail_fall_i, rail_top_i, rail_low_i);
+
+  always_comb begin
+    if (zero) begin
+      next_outcome = '{kept: 1'b0, trim: '0, vref: rail_low_i};
+    end else if (fall) begin
+      next_outcome = fall_outcome;
+    end else if (rise) begin
+      next_outcome = rise_outcome;
+    end else begin
+      next_outcome = keep_outcome;
+    end
+  end
+
+  assign trim_kept = next_outcome.kept;
+  assign trim_d    = next_outcome.trim;
+  assign vref_d    = next_outcome.vref;
 
   always_comb begin
     if (!enabled) begin
@@ -324,7 +362,8 @@ module pmc_ldo_core
   `PMC_ASSERT(RegulateWithinFloor, (mode_q != LdoRegulate || trim_q != '0) &&
                                    (mode_d != LdoRegulate || count_d >= floor_i))
   `PMC_ASSERT(TrimWithinLimit, trim_d <= limit_i && (enabled || trim_d == '0))
-  `PMC_ASSERT(ReferenceAboveZero, rail_low_i >= vid_t'(trim_d))
+  `PMC_ASSERT(ReferenceAboveZero, rail_low_i >= vid_t'(trim_d) &&
+                                  vref_d == rail_low_i - vid_t'(trim_d))
   `PMC_ASSERT(RegulatingFlag, regulating_q == (mode_q == LdoRegulate))
 
   // concurrent forms
