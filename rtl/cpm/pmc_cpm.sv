@@ -217,6 +217,11 @@ module pmc_cpm
                                        |core_emergency_now_o[c*CoresPerCluster+:CoresPerCluster])
   end
 
+  for (genvar k = 0; k < NumCores; k++) begin : g_core_lead
+    `PMC_ASSERT_SEQ(CoreNowExact,
+                    core_emergency_now_o[k] == |emergency_d[k*MonitorsPerCore+:MonitorsPerCore])
+  end
+
   for (genvar c = 0; c < NumClusters; c++) begin : g_lead
     `PMC_ASSERT_SEQ(NowLeadsFlags,
                     emergency_now_o[c] |=> |emergency_o[c*MonitorsPerCluster+:MonitorsPerCluster])
