@@ -421,9 +421,10 @@ when R_low does not move, and by rule 5, R - u' is unchanged or higher when
 it falls, so the clamp acts only as a guard and is checked by an assertion.
 A fall of R_low in cycle t-1 (the edge that ends cycle t-1 lowers
 ``vid_low``) is seen in cycle t, and ``vref_o`` in cycle t+1 equals
-``vref_o`` in cycle t when u was at least d and rules 3 and 4 leave u alone
-in cycle t. Rule 3 can only raise the reference in that cycle, and a rise of
-u at a window end in the same cycle lowers it by the one step of the rise.
+``vref_o`` in cycle t when u was at least d and takes no step of its own in
+cycle t. A step to zero by rules 1 to 3 or a fall at a window end can only
+raise the reference, and a rise at a window end in the same cycle lowers it
+by the one step of the rise.
 In bypass u is 0 and the reference follows R_low, which the regulator
 ignores.
 
