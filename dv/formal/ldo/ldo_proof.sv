@@ -109,6 +109,8 @@ module ldo_proof
   vid_t             rail_fall;
   logic             lowered;
   logic             enabled;
+  logic [4:0]       adds;
+  logic [4:0][CountW-1:0] counts;
 
   assign state       = status[StatusW-1-:$bits(ldo_core_status_t)];
   assign floor_copy  = u_ldo.g_cluster[0].u_cluster.floor_q;
@@ -117,6 +119,12 @@ module ldo_proof
   assign rail_fall   = u_ldo.g_cluster[0].u_cluster.rail_fall;
   assign lowered     = u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.lowered_o;
   assign enabled     = u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.enabled;
+  assign adds        = {u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.lowered_o,
+                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.raised_o,
+                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.backoff_o,
+                        window_i[0].transfer,
+                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.dropout_o};
+  assign counts      = status[5*CountW:1];
 
   ldo_core_status_t      state_q1;
   legs_t                 floor_q1;
@@ -129,6 +137,9 @@ module ldo_proof
   logic                  lowered_q1;
   logic                  enabled_q1;
   logic                  reset_q1;
+  logic [4:0]            adds_q1;
+  logic [4:0][CountW-1:0] counts_q1;
+  logic                  clear_q1;
 
   always_ff @(posedge clk_i) begin
     state_q1     <= state;
@@ -142,6 +153,9 @@ module ldo_proof
     lowered_q1   <= lowered;
     enabled_q1   <= enabled;
     reset_q1     <= !rst_ni;
+    adds_q1      <= adds;
+    counts_q1    <= counts;
+    clear_q1     <= clear_i[0];
   end
 
   // ===========================================================================
@@ -188,6 +202,17 @@ module ldo_proof
     end
   end
 
+  // counts in the order lowered, raised, back-offs, transfers, dropout
+  for (genvar i = 0; i < 5; i++) begin : g_count
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && !first_q && !reset_q1) begin
+        CountsAdd : assert (counts[i] == (clear_q1 ? CountW'(adds_q1[i]) :
+                                          (adds_q1[i] && counts_q1[i] != '1) ?
+                                          counts_q1[i] + 1'b1 : counts_q1[i]));
+      end
+    end
+  end
+
   // ===========================================================================
   // Reach
   // ===========================================================================
@@ -202,6 +227,7 @@ module ldo_proof
       RampUp : cover (state_q1.mode == LdoRamp && state.mode == LdoRamp);
       RailFallHeld : cover (rail_fall_q1 != '0 && state_q1.trim != '0 && state.mode == LdoRegulate &&
                             vref[0] == vref_q1);
+      ClearWithAdd : cover (clear_q1 && adds_q1[4] && counts[4] == CountW'(1));
     end
   end
 
