@@ -7,6 +7,7 @@ module pmc_vtr
   import pmc_pkg::trim_cmd_e;
   import pmc_pkg::vtr_cluster_t;
   import pmc_pkg::seq_trim_t;
+  import pmc_pkg::vtr_window_t;
 #(
     parameter  int unsigned NumClusters        = pmc_pkg::NumClusters,
     parameter  int unsigned MonitorsPerCluster = pmc_pkg::MonitorsPerCluster,
@@ -25,8 +26,10 @@ module pmc_vtr
     input logic         [NumClusters-1:0] droop_busy_i,
     input seq_trim_t    [NumClusters-1:0] seq_i,
     input logic         [NumClusters-1:0] clear_i,
+    input logic         [NumClusters-1:0] transfer_ok_i,
 
-    output trim_cmd_e [NumClusters-1:0] cmd_o,
+    output trim_cmd_e   [NumClusters-1:0] cmd_o,
+    output vtr_window_t [NumClusters-1:0] window_o,
 
     // counts in the layout of vtr_status_t
     output logic [StatusW-1:0] status_o
@@ -56,7 +59,9 @@ module pmc_vtr
         .droop_busy_i (droop_busy_i[c]),
         .seq_i        (seq_i[c]),
         .clear_i      (clear_i[c]),
+        .transfer_ok_i(transfer_ok_i[c]),
         .cmd_o        (cmd_o[c]),
+        .window_o     (window_o[c]),
         .lowered_o    (lowered[c]),
         .raised_o     (raised[c]),
         .backoffs_o   (backoffs[c])

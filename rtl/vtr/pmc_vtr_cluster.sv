@@ -21,6 +21,7 @@ module pmc_vtr_cluster
   import pmc_pkg::TrimClear;
   import pmc_pkg::vtr_cluster_t;
   import pmc_pkg::seq_trim_t;
+  import pmc_pkg::vtr_window_t;
   import pmc_reg_pkg::VtrTargetReset;
   import pmc_reg_pkg::VtrWindowReset;
   import pmc_reg_pkg::VtrLowerLsb;
@@ -44,8 +45,10 @@ module pmc_vtr_cluster
     input logic                                  droop_busy_i,
     input seq_trim_t                             seq_i,
     input logic                                  clear_i,
+    input logic                                  transfer_ok_i,
 
     output trim_cmd_e              cmd_o,
+    output vtr_window_t            window_o,
     output logic      [CountW-1:0] lowered_o,
     output logic      [CountW-1:0] raised_o,
     output logic      [CountW-1:0] backoffs_o
@@ -180,23 +183,30 @@ module pmc_vtr_cluster
   holdoff_t            holdoff_q;
   logic                may_lower;
   logic                may_raise;
+  logic                window_lower;
   logic                window_raise;
+  logic                window_transfer;
+  logic                cmd_transfer;
 
-  assign may_lower    = (seq_i.trim < cfg_i.limit) && (holdoff_q == '0);
-  assign may_raise    = seq_i.trim != '0;
-  assign memory_step  = quiet && seq_i.deeper && may_lower;
-  assign window_raise = window_end && below_lower && may_raise;
+  assign may_lower       = (seq_i.trim < cfg_i.limit) && (holdoff_q == '0);
+  assign may_raise       = seq_i.trim != '0;
+  assign memory_step     = quiet && seq_i.deeper && may_lower;
+  assign window_lower    = window_end && above_upper && may_lower;
+  assign window_raise    = window_end && below_lower && may_raise;
+  assign window_transfer = window_end && !below_lower && transfer_ok_i && may_lower;
 
   // Each command bit is formed from its own condition, clear over back-off
-  // over the window's lower and raise over the memory step. The clear and
-  // back-off bits must not depend on the window decision or the memory,
-  // because pmc_seq drops a queued decrease on the back-off bit in the same
-  // cycle.
-  assign cmd_clear   = !cfg_i.enable || emergency;
-  assign cmd_backoff = !cmd_clear && (warning_edge || (warning && seq_i.backoff_ack));
-  assign cmd_lower   = !cmd_clear && !cmd_backoff &&
-                       ((window_end && above_upper && may_lower) || (memory_step && !window_raise));
-  assign cmd_raise   = !cmd_clear && !cmd_backoff && !cmd_lower && window_raise;
+  // over the window's lower and raise over the transfer and the memory step.
+  // The clear and back-off bits must not depend on the window decision or
+  // the memory, because pmc_seq drops a queued decrease on the back-off bit
+  // in the same cycle. The raise and the transfer take m on opposite sides
+  // of LOWER, so they never meet.
+  assign cmd_clear    = !cfg_i.enable || emergency;
+  assign cmd_backoff  = !cmd_clear && (warning_edge || (warning && seq_i.backoff_ack));
+  assign cmd_lower    = !cmd_clear && !cmd_backoff &&
+                        (window_lower || window_transfer || (memory_step && !window_raise));
+  assign cmd_raise    = !cmd_clear && !cmd_backoff && !cmd_lower && window_raise;
+  assign cmd_transfer = cmd_lower && !window_lower && window_transfer;
 
   always_comb begin
     cmd_bits                 = '0;
@@ -261,7 +271,13 @@ module pmc_vtr_cluster
   // Outputs
   // ===========================================================================
 
-  assign cmd_o      = cmd;
+  assign cmd_o             = cmd;
+  assign window_o.restart  = restart;
+  assign window_o.take     = !restart && lag_q == '0;
+  assign window_o.last     = window_end;
+  assign window_o.lower    = cmd_lower;
+  assign window_o.transfer = cmd_transfer;
+
   assign lowered_o  = lowered_q;
   assign raised_o   = raised_q;
   assign backoffs_o = backoffs_q;
@@ -285,7 +301,19 @@ module pmc_vtr_cluster
                                                          (!warned_q || seq_i.backoff_ack)))
   `PMC_ASSERT(LowerAtWindowEnd, cmd != TrimLower || (holdoff_q == '0 && seq_i.trim < cfg_i.limit &&
                                                      ((window_end && window_minimum > upper_q) ||
+                                                      (window_end && window_minimum >= lower_q &&
+                                                       transfer_ok_i) ||
                                                       (quiet && seq_i.deeper))))
+  `PMC_ASSERT(TransferAtWindowEnd, !window_o.transfer || (cmd == TrimLower && window_end &&
+                                                          transfer_ok_i &&
+                                                          window_minimum >= lower_q &&
+                                                          window_minimum <= upper_q))
+  `PMC_ASSERT(TransferInBand, !(window_end && transfer_ok_i && may_lower &&
+                                window_minimum >= lower_q && window_minimum <= upper_q) ||
+                               window_o.transfer)
+  `PMC_ASSERT(WindowFlags, (!window_o.last || window_o.restart) &&
+                           (!window_o.take || !window_o.restart) &&
+                           window_o.lower == (cmd == TrimLower))
   `PMC_ASSERT(RaiseAtWindowEnd, cmd != TrimRaise || (window_end && seq_i.trim != '0 &&
                                                      window_minimum < lower_q))
   `PMC_ASSERT(KeepInWindow, !quiet || window_end || memory_step || cmd == TrimKeep)

@@ -25,6 +25,9 @@ TESTS = [
     "memory_step_backoff_clear",
     "memory_climb",
     "random_memory_steps",
+    "transfer_conditions",
+    "transfer_same_cycle",
+    "random_transfers",
 ]
 
 

@@ -56,6 +56,7 @@ class ClusterInputs:
     deeper: int = 0
     memory: int = 0
     clear: int = 0
+    transfer_ok: int = 0
 
 
 @dataclass
@@ -72,6 +73,11 @@ class Cluster:
 
     def decide(self, now: ClusterInputs) -> tuple[int, bool, bool, int]:
         """Command, window end, memory step and window minimum of the cycle."""
+        command, end, step, minimum, _ = self.rule(now)
+        return command, end, step, minimum
+
+    def rule(self, now: ClusterInputs) -> tuple[int, bool, bool, int, bool]:
+        """decide, with a flag for a TrimLower of the transfer rule."""
         cfg = now.settings
         minimum = min(self.minimum, now.minimum)
         quiet = bool(cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency)
@@ -79,6 +85,7 @@ class Cluster:
         edge = now.warning and not self.warned
         step = bool(quiet and now.deeper and now.trim < cfg.limit and self.holdoff == 0 and not end)
 
+        transfer = False
         if not cfg.enable or now.emergency:
             command = CLEAR
         elif edge or (now.backoff_ack and now.warning):
@@ -87,11 +94,22 @@ class Cluster:
             command = LOWER
         elif end and minimum < self.lower and now.trim > 0:
             command = RAISE
+        elif end and minimum >= self.lower and now.transfer_ok and now.trim < cfg.limit and self.holdoff == 0:
+            command, transfer = LOWER, True
         elif quiet and now.deeper and now.trim < cfg.limit and self.holdoff == 0:
             command = LOWER
         else:
             command = KEEP
-        return command, end, step, minimum
+        return command, end, step, minimum, transfer
+
+    def flags(self, now: ClusterInputs) -> dict[str, int]:
+        """Fields of vtr_window_t in the cycle."""
+        command, end, step, _, transfer = self.rule(now)
+        cfg = now.settings
+        quiet = cfg.enable and now.settled and not now.busy and not now.warning and not now.emergency
+        restart = bool(not quiet or end or step)
+        return {"restart": int(restart), "take": int(not restart and self.lag == 0), "last": int(end),
+                "lower": int(command == LOWER), "transfer": int(transfer)}
 
     def step(self, now: ClusterInputs) -> None:
         cfg = now.settings
@@ -139,6 +157,9 @@ class VtrModel:
 
     def decisions(self, inputs: list[ClusterInputs]) -> list[tuple[int, bool, bool, int]]:
         return [cluster.decide(now) for cluster, now in zip(self.clusters, inputs)]
+
+    def windows(self, inputs: list[ClusterInputs]) -> list[dict[str, int]]:
+        return [cluster.flags(now) for cluster, now in zip(self.clusters, inputs)]
 
     def step(self, inputs: list[ClusterInputs]) -> None:
         for cluster, now in zip(self.clusters, inputs):

@@ -36,6 +36,10 @@ SEQ_FIELDS = (("settled", 1), ("backoff_ack", 1), ("trim", 5), ("implied", 8), (
               ("deeper", 1), ("memory", 5))
 SEQ_W = sum(width for _, width in SEQ_FIELDS)
 
+# fields of vtr_window_t, most significant first
+WINDOW_FIELDS = ("restart", "take", "last", "lower", "transfer")
+WINDOW_W = len(WINDOW_FIELDS)
+
 
 def pack(values: list[int], width: int) -> int:
     word = 0
@@ -47,6 +51,10 @@ def pack(values: list[int], width: int) -> int:
 def unpack(word: int, width: int, count: int) -> list[int]:
     mask = (1 << width) - 1
     return [(word >> (width * index)) & mask for index in range(count)]
+
+
+def unpack_window(word: int) -> dict[str, int]:
+    return {name: (word >> (WINDOW_W - 1 - index)) & 1 for index, name in enumerate(WINDOW_FIELDS)}
 
 
 def pack_seq(values: dict[str, int]) -> int:
@@ -73,11 +81,15 @@ class Bench:
         self.history: list[list[int]] = []
         self.steps = [0] * NUM_CLUSTERS
         self.last: list[tuple[int, bool, bool, int]] = []
+        self.windows: list[dict[str, int]] = []
+        self.transfers = [0] * NUM_CLUSTERS
         self.cycle = 0
 
     async def start(self) -> None:
         width = len(self.dut.seq_i)
         assert width == SEQ_W * NUM_CLUSTERS, f"seq_i is {width} bits, the bench packs {SEQ_W} per cluster"
+        width = len(self.dut.window_o)
+        assert width == WINDOW_W * NUM_CLUSTERS, f"window_o is {width} bits, the bench reads {WINDOW_W} per cluster"
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         # A reset that is low from time zero has no falling edge, so the flops
         # take their reset values at the first clock edge. The first check waits for it.
@@ -87,7 +99,7 @@ class Bench:
             self.drive()
             await ReadOnly()
             if cycle:
-                self.check([CLEAR] * NUM_CLUSTERS)
+                self.check([CLEAR] * NUM_CLUSTERS, self.model.windows(self.now))
         await FallingEdge(self.dut.clk_i)
         self.model.reset()
         self.dut.rst_ni.value = 1
@@ -115,15 +127,20 @@ class Bench:
         dut.droop_busy_i.value = pack([now.busy for now in self.now], 1)
         dut.seq_i.value = pack(seq, SEQ_W)
         dut.clear_i.value = pack([now.clear for now in self.now], 1)
+        dut.transfer_ok_i.value = pack([now.transfer_ok for now in self.now], 1)
 
-    def check(self, want: list[int]) -> None:
+    def check(self, want: list[int], windows: list[dict[str, int]]) -> None:
         where = f"cycle {self.cycle}"
         got = unpack(int(self.dut.cmd_o.value), COMMAND_W, NUM_CLUSTERS)
+        flags = unpack(int(self.dut.window_o.value), WINDOW_W, NUM_CLUSTERS)
         for cluster in range(NUM_CLUSTERS):
             code = got[cluster]
             name = COMMAND_NAMES[COMMAND_CODES.index(code)] if code in COMMAND_CODES else f"{code:04b}"
             assert code == COMMAND_CODES[want[cluster]], (
                 f"{where}: cluster {cluster} command {name}, model {COMMAND_NAMES[want[cluster]]}")
+        for cluster in range(NUM_CLUSTERS):
+            seen = unpack_window(flags[cluster])
+            assert seen == windows[cluster], f"{where}: cluster {cluster} window {seen}, model {windows[cluster]}"
         status = int(self.dut.status_o.value)
         width = NUM_CLUSTERS * COUNT_W
         lowered, raised, backoffs = self.model.status()
@@ -137,12 +154,14 @@ class Bench:
         self.drive()
         await ReadOnly()
         self.last = self.model.decisions(self.now)
+        self.windows = self.model.windows(self.now)
         want = [command for command, _, _, _ in self.last]
-        self.check(want)
+        self.check(want, self.windows)
         self.model.step(self.now)
         for cluster, (now, command) in enumerate(zip(self.now, want)):
             self.issued[cluster][command] += 1
             self.steps[cluster] += int(command == LOWER and self.last[cluster][2])
+            self.transfers[cluster] += self.windows[cluster]["transfer"]
             self.trim[cluster] = self.apply(command, now)
         self.history.append(want)
         self.cycle += 1
@@ -609,3 +628,175 @@ async def random_memory_steps(dut):
         assert window_lowers[cluster] > 0, f"cluster {cluster} never lowered at a window end"
         for command in (KEEP, RAISE, BACKOFF, CLEAR):
             assert bench.issued[cluster][command] > 0, f"cluster {cluster} never issued {COMMAND_NAMES[command]}"
+
+
+# ---- Transfer rule -----------------------------------------------------------------
+
+
+async def to_window_end(bench: Bench, cluster: int = 0, limit: int = 40) -> list[int]:
+    """Strobes every fourth cycle until the window of the cluster ends, and the
+    commands of that cycle. Every cycle before it must give TrimKeep."""
+    for cycle in range(limit):
+        for now in bench.now:
+            now.strobe = int(cycle % 4 == 3)
+        commands = await bench.tick()
+        if bench.last[cluster][1]:
+            for now in bench.now:
+                now.strobe = 0
+            return commands
+        assert all(command in (KEEP, CLEAR) for command in commands), f"cycle {cycle}: {commands}"
+    raise AssertionError(f"no window end of cluster {cluster} in {limit} cycles")
+
+
+@cocotb.test()
+async def transfer_conditions(dut):
+    """A window end inside the band gives a transfer only with transfer_ok, T < L,
+    no hold-off and m at or above LOWER, and a minimum above UPPER stays a window lower."""
+    bench = await setup(dut, 9)
+    quiet_clusters(bench, limit=8, lower=100, upper=110, window=2, holdoff=0)
+    bench.now[3].settings.holdoff = 2
+    await bench.tick()
+
+    # hold-off of 2 on cluster 3, from a warning edge
+    bench.now[3].warning = 1
+    await expect(bench, [KEEP, KEEP, KEEP, BACKOFF] + [KEEP] * 4, "warning edge of cluster 3")
+    bench.now[3].warning = 0
+    bench.trim = [2] * NUM_CLUSTERS
+    bench.trim[2] = 8
+    await restart_at(bench)
+
+    for now in bench.now:
+        now.transfer_ok = 1
+    bench.now[1].transfer_ok = 0
+    bench.now[4].minimum = 95
+    bench.now[5].minimum = 120
+    bench.now[6].minimum = 100
+    bench.now[7].minimum = 110
+    start = dut_counts(bench)
+    commands = await to_window_end(bench)
+    assert commands == [LOWER, KEEP, KEEP, KEEP, RAISE, LOWER, LOWER, LOWER], commands
+    transfers = [window["transfer"] for window in bench.windows]
+    assert transfers == [1, 0, 0, 0, 0, 0, 1, 1], f"transfer flags {transfers}"
+    assert all(window["last"] for window in bench.windows)
+    await expect(bench, [KEEP] * NUM_CLUSTERS, "cycle after the window end")
+    lowered, raised, _ = dut_counts(bench)
+    assert lowered == [count + int(command == LOWER) for count, command in zip(start[0], commands)], lowered
+    assert raised == [count + int(command == RAISE) for count, command in zip(start[1], commands)], raised
+
+    # the hold-off of cluster 3 has one window end left, then it transfers
+    bench.trim[3] = 2
+    commands = await to_window_end(bench, 3)
+    assert commands[3] == KEEP and not bench.windows[3]["transfer"], commands
+    commands = await to_window_end(bench, 3)
+    assert commands[3] == LOWER and bench.windows[3]["transfer"], commands
+
+    # at T = 0 a minimum below LOWER neither raises nor transfers
+    bench.trim = [0] * NUM_CLUSTERS
+    for now in bench.now:
+        now.minimum = 99
+    commands = await to_window_end(bench)
+    assert commands == [KEEP] * NUM_CLUSTERS, commands
+    assert not any(window["transfer"] or window["lower"] for window in bench.windows)
+
+
+@cocotb.test()
+async def transfer_same_cycle(dut):
+    """A transfer that meets a warning edge, an emergency, the memory, a disable,
+    a busy droop or an acknowledge with the warning low."""
+    bench = await setup(dut, 10)
+    quiet_clusters(bench, limit=8, lower=100, upper=110, window=2, holdoff=3)
+    await bench.tick()
+    bench.trim = [2] * NUM_CLUSTERS
+    bench.trim[6] = 8
+    await restart_at(bench)
+    for now in bench.now:
+        now.transfer_ok = 1
+
+    # strobes until the cycle before the window end
+    for cycle in range(40):
+        for now in bench.now:
+            now.strobe = int(cycle % 4 == 3)
+        due = (bench.model.clusters[0].lag == 0 and bench.now[0].strobe and
+               bench.model.clusters[0].count == bench.model.clusters[0].window - 1)
+        if due:
+            break
+        await expect(bench, [KEEP] * NUM_CLUSTERS, f"cycle {cycle} of the window")
+    else:
+        raise AssertionError("no window end")
+
+    bench.now[0].warning = 1
+    bench.now[1].emergency = 1
+    bench.now[2].deeper = 1
+    bench.now[3].settings.enable = 0
+    bench.now[4].busy = 1
+    bench.now[5].backoff_ack = 1
+    bench.now[6].deeper = 1
+    bench.now[7].minimum = 99
+    commands = await bench.tick()
+    assert commands == [BACKOFF, CLEAR, LOWER, CLEAR, KEEP, LOWER, KEEP, RAISE], commands
+    transfers = [window["transfer"] for window in bench.windows]
+    assert transfers == [0, 0, 1, 0, 0, 1, 0, 0], f"transfer flags {transfers}"
+    lasts = [window["last"] for window in bench.windows]
+    assert lasts == [0, 0, 1, 0, 0, 1, 1, 1], f"window ends {lasts}"
+    assert all(window["restart"] for window in bench.windows)
+
+    # the back-off and the emergency load the hold-off, which then blocks the transfer
+    for now in bench.now:
+        now.warning = now.emergency = now.busy = now.backoff_ack = now.deeper = 0
+        now.minimum = 105
+        now.settings.enable = 1
+    bench.trim = [2] * NUM_CLUSTERS
+    commands = await to_window_end(bench)
+    assert commands == [KEEP, KEEP, LOWER, LOWER, LOWER, LOWER, LOWER, LOWER], commands
+    assert [window["transfer"] for window in bench.windows] == [0, 0, 1, 1, 1, 1, 1, 1]
+
+
+@cocotb.test()
+async def random_transfers(dut):
+    """Random flags, minima, strobes and transfer_ok, with window_o checked every cycle."""
+    bench = await setup(dut, 11)
+    rng = bench.rng
+
+    def flip(value: int, rise: float, fall: float) -> int:
+        return int(rng.random() < rise) if not value else int(rng.random() >= fall)
+
+    for now in bench.now:
+        now.settings = Settings(enable=1, limit=rng.randrange(1, 32), lower=105, upper=115, window=2)
+        now.settled = 1
+
+    blocked = [0] * NUM_CLUSTERS
+    for cycle in range(6000):
+        for cluster, now in enumerate(bench.now):
+            cfg = now.settings
+            cfg.enable = flip(cfg.enable, 0.02, 0.001)
+            if not cfg.enable and rng.random() < 0.1:
+                cfg.limit = rng.randrange(32)
+            if rng.random() < 0.003:
+                cfg.lower = rng.randrange(90, 130)
+                cfg.upper = rng.randrange(cfg.lower, 140)
+                cfg.window = rng.choice([1, 1, 2, 3, 4, 256])
+                cfg.holdoff = rng.choice([0, 0, 1, 2, 3, 255])
+            now.settled = flip(now.settled, 0.05, 0.02)
+            now.busy = flip(now.busy, 0.002, 0.05)
+            now.warning = flip(now.warning, 0.004, 0.1)
+            now.emergency = int(rng.random() < 0.001)
+            now.backoff_ack = int(rng.random() < 0.1)
+            now.clear = int(rng.random() < 0.005)
+            now.deeper = flip(now.deeper, 0.005, 0.2)
+            now.transfer_ok = flip(now.transfer_ok, 0.05, 0.05)
+            now.minimum = max(0, min(255, 120 - 2 * bench.trim[cluster] + rng.randrange(-6, 7)))
+        strobe = int(cycle % 5 == 0)
+        for now in bench.now:
+            now.strobe = strobe
+        commands = await bench.tick()
+        for cluster, window in enumerate(bench.windows):
+            blocked[cluster] += int(window["last"] and bench.now[cluster].transfer_ok and
+                                    commands[cluster] != LOWER)
+        if cycle % 700 == 699:
+            # T falls back so that the limit does not stop the transfers for good
+            bench.trim = [rng.randrange(3) for _ in range(NUM_CLUSTERS)]
+
+    dut._log.info("transfers %s, window ends with transfer_ok and no TrimLower %s", bench.transfers, blocked)
+    for cluster in range(NUM_CLUSTERS):
+        assert bench.transfers[cluster] >= 5, f"cluster {cluster} made {bench.transfers[cluster]} transfers"
+        assert blocked[cluster] > 0, f"cluster {cluster} never had a transfer blocked"
