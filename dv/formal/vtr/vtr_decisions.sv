@@ -20,11 +20,13 @@ module vtr_decisions
     input logic         [NumMonitors-1:0] emergency_i,
     input logic         [NumClusters-1:0] droop_busy_i,
     input seq_trim_t    [NumClusters-1:0] seq_i,
-    input logic         [NumClusters-1:0] clear_i
+    input logic         [NumClusters-1:0] clear_i,
+    input logic         [NumClusters-1:0] transfer_ok_i
 );
 
-  trim_cmd_e [NumClusters-1:0] cmd;
-  logic      [    StatusW-1:0] status;
+  trim_cmd_e   [NumClusters-1:0] cmd;
+  vtr_window_t [NumClusters-1:0] window;
+  logic        [    StatusW-1:0] status;
 
   pmc_vtr #(
       .NumClusters       (NumClusters),
@@ -40,7 +42,9 @@ module vtr_decisions
       .droop_busy_i (droop_busy_i),
       .seq_i        (seq_i),
       .clear_i      (clear_i),
+      .transfer_ok_i(transfer_ok_i),
       .cmd_o        (cmd),
+      .window_o     (window),
       .status_o     (status)
   );
 
@@ -93,6 +97,8 @@ module vtr_decisions
   // ===========================================================================
 
   logic      [NumClusters-1:0]             restart_q1;
+  logic      [NumClusters-1:0]             take_q1;
+  mon_code_t [NumClusters-1:0]             taken_q1;
   logic      [NumClusters-1:0]             clear_q1;
   trim_cmd_e [NumClusters-1:0]             cmd_q1;
   logic      [NumClusters-1:0][CountW-1:0] lowered_q1;
@@ -108,13 +114,17 @@ module vtr_decisions
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         restart_q1[c]  <= 1'b0;
+        take_q1[c]     <= 1'b0;
+        taken_q1[c]    <= '1;
         clear_q1[c]    <= 1'b0;
         cmd_q1[c]      <= TrimKeep;
         lowered_q1[c]  <= '0;
         raised_q1[c]   <= '0;
         backoffs_q1[c] <= '0;
       end else begin
-        restart_q1[c]  <= u_vtr.g_cluster[c].u_cluster.restart;
+        restart_q1[c]  <= window[c].restart;
+        take_q1[c]     <= window[c].take;
+        taken_q1[c]    <= u_vtr.g_cluster[c].u_cluster.window_minimum;
         clear_q1[c]    <= clear_i[c];
         cmd_q1[c]      <= cmd[c];
         lowered_q1[c]  <= lowered[c];
@@ -138,6 +148,7 @@ module vtr_decisions
     always_ff @(posedge clk_i) begin
       if (rst_ni && !first_q) begin
         RestartClearsWindow : assert (!restart_q1[c] || (count == '0 && minimum == '1));
+        TakeKeepsMinimum : assert (!take_q1[c] || minimum == taken_q1[c]);
         CommandRestartsWindow : assert (cmd_q1[c] == TrimKeep || (count == '0 && minimum == '1));
 
         LoweredCounted :

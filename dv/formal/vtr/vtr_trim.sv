@@ -23,6 +23,7 @@ module vtr_trim
     input vid_t                                  implied_i,
     input logic                                  untrimmed_i,
     input logic                                  clear_i,
+    input logic                                  transfer_ok_i,
     input logic                                  zero_i,
     input logic                                  forget_i,
     input logic                                  move_i,
@@ -33,14 +34,15 @@ module vtr_trim
     input vid_t                                  high_i
 );
 
-  trim_cmd_e [        0:0] cmds;
-  trim_cmd_e               cmd;
-  logic      [StatusW-1:0] status;
-  seq_trim_t               seq;
-  trim_t                   trim;
-  logic                    backoff;
-  logic                    deeper;
-  trim_t                   memory;
+  trim_cmd_e   [        0:0] cmds;
+  trim_cmd_e                 cmd;
+  vtr_window_t [        0:0] windows;
+  logic        [StatusW-1:0] status;
+  seq_trim_t                 seq;
+  trim_t                     trim;
+  logic                      backoff;
+  logic                      deeper;
+  trim_t                     memory;
 
   assign cmd             = cmds[0];
   assign seq.settled     = settled_i;
@@ -65,7 +67,9 @@ module vtr_trim
       .droop_busy_i (droop_busy_i),
       .seq_i        (seq),
       .clear_i      (clear_i),
+      .transfer_ok_i(transfer_ok_i),
       .cmd_o        (cmds),
+      .window_o     (windows),
       .status_o     (status)
   );
 
@@ -245,6 +249,7 @@ module vtr_trim
       TrimAtLimit : cover (trim == cfg_i.limit && trim != '0 && cfg_i.window > 1);
       MemoryStep : cover (trim > trim_q1 && cmd_q1 == TrimLower && !end_q1);
       RaiseAtWindowEnd : cover (cmd == TrimRaise && window_end && cfg_i.window > 1);
+      TransferLowers : cover (windows[0].transfer && trim != '0 && !deeper);
       BackoffOnAcknowledge : cover (cmd == TrimBackoff && !warning_edge && trim != '0);
       HoldoffBlocksLower :
       cover (window_end && cmd == TrimKeep &&
