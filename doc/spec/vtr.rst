@@ -14,6 +14,13 @@ because it alone knows the entry in force and the rail range (section
 and no logic is shared between clusters. The uncore has no monitors and is
 never trimmed.
 
+The unit also serves per-core LDO control (section `Per-core LDO control
+(pmc_ldo)`_). It tells pmc_ldo in every cycle where each cluster's window
+stands (``window_o``), and when pmc_ldo reports that every core of a cluster
+regulates with margin (``transfer_ok_i``), a window end inside the target band
+lowers the rail by one step, so that the trim the cores share moves into the
+rail.
+
 Ports
 -----
 
@@ -59,10 +66,19 @@ VTR_LIMIT, VTR_TARGET and VTR_WINDOW through ``cfg_i``, and section
      - in
      - 8
      - count clear per cluster, a one-cycle pulse from VTR_CLEAR
+   * - ``transfer_ok_i``
+     - in
+     - 8
+     - every core of the cluster regulates and none has a window minimum
+       below its LOWER (``transfer_ok_o`` of pmc_ldo)
    * - ``cmd_o``
      - out
      - 8 x ``trim_cmd_e``
      - trim command per cluster, to pmc_seq
+   * - ``window_o``
+     - out
+     - 8 x ``vtr_window_t``
+     - window flags per cluster, to pmc_ldo (section `Window flags`_)
    * - ``status_o``
      - out
      - 768
@@ -75,6 +91,9 @@ edge that ends the same cycle. The unit reads the fields ``settled``,
 ``backoff_ack``, ``trim`` and ``deeper`` of ``seq_i``, and pmc_seq must drive
 them without a combinational path from ``cmd_o`` to avoid a loop.
 ``implied``, ``untrimmed`` and ``memory`` go to the register block only.
+``window_o`` is combinational like ``cmd_o``. ``transfer_ok_i`` comes from
+the flops of pmc_ldo and is used in the same cycle, and pmc_ldo must drive it
+without a combinational path from ``window_o``.
 
 The sequencer's trim state of one domain is listed below. It is defined by
 pmc_seq and repeated here because every decision of the unit depends on it.
@@ -327,6 +346,8 @@ HOLDOFF setting of cycle t.
                                  cmd = TrimLower
    else if end and m < lower and T > 0:
                                  cmd = TrimRaise
+   else if end and m >= lower and transfer_ok_i[c] and T < L and holdoff == 0:
+                                 cmd = TrimLower          transfer
    else if quiet and deeper and T < L and holdoff == 0:
                                  cmd = TrimLower          memory step
    else:                         cmd = TrimKeep
@@ -352,10 +373,18 @@ The rules are as follows, highest priority first.
    acknowledged back-off raise, no faster than the regulator answers.
 5. At a window end, a minimum above ``upper`` gives TrimLower if T < L and the
    hold-off is zero, a minimum below ``lower`` gives TrimRaise if T > 0, and
-   any other case gives TrimKeep unless rule 6 applies. Only TrimLower and
-   TrimRaise are counted. The hold-off counts down by one at every window
-   end, whatever the command.
-6. While the cluster is quiet and pmc_seq reports that the trim memory of
+   any other case gives TrimKeep unless rule 6 or 7 applies. Only TrimLower
+   and TrimRaise are counted. The hold-off counts down by one at every
+   window end, whatever the command.
+6. At a window end that rule 5 leaves with a minimum at or above ``lower``,
+   TrimLower is issued as a transfer if ``transfer_ok_i[c]`` is high, T < L
+   and the hold-off is zero. pmc_ldo raises ``transfer_ok_i[c]`` only while
+   all eight cores of the cluster regulate, each with its own window minimum
+   at or above its LOWER, so the rail can give up one step and every core
+   trim falls by one with it. A transfer is counted as a TrimLower and
+   restarts the window like any window end. A minimum above ``upper`` gives
+   the TrimLower of rule 5, which is not a transfer.
+7. While the cluster is quiet and pmc_seq reports that the trim memory of
    the goal entry is deeper than t (section `Trim memory`_ of the sequencer),
    TrimLower is issued as a memory step if T < L and the hold-off is zero,
    at a window end or in any other cycle. It restarts the window and is
@@ -365,11 +394,44 @@ The rules are as follows, highest priority first.
    an emergency ends them at once, because the TrimBackoff or TrimClear that
    they give clears the memory.
 
-A minimum exactly at either target keeps t. The hold-off is counted in window
+A minimum exactly at either target keeps t, unless rule 6 or 7 applies.
+With ``transfer_ok_i`` low, as it is while LDO control is disabled, rule 6
+never applies and the unit decides as before. The hold-off is counted in window
 ends, so after a back-off or an emergency at least H windows end before t can
 rise. H = 0 gives no hold-off. The hold-off never blocks TrimRaise. A back-off
 or an emergency that comes while the cluster is not settled is issued all the
 same, and pmc_seq applies it to the t of the goal entry.
+
+Window flags
+------------
+
+``window_o[c]`` shows pmc_ldo in every cycle where the window of cluster c
+stands, so that each core can keep a window of its own that restarts, takes
+minima and ends in exactly the same cycles. The fields are listed below, each
+for cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Meaning
+   * - ``restart``
+     - the window restarts, ``not quiet or end or step`` of section
+       `Observation window`_
+   * - ``take``
+     - the window takes m as its minimum, ``not restart and lag == 0``
+   * - ``last``
+     - a counted window ends (``end``)
+   * - ``lower``
+     - the command is TrimLower, from any rule
+   * - ``transfer``
+     - that TrimLower comes from rule 6, the transfer
+
+``last`` is always accompanied by ``restart``, and ``take`` never is.
+``transfer`` implies ``lower`` and ``last``. The flags are formed from the
+same terms as ``cmd_o``, so they hold in every cycle, including the cycles in
+which ENABLE is 0 (``restart`` high, every other flag low).
 
 Commands
 --------
@@ -521,6 +583,22 @@ given below. Every case follows from the priority of section `Decisions`_.
    * - the K-th strobe and a goal change in pmc_seq
      - ``settled`` is low in a cycle with a goal change, so the window does
        not end and restarts, and no TrimLower meets a transition
+   * - a transfer due and a warning edge
+     - W is high, so the cluster is not quiet and no window ends. The
+       command is TrimBackoff, ``last`` and ``transfer`` are low and the
+       hold-off is loaded, which blocks transfers for the next H window ends.
+   * - a transfer due with t = L
+     - TrimKeep, with ``last`` high and ``transfer`` low. A memory step is
+       blocked by the same limit.
+   * - a transfer due with the hold-off running
+     - TrimKeep, with ``last`` high and ``transfer`` low, and the hold-off
+       counts down by one
+   * - a transfer due with the cluster minimum below LOWER
+     - TrimRaise if T > 0, else TrimKeep. ``transfer`` is low in both cases.
+       pmc_ldo compares each core's own minimum with its LOWER, so the two
+       can disagree, and the cluster minimum decides for the rail.
+   * - a transfer due and the trim memory deeper
+     - one TrimLower, flagged as a transfer, and counted once
 
 Reset
 -----
@@ -574,7 +652,17 @@ are listed below.
    * - ``LowerAtWindowEnd``
      - single
      - TrimLower only with the hold-off zero and T < L, either at a window
-       end with m > ``upper`` or as a memory step (quiet and ``deeper``)
+       end with m > ``upper``, at a window end with m >= ``lower`` and
+       ``transfer_ok_i``, or as a memory step (quiet and ``deeper``)
+   * - ``TransferAtWindowEnd``, ``TransferInBand``
+     - single
+     - ``transfer`` only with TrimLower at a window end, ``transfer_ok_i``
+       high and m from ``lower`` to ``upper``, and always in that case when
+       T < L and the hold-off is zero
+   * - ``WindowFlags``
+     - single
+     - ``last`` implies ``restart``, ``take`` excludes ``restart`` and
+       ``lower`` is exactly the TrimLower command
    * - ``RaiseAtWindowEnd``
      - single
      - TrimRaise only at a window end with T > 0 and m < ``lower``
@@ -602,7 +690,8 @@ are listed below.
 
 The trimming proofs run with SymbiYosys (``dv/formal/vtr``) on one cluster of
 two monitors, with every input free except for the rules below, which the
-register block and pmc_seq guarantee:
+register block and pmc_seq guarantee. ``transfer_ok_i`` is left free, which
+covers every value pmc_ldo can drive.
 
 * K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER,
 * L changes only while ENABLE is 0, in the cycle of the change and the cycle
@@ -627,8 +716,10 @@ The proof tasks are listed below. ``decisions`` and ``trim`` are unbounded
      - pmc_vtr alone. Every single-expression assertion of the unit, a
        restart or a command other than TrimKeep giving ``count`` 0 and
        ``minimum`` 255 in the next cycle (``RestartClearsWindow``,
-       ``CommandRestartsWindow``), and the count rules of section `Counts and
-       clear`_ (``LoweredCounted``, ``RaisedCounted``, ``BackoffsCounted``).
+       ``CommandRestartsWindow``), ``take`` giving the window minimum m in
+       the next cycle (``TakeKeepsMinimum``), and the count rules of section
+       `Counts and clear`_ (``LoweredCounted``, ``RaisedCounted``,
+       ``BackoffsCounted``).
    * - ``trim``
      - pmc_vtr driving the trim register of one domain of pmc_seq
        (``pmc_seq_trim``), with the register's other inputs free (settled,
@@ -638,7 +729,7 @@ The proof tasks are listed below. ``decisions`` and ``trim`` are unbounded
      - cover of a rise of t from above zero, a fall of t after a warning edge
        to a value above zero, t at L, a TrimRaise at a window end, a back-off
        on an acknowledge, a window end at which the hold-off blocks
-       TrimLower and a memory step, each within 24 cycles.
+       TrimLower, a transfer and a memory step, each within 24 cycles.
 
 The properties of the trim t are listed below.
 
@@ -652,7 +743,8 @@ The properties of the trim t are listed below.
      - t is never above L (and never below 0, as it is unsigned)
    * - ``TrimRisesAtWindowEnd``
      - t rises only in the cycle after a cycle in which TrimLower was issued,
-       at a window end or as a memory step, so only with the cluster quiet,
+       at a window end (a transfer included) or as a memory step, so only
+       with the cluster quiet,
        the hold-off zero and, outside a window end, the memory deeper
    * - ``TrimHoldsOnWarning``
      - t in the cycle after a rising edge of W is not above t in the cycle of
