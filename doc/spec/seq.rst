@@ -19,6 +19,13 @@ VID of its entry, the trim t that pmc_vtr adjusts from the cluster's monitor
 margin (section `Trim of a domain`_). With trimming disabled, the reset
 state, t is zero and the unit behaves as described without it.
 
+The cores of a cluster domain can run below the rail on their own LDOs
+(section `Per-core LDO control (pmc_ldo)`_). The unit then raises no divider
+of the domain until pmc_ldo reports every core of the cluster in bypass, and
+it tells pmc_ldo when to bring the cores back to bypass (section `LDO
+hold`_). With every core in bypass, the reset state, the unit behaves as
+described without LDO control.
+
 Ports
 -----
 
@@ -155,6 +162,16 @@ indexed by domain.
      - out
      - N x ``seq_trim_t``
      - trim state per domain, to pmc_vtr and VTR_STATUS
+   * - ``ldo_bypass_i``
+     - in
+     - N
+     - every core of the cluster is in bypass (``bypass_o`` of pmc_ldo, the
+       uncore bit tied high)
+   * - ``ldo_hold_o``
+     - out
+     - N
+     - the cores of the cluster must return to bypass (section `LDO hold`_),
+       from a flop, to pmc_ldo. The uncore bit is not used.
    * - ``bad_ack_o``
      - out
      - U32
@@ -526,7 +543,8 @@ Handshakes already started always complete.
        ``vid_low`` at or above the untrimmed wanted VID. While the trim in
        force (section `Trim status`_) is above zero, a request above the
        bound that this cycle's divider acknowledge leaves is a raise as
-       well.
+       well. Every request above that bound, a raise included, further
+       needs ``ldo_bypass_i[d]`` high.
    * - rail
      - The rail is not settled at the wanted VID, no rail request is queued,
        no accepted request for the wanted VID is waiting for its
@@ -1075,6 +1093,46 @@ the droop path. Before a planned reset of the controller, software should
 therefore disable trimming of every cluster and wait until VTR_STATUS reads 0
 in both TRIM and IMPLIED.
 
+LDO hold
+--------
+
+A regulating core runs a number of VID steps below the low end of its rail's
+range, and its reference is only safe for the divider in force. pmc_ldo
+therefore brings every core of a cluster back to bypass while the domain is
+about to raise its divider or its point is uncertain, and the step rules
+raise no divider until it has done so. ``ldo_hold_o[d]`` asks for the
+bypass, and ``ldo_bypass_i[d]`` reports it.
+
+``ldo_hold_o[d]`` is driven from a flop. It is high in cycle t+1 when any of
+the following holds for domain d in cycle t:
+
+* the point is not known,
+* ``commit_i[d]`` is high, or a checked commit waits for its flip,
+* any of the three timeout bits (``ack_timeout_o``, ``ready_timeout_o``,
+  ``div_timeout_o``) is set,
+* a divider raise is wanted, so the wanted divider of section `Goal rows and
+  wanted point`_ is above ``div_high``,
+* the goal entry is above the applied entry (SEQ_STATE GOAL above APPLIED).
+
+The flop resets high, so the hold is high from reset until the point is
+known. A goal change to a faster entry at the end of cycle s (SEQ_STATE
+shows the new GOAL from cycle s+1) gives the hold from cycle s+2. The hold
+falls in the cycle after the first cycle in which no cause holds, which for a
+move to a faster entry is the cycle after the domain becomes idle at the new
+entry. The wanted divider
+is taken from the goal row in hand, so while the fetch of a new goal row is
+outstanding the divider term still compares the previous goal row.
+
+A divider raise wanted in cycle t gives the hold in cycle t+1, pmc_ldo
+lowers every core trim of the cluster to zero from cycle t+2 and ramps the
+cores to bypass. The raise is decided in the first cycle with
+``ldo_bypass_i[d]`` high and ``div_req_o[d]`` is high in the cycle after.
+While every core of the cluster is in bypass, ``ldo_bypass_i[d]`` is high
+throughout and no raise waits. A request that is above the bound left by a
+divider acknowledge of the same cycle, but not above ``div_high``, waits for
+the bypass as well without being a cause of the hold. From the next cycle
+``div_high`` equals that bound, so the divider term then holds.
+
 Trimmed VID table
 -----------------
 
@@ -1115,7 +1173,9 @@ is known.
   force, and the trim in force never exceeds L.
 
 Without trimming the trim in force is 0, and the second part is the property
-of release 1.0. A checker inside the unit, left out of synthesis, keeps its
+of release 1.0. With LDO control a third part applies to every domain whose
+point is known: every divider raise is decided in a cycle in which
+``ldo_bypass_i[d]`` is high. A checker inside the unit, left out of synthesis, keeps its
 own range of the rail and bound of the divider from the requests,
 acceptances and acknowledges at the ports, as the interface rules allow them.
 It keeps its own trim in force from the trim that each accepted request
@@ -1123,8 +1183,10 @@ carries, which the unit hands to it with the request on the channel: the
 largest trim of the requests accepted since the last acknowledge and of the
 acknowledged one, and 0 once its range meets the untrimmed table minimum. It takes the VID and divider columns of each table
 from the rows that the commit check reads, because the shadow cannot change
-while its commit is pending, and makes them active on the done answer. The
-property runs in every simulation.
+while its commit is pending, and makes them active on the done answer. For
+the third part it keeps ``ldo_bypass_i`` of the cycle before each request at
+the ports, the cycle in which the request was decided
+(``RaiseInLdoBypass``). The property runs in every simulation.
 
 The domains also assert the trim rules on their own state: t never exceeds
 L, t rises only by TrimLower on a settled domain and by one step, a goal
@@ -1138,8 +1200,9 @@ The same checker is the subject of the formal proof, job
 domains and a second parameter, ``Entries``, set to 4 (32 in ``pmc_top``, so
 the check and copy jobs last ``Entries`` + 3 cycles). The harness starts in
 reset and then drives reset freely. It leaves enable, requests, grants, droop
-flags, error clears, commits, table accesses and the trim inputs free within
-these rules:
+flags, error clears, commits, table accesses, the trim inputs and
+``ldo_bypass_i`` free within these rules, of which none concerns
+``ldo_bypass_i``, because a low bypass only holds a raise back:
 
 * a table request is held until ``ready`` and addresses entries 0 to 3 of
   domain 0 or 1,

@@ -39,6 +39,10 @@ module pmc_seq
     input  trim_t     [NumDomains-1:0] trim_backoff_i,
     output seq_trim_t [NumDomains-1:0] trim_o,
 
+    // LDO control
+    input  logic [NumDomains-1:0] ldo_bypass_i,
+    output logic [NumDomains-1:0] ldo_hold_o,
+
     // tables and commits
     input  table_req_t                     table_i,
     output table_rsp_t                     table_o,
@@ -269,6 +273,8 @@ module pmc_seq
         .ready_timeout_i(ready_timeout_i),
         .div_timeout_i(div_timeout_i),
         .droop_busy_i(droop_busy_i[d]),
+        .ldo_bypass_i(ldo_bypass_i[d]),
+        .ldo_hold_o(ldo_hold_o[d]),
         .select_i(select_valid_q),
         .select_entry_i(select_entry_q[d]),
         .commit_i(commit_i[d]),
@@ -500,7 +506,8 @@ module pmc_seq
       .trim_limit_i   (trim_limit_i),
       .vr_ack_valid_i (vr_ack_valid_i),
       .vr_ack_rail_i  (vr_ack_rail_i),
-      .vr_ack_tag_i   (vr_ack_tag_i)
+      .vr_ack_tag_i   (vr_ack_tag_i),
+      .ldo_bypass_i   (ldo_bypass_i)
   );
 `else
   logic unused_check;

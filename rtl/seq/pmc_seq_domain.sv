@@ -20,6 +20,10 @@ module pmc_seq_domain
     input timeout_t div_timeout_i,
     input logic     droop_busy_i,
 
+    // LDO control
+    input  logic ldo_bypass_i,
+    output logic ldo_hold_o,
+
     // selection
     input logic       select_i,
     input entry_idx_t select_entry_i,
@@ -207,6 +211,7 @@ module pmc_seq_domain
   logic div_settled;
   logic div_at_want;
   logic div_raise;
+  logic div_lift;
   logic div_down;
   logic div_up;
   logic div_issue;
@@ -222,8 +227,14 @@ module pmc_seq_domain
   // if an older, higher request is still open.
   assign div_raise = want_div > (trim_force != '0 ? div_bound : div_high);
   assign div_down = can_issue && (want_div < div_value);
+
+  // Every request above the bound left by this cycle's acknowledge waits for
+  // all cores of the domain to be in bypass, because a regulating core's
+  // reference was set for the divider in force.
+  assign div_lift = want_div > div_bound;
   assign div_up       = can_issue && !div_down && !div_at_want && !div_wait && !err_div &&
-                        (!div_raise || (!droop_busy_i && known_q && vid_low >= want_full_vid));
+                        (!div_raise || (!droop_busy_i && known_q && vid_low >= want_full_vid)) &&
+                        (!div_lift || ldo_bypass_i);
   assign div_issue = div_down || div_up;
 
   assign rail_settled = !rail_queued && !rail_open && (vid_low == want_vid) && (vid_high == want_vid);
@@ -636,6 +647,26 @@ module pmc_seq_domain
   assign trim_o.untrimmed = trim_force == '0;
   assign trim_o.deeper = trim_deeper;
   assign trim_o.memory = trim_memory;
+
+  // ===========================================================================
+  // LDO hold
+  // ===========================================================================
+
+  logic ldo_hold_d;
+  logic ldo_hold_q;
+
+  assign ldo_hold_d = !known_q || commit_i || checked_i || any_error || want_div > div_high ||
+                      status_o.target > status_o.applied;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldo_hold_q <= 1'b1;
+    end else begin
+      ldo_hold_q <= ldo_hold_d;
+    end
+  end
+
+  assign ldo_hold_o = ldo_hold_q;
 
   // ===========================================================================
   // Checks

@@ -40,7 +40,8 @@ module pmc_seq_vsafe
     input trim_t       [NumDomains-1:0] trim_limit_i,
     input logic                         vr_ack_valid_i,
     input rail_t                        vr_ack_rail_i,
-    input tag_t                         vr_ack_tag_i
+    input tag_t                         vr_ack_tag_i,
+    input logic        [NumDomains-1:0] ldo_bypass_i
 );
 
   localparam int unsigned MinVidW = VidW + 1;
@@ -76,6 +77,17 @@ module pmc_seq_vsafe
   div_t  [NumDomains-1:0]              div_high_q;
   div_t  [NumDomains-1:0]              div_newest_q;
   logic  [NumDomains-1:0]              div_open_q;
+
+  // bypass in the cycle in which a request on div_req_i was decided
+  logic  [NumDomains-1:0]              bypass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= '0;
+    end else begin
+      bypass_q <= ldo_bypass_i;
+    end
+  end
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_domain
     logic accepted;
@@ -187,6 +199,7 @@ module pmc_seq_vsafe
     `PMC_ASSERT(
         RaiseSafe,
         !known_i[d] || !active_valid_q[d] || !raise || {1'b0, rail_low_q[d]} >= raise_minimum)
+    `PMC_ASSERT(RaiseInLdoBypass, !known_i[d] || !raise || bypass_q[d])
     `PMC_ASSERT(TrimInForceLimit,
                 !known_i[d] || !active_valid_q[d] || meets || force_q[d] <= trim_limit_i[d])
   end

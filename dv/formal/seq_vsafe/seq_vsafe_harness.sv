@@ -27,6 +27,7 @@ module seq_vsafe_harness
     input logic       [1:0] trim_enable_i,
     input trim_t      [1:0] trim_limit_i,
     input trim_t      [1:0] trim_backoff_i,
+    input logic       [1:0] ldo_bypass_i,
 
     // regulator and clock generator choices
     input logic        vr_req_ready_i,
@@ -67,6 +68,7 @@ module seq_vsafe_harness
   logic                             bad_ack_event;
   logic                             div_timeout_event;
   seq_trim_t          [Domains-1:0] seq_trim;
+  logic               [Domains-1:0] ldo_hold;
 
   pmc_seq #(
       .NumDomains(Domains),
@@ -89,6 +91,8 @@ module seq_vsafe_harness
       .trim_limit_i       (trim_limit_i),
       .trim_backoff_i     (trim_backoff_i),
       .trim_o             (seq_trim),
+      .ldo_bypass_i       (ldo_bypass_i),
+      .ldo_hold_o         (ldo_hold),
       .table_i            (table_i),
       .table_o            (table_rsp),
       .commit_i           (commit_i),
@@ -595,6 +599,7 @@ module seq_vsafe_harness
       trimmed_settled : cover (oppoint[0].known && seq_trim[0].settled && seq_trim[0].trim != '0);
       backoff_acknowledged : cover (oppoint[0].known && seq_trim[0].backoff_ack);
       memory_deeper : cover (oppoint[0].known && seq_trim[0].deeper);
+      ldo_hold_released : cover (oppoint[0].known && !ldo_hold[0]);
       table_wait_worst : cover (u_seq.u_store.table_waiting &&
                                 u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end

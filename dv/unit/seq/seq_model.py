@@ -187,3 +187,56 @@ class AccModel:
         hits = [reason == 1, reason == 2, reason == 3, reason == 4, reason == 5,
                 droop != 0, hot != 0, bool(floor_bind), predict != 0]
         self.residency = [(r + int(h)) & mask for r, h in zip(self.residency, hits)]
+
+
+# ---- LDO hold ---------------------------------------------------------------------
+
+
+@dataclass
+class DividerBound:
+    """div_high of one domain, kept from the divider requests and acknowledges at
+    the ports by the rules of sections Rail range and divider bound and Regulator
+    channel."""
+
+    value: int = 0
+    open: bool = False
+    previous: int = 0
+    previous_open: bool = False
+    open_after: bool = False
+    bound: int = DIV_UNKNOWN
+    high: int = DIV_UNKNOWN
+
+    def cycle(self, request: bool, value: int, ack: bool, ack_value: int, flipped_unknown: bool) -> int:
+        """One cycle seen at the ports. flipped_unknown is a bank flip in the cycle
+        before while the point was not known. Returns the bound that the cycle
+        before left, against which a request shown in this cycle was decided."""
+        before = self.bound
+        if request:
+            self.previous, self.previous_open = self.value, self.open_after
+            self.value, self.open = value, True
+        else:
+            self.open = self.open_after
+        base = DIV_UNKNOWN if flipped_unknown else self.bound
+        self.high = max(base, value) if request else base
+        if request:
+            match = ack and self.previous_open and ack_value == self.previous
+        else:
+            match = ack and self.open and ack_value == self.value
+        if match:
+            self.bound = value if request and value > ack_value else ack_value
+        else:
+            self.bound = self.high
+        self.open_after = self.open and not (match and not request)
+        return before
+
+
+LDO_CAUSES = ("unknown", "commit", "ack", "ready", "div", "raise", "goal")
+
+
+def ldo_causes(known: bool, commit: bool, ack: bool, ready: bool, div: bool, wanted_divider: int,
+                    div_high: int, goal: int, applied: int) -> dict:
+    """Causes of ldo_hold_o in the cycle after, by name. The divider term is
+    formed only while the point is known, where the goal row gives the wanted
+    divider. Without a known point the hold is high all the same."""
+    return {"unknown": not known, "commit": commit, "ack": ack, "ready": ready, "div": div,
+            "raise": known and wanted_divider > div_high, "goal": goal > applied}

@@ -8,9 +8,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from seq_model import (ENTRIES, Row, TrimMemory, check_table, floor_entry, force_after_ack, make_row,
-                       memory_forget, minimum_vid, move_requests, random_table, raise_threshold, request_trim,
-                       select, trim_after_backoff, trim_after_move, trimmed_vid, vid_point)
+from seq_model import (ENTRIES, LDO_CAUSES, DividerBound, Row, TrimMemory, check_table, floor_entry,
+                       force_after_ack, ldo_causes, make_row, memory_forget, minimum_vid, move_requests,
+                       random_table, raise_threshold, request_trim, select, trim_after_backoff, trim_after_move,
+                       trimmed_vid, vid_point)
 
 N = 9
 # domains with a trim and a trim memory
@@ -21,6 +22,10 @@ TABLE_WAIT_MAX = 2 * (ENTRIES + 3) + 4
 
 # drop pulse to the first divider request, when the first fetch needs a lower divider
 DROP_TO_DIVIDER = 6
+
+# cycles after a goal change in which the goal row may still be on its way,
+# longer than a fetch that waits for the copy after a commit
+FETCH_WINDOW = 64
 
 # range ends after reset and while the point is not known: VID, V squared, 1/V
 VSQ_UNKNOWN = 0xB852
@@ -201,6 +206,15 @@ class Bench:
         self.memory_checked = [False] * N
         self.memory_faults = []
         self.memory_seen = {"cycles": 0, "deeper": 0, "held": 0, "forgets": 0, "commits": 0}
+        # LDO bypass per domain, and the hold monitor
+        self.ldo_bypass = [1] * N
+        self.ldo_bounds = [DividerBound() for _ in range(N)]
+        self.ldo_expect = [None] * N
+        self.ldo_before = [None] * N
+        self.ldo_in_hand = [None] * N
+        self.ldo_faults = []
+        self.ldo_sole = dict.fromkeys(LDO_CAUSES, 0)
+        self.ldo_seen = {"strict": 0, "loose": 0, "raises": 0, "bypass_waits": 0}
 
     async def start(self):
         dut = self.dut
@@ -216,12 +230,14 @@ class Bench:
         for name in ("trim_cmd_i", "trim_enable_i", "trim_limit_i"):
             getattr(dut, name).value = 0
         dut.trim_backoff_i.value = pack([1] * N, 5)
+        dut.ldo_bypass_i.value = pack(self.ldo_bypass, 1)
         self.set_timeouts(4000, 4000, 4000)
         # the tests of the step rules select without hysteresis
         self.set_hysteresis(0)
         await self.reset()
         cocotb.start_soon(self.models())
         cocotb.start_soon(self.watch_memory())
+        cocotb.start_soon(self.watch_ldo())
 
     def set_hysteresis(self, shift):
         self.shift = shift
@@ -360,6 +376,110 @@ class Bench:
         self.memory_seen["cycles"] += 1
         self.memory_seen["deeper"] += deeper
         self.memory_seen["held"] += int(expected > 0)
+
+    # ---- LDO hold and bypass ----
+
+    def set_bypass(self, d, value):
+        self.ldo_bypass[d] = value
+        self.dut.ldo_bypass_i.value = pack(self.ldo_bypass, 1)
+
+    def ldo_hold(self, d):
+        return (int(self.dut.ldo_hold_o.value) >> d) & 1
+
+    async def watch_ldo(self):
+        """ldo_hold_o of every domain against the model in every cycle, and
+        ldo_bypass_i high in the cycle in which each divider raise was decided."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            hold = int(dut.ldo_hold_o.value)
+            if not int(dut.rst_ni.value):
+                for d in range(N):
+                    if not (hold >> d) & 1:
+                        self.ldo_faults.append(f"cycle {self.cycle_number} domain {d}: hold low in reset")
+                    self.ldo_bounds[d] = DividerBound()
+                    self.ldo_expect[d] = {1}
+                    self.ldo_before[d] = None
+                    self.ldo_in_hand[d] = None
+                assert not self.ldo_faults, f"LDO hold: {self.ldo_faults[:3]}"
+                continue
+            status = int(dut.domain_status_o.value)
+            oppoint = int(dut.oppoint_o.value)
+            ack = int(dut.ack_timeout_o.value)
+            ready = int(dut.ready_timeout_o.value)
+            div = int(dut.div_timeout_o.value)
+            commits = int(dut.commit_i.value)
+            answers = int(dut.commit_o.value)
+            requests = int(dut.div_req_o.value)
+            values = int(dut.div_value_o.value)
+            acks = int(dut.div_ack_i.value)
+            ack_values = int(dut.div_ack_value_i.value)
+            bypass = int(dut.ldo_bypass_i.value)
+            for d in range(N):
+                self.follow_ldo(d, {
+                    "hold": (hold >> d) & 1,
+                    "known": field(oppoint, d, 81) >> 80,
+                    "target": (field(status, d, 28) >> 18) & 31,
+                    "applied": field(status, d, 28) >> 23,
+                    "commit": (commits >> d) & 1,
+                    "done": field(answers, d, 3) >> 2,
+                    "ack": (ack >> d) & 1,
+                    "ready": (ready >> d) & 1,
+                    "div": (div >> d) & 1,
+                    "request": (requests >> d) & 1,
+                    "value": field(values, d, 8),
+                    "div_ack": (acks >> d) & 1,
+                    "ack_value": field(ack_values, d, 8),
+                    "bypass": (bypass >> d) & 1,
+                })
+            assert not self.ldo_faults, f"LDO hold: {self.ldo_faults[:3]}"
+
+    def follow_ldo(self, d, now):
+        where = f"cycle {self.cycle_number} domain {d}"
+        before = self.ldo_before[d]
+        expect = self.ldo_expect[d]
+        if expect is not None and now["hold"] not in expect:
+            self.ldo_faults.append(f"{where}: hold {now['hold']}, model {sorted(expect)}")
+
+        # divider raises against the bypass of the deciding cycle
+        flipped = bool(now["done"] and before is not None and not before["known"])
+        bound = self.ldo_bounds[d].cycle(now["request"], now["value"], now["div_ack"], now["ack_value"], flipped)
+        if now["request"] and now["value"] > bound:
+            self.ldo_seen["raises"] += 1
+            if before is None or not before["bypass"]:
+                self.ldo_faults.append(f"{where}: divider raise to {now['value']} decided with bypass low")
+        if before is not None and not before["bypass"] and before["known"]:
+            self.ldo_seen["bypass_waits"] += 1
+
+        # The goal row in hand follows the goal entry once its fetch returns,
+        # so every goal entry of the last FETCH_WINDOW cycles is allowed.
+        rows = self.tables[d]
+        target = now["target"]
+        recent = self.ldo_in_hand[d] if now["known"] and self.ldo_in_hand[d] is not None else {}
+        recent[target] = self.cycle_number
+        recent = {entry: seen for entry, seen in recent.items() if self.cycle_number - seen <= FETCH_WINDOW}
+        self.ldo_in_hand[d] = recent
+
+        high = self.ldo_bounds[d].high
+        outcomes = set()
+        actives = set()
+        for entry in recent:
+            wanted = rows[entry].divider if rows is not None else 0
+            causes = ldo_causes(now["known"], now["commit"], now["ack"], now["ready"], now["div"], wanted, high,
+                                target, now["applied"])
+            outcomes.add(int(any(causes.values())))
+            actives.add(tuple(name for name, value in causes.items() if value))
+        if len(outcomes) == 1:
+            self.ldo_seen["strict"] += 1
+        else:
+            self.ldo_seen["loose"] += 1
+        if len(actives) == 1:
+            active = actives.pop()
+            if len(active) == 1:
+                self.ldo_sole[active[0]] += 1
+        self.ldo_expect[d] = outcomes
+        self.ldo_before[d] = now
 
     def oppoint(self, d):
         value = field(int(self.dut.oppoint_o.value), d, 81)
@@ -2000,3 +2120,149 @@ async def memory_random(dut):
     for d in domains:
         state = bench.trim_state(d)
         assert state["trim"] == 0 and memory_of(bench, d) == (0, 0) and state["untrimmed"], (d, state)
+
+
+# ---- LDO hold and bypass ---------------------------------------------------------
+
+
+# four entries share each divider, so a move within a group changes the VID alone
+HOLD_ROWS = [make_row(60 + 2 * e, 10 + 5 * (e // 4), 0x100 * (e + 1)) for e in range(ENTRIES)]
+
+
+async def cycles(bench, count):
+    for _ in range(count):
+        await FallingEdge(bench.dut.clk_i)
+
+
+def divider_requests_above(bench, d, since, value):
+    return [request for request in bench.clk.requests[d][since:] if request[1] > value]
+
+
+@cocotb.test()
+async def ldo_raise_waits_bypass(dut):
+    """A divider raise waits while ldo_bypass_i is low and is requested in the
+    cycle after it rises. Divider decreases do not wait."""
+    bench = await new_bench(dut, 40)
+    d = 3
+    await bench.bring_up_rows({d: LINEAR_ROWS})
+    await bench.go_to({d: 4})
+    bench.check_point(d, 4)
+    await cycles(bench, 2)
+    assert not bench.ldo_hold(d), "hold high on an idle domain"
+
+    # the rail rises at once, the divider waits
+    bench.set_bypass(d, 0)
+    since = len(bench.clk.requests[d])
+    grants = [0] * N
+    grants[d] = LINEAR_ROWS[20].nominal
+    await bench.grant(grants)
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        assert bench.clk.div[d] == LINEAR_ROWS[4].divider, "divider raised with bypass low"
+    assert not divider_requests_above(bench, d, since, LINEAR_ROWS[4].divider)
+    assert bench.reg.vid[d] == LINEAR_ROWS[20].vid, f"rail {bench.reg.vid[d]} has not risen first"
+    assert bench.ldo_hold(d) and bench.status(d)["busy"]
+
+    # released in this cycle, the request follows in the next
+    bench.set_bypass(d, 1)
+    await FallingEdge(dut.clk_i)
+    assert (int(dut.div_req_o.value) >> d) & 1, "no divider request in the cycle after the release"
+    assert field(int(dut.div_value_o.value), d, 8) == LINEAR_ROWS[20].divider
+    await bench.settle([d])
+    bench.check_point(d, 20)
+    await cycles(bench, 2)
+    assert not bench.ldo_hold(d)
+
+    # a move to a slower entry runs with bypass low
+    bench.set_bypass(d, 0)
+    await bench.go_to({d: 7})
+    bench.check_point(d, 7)
+
+    # a short release in the middle of a wait is enough for the request
+    grants[d] = LINEAR_ROWS[9].nominal
+    await bench.grant(grants)
+    await cycles(bench, 200)
+    assert bench.clk.div[d] == LINEAR_ROWS[7].divider
+    bench.set_bypass(d, 1)
+    await FallingEdge(dut.clk_i)
+    bench.set_bypass(d, 0)
+    await bench.settle([d])
+    bench.check_point(d, 9)
+    bench.set_bypass(d, 1)
+    assert bench.ldo_seen["raises"] >= 3 and bench.ldo_seen["bypass_waits"] >= 600, bench.ldo_seen
+
+
+@cocotb.test()
+async def ldo_hold_causes(dut):
+    """ldo_hold_o against the model with each cause alone: point unknown, commit
+    pending, each timeout bit, a divider raise wanted and the goal above the
+    applied entry."""
+    bench = await new_bench(dut, 41)
+    d = 2
+    await bench.bring_up_rows({d: HOLD_ROWS})
+    await bench.go_to({d: 4})
+    bench.check_point(d, 4)
+    assert bench.ldo_sole["unknown"] > 0, bench.ldo_sole
+    await cycles(bench, 2)
+    assert not bench.ldo_hold(d)
+    grants = [0] * N
+
+    # goal above applied, the divider unchanged
+    start = dict(bench.ldo_sole)
+    await bench.go_to({d: 7})
+    bench.check_point(d, 7)
+    assert bench.ldo_sole["goal"] > start["goal"], bench.ldo_sole
+
+    # commit pending on an idle domain
+    await bench.write_table(d, HOLD_ROWS)
+    await bench.commit(1 << d)
+    assert bench.ldo_sole["commit"] > start["commit"], bench.ldo_sole
+
+    # A new table gives entry 7 a faster divider. After the flip the raise is
+    # wanted at the applied entry and waits for the bypass.
+    faster = [make_row(row.vid, min(255, row.divider + 3), row.nominal) for row in HOLD_ROWS]
+    await bench.write_table(d, faster)
+    bench.set_bypass(d, 0)
+    answers = await bench.commit(1 << d)
+    assert answers[d] == "done"
+    await cycles(bench, 100)
+    status = bench.status(d)
+    assert status["applied"] == status["target"] == 7 and bench.ldo_hold(d), status
+    assert bench.clk.div[d] == HOLD_ROWS[7].divider
+    assert bench.ldo_sole["raise"] >= 90, bench.ldo_sole
+    bench.set_bypass(d, 1)
+    await bench.settle([d])
+    bench.check_point(d, 7)
+
+    # each timeout bit alone, on a move to a slower entry
+    bench.set_timeouts(60, 60, 60)
+    for cause, entry in (("div", 3), ("ack", 1), ("ready", 0)):
+        before = bench.ldo_sole[cause]
+        if cause == "ack":
+            bench.reg.withhold.add(d)
+        elif cause == "ready":
+            bench.reg.stall = True
+        else:
+            bench.clk.withhold.add(d)
+        grants[d] = bench.tables[d][entry].nominal
+        await bench.grant(grants)
+        await cycles(bench, 200)
+        bits = {"ack": int(dut.ack_timeout_o.value), "ready": int(dut.ready_timeout_o.value),
+                "div": int(dut.div_timeout_o.value)}
+        assert (bits[cause] >> d) & 1, f"{cause} timeout not set: {bits}"
+        assert bench.ldo_hold(d)
+        assert bench.ldo_sole[cause] > before, (cause, bench.ldo_sole)
+        bench.reg.withhold.clear()
+        bench.reg.stall = False
+        bench.clk.withhold.clear()
+        await cycles(bench, 40)
+        dut.error_clear_i.value = ((1 << d) | (1 << (N + d)) | (1 << (2 * N + d)))
+        await FallingEdge(dut.clk_i)
+        dut.error_clear_i.value = 0
+        await bench.settle([d])
+        bench.check_point(d, entry)
+        await cycles(bench, 2)
+        assert not bench.ldo_hold(d)
+
+    dut._log.info("hold alone per cause %s, monitor %s", bench.ldo_sole, bench.ldo_seen)
+    assert all(bench.ldo_sole[cause] > 0 for cause in LDO_CAUSES), bench.ldo_sole

@@ -50,6 +50,8 @@ TESTS = [
     "memory_write_forget_same_cycle",
     "memory_within_limit",
     "memory_random",
+    "ldo_raise_waits_bypass",
+    "ldo_hold_causes",
 ]
 
 
