@@ -70,7 +70,7 @@ VTR_LIMIT, VTR_TARGET and VTR_WINDOW through ``cfg_i``, and section
      - in
      - 8
      - every core of the cluster regulates and none has a window minimum
-       below its LOWER (``transfer_ok_o`` of pmc_ldo)
+       below the LOWER of LDO_TARGET (``transfer_ok_o`` of pmc_ldo)
    * - ``cmd_o``
      - out
      - 8 x ``trim_cmd_e``
@@ -380,8 +380,8 @@ The rules are as follows, highest priority first.
    TrimLower is issued as a transfer if ``transfer_ok_i[c]`` is high, T < L
    and the hold-off is zero. pmc_ldo raises ``transfer_ok_i[c]`` only while
    all eight cores of the cluster regulate, each with its own window minimum
-   at or above its LOWER, so the rail can give up one step and every core
-   trim falls by one with it. A transfer is counted as a TrimLower and
+   at or above the LOWER of LDO_TARGET, so the rail can give up one step and
+   every core trim falls by one with it. A transfer is counted as a TrimLower and
    restarts the window like any window end. A minimum above ``upper`` gives
    the TrimLower of rule 5, which is not a transfer.
 7. While the cluster is quiet and pmc_seq reports that the trim memory of
@@ -595,8 +595,9 @@ given below. Every case follows from the priority of section `Decisions`_.
        counts down by one
    * - a transfer due with the cluster minimum below LOWER
      - TrimRaise if T > 0, else TrimKeep. ``transfer`` is low in both cases.
-       pmc_ldo compares each core's own minimum with its LOWER, so the two
-       can disagree, and the cluster minimum decides for the rail.
+       pmc_ldo checks each core's minimum against the LOWER of LDO_TARGET,
+       so ``transfer_ok_i`` can be high while the cluster minimum is below
+       the LOWER of VTR_TARGET, and the cluster minimum then decides.
    * - a transfer due and the trim memory deeper
      - one TrimLower, flagged as a transfer, and counted once
 
@@ -690,8 +691,8 @@ are listed below.
 
 The trimming proofs run with SymbiYosys (``dv/formal/vtr``) on one cluster of
 two monitors, with every input free except for the rules below, which the
-register block and pmc_seq guarantee. ``transfer_ok_i`` is left free, which
-covers every value pmc_ldo can drive.
+register block and pmc_seq guarantee. ``transfer_ok_i`` is free in every
+cycle, which covers whatever pmc_ldo drives. The rules are as follows:
 
 * K is 1 to 256, B is 1 to 31 and LOWER is at most UPPER,
 * L changes only while ENABLE is 0, in the cycle of the change and the cycle
