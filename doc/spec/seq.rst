@@ -1119,9 +1119,9 @@ known. A goal change to a faster entry at the end of cycle s (SEQ_STATE
 shows the new GOAL from cycle s+1) gives the hold from cycle s+2. The hold
 falls in the cycle after the first cycle in which no cause holds, which for a
 move to a faster entry is the cycle after the domain becomes idle at the new
-entry. The wanted divider
-is taken from the goal row in hand, so while the fetch of a new goal row is
-outstanding the divider term still compares the previous goal row.
+entry. The wanted divider is taken from the goal row in hand, so while the
+fetch of a new goal row is outstanding the divider term still compares the
+previous goal row.
 
 A divider raise wanted in cycle t gives the hold in cycle t+1, pmc_ldo
 lowers every core trim of the cluster to zero from cycle t+2 and ramps the
@@ -1175,9 +1175,10 @@ is known.
 Without trimming the trim in force is 0, and the second part is the property
 of release 1.0. With LDO control a third part applies to every domain whose
 point is known: every divider raise is decided in a cycle in which
-``ldo_bypass_i[d]`` is high. A checker inside the unit, left out of synthesis, keeps its
-own range of the rail and bound of the divider from the requests,
-acceptances and acknowledges at the ports, as the interface rules allow them.
+``ldo_bypass_i[d]`` is high. A checker inside the unit, left out of
+synthesis, keeps its own range of the rail and bound of the divider from the
+requests, acceptances and acknowledges at the ports, as the interface rules
+allow them.
 It keeps its own trim in force from the trim that each accepted request
 carries, which the unit hands to it with the request on the channel: the
 largest trim of the requests accepted since the last acknowledge and of the
