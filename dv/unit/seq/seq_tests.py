@@ -2218,6 +2218,34 @@ async def ldo_hold_causes(dut):
     await bench.commit(1 << d)
     assert bench.ldo_sole["commit"] > start["commit"], bench.ldo_sole
 
+    # A checked commit that needs a higher VID at entry 7 waits for its flip
+    # while the regulator ramps slowly
+    higher = list(HOLD_ROWS)
+    higher[7] = make_row(HOLD_ROWS[7].vid + 6, HOLD_ROWS[7].divider, HOLD_ROWS[7].nominal)
+    for e in range(8, ENTRIES):
+        higher[e] = make_row(max(higher[e].vid, higher[7].vid), higher[e].divider, higher[e].nominal)
+    assert check_table(higher)
+    await bench.write_table(d, higher)
+    bench.reg.extra_delay[d] = 150
+    dut.commit_i.value = 1 << d
+    waited = 0
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        if bench.answers[d] and bench.answers[d][-1] == "done" and bench.tables[d] is higher:
+            break
+        if bench.status(d)["vid_high"] > HOLD_ROWS[7].vid:
+            waited += 1
+            assert bench.ldo_hold(d), "hold low while a checked commit waits for its flip"
+    dut.commit_i.value = 0
+    bench.reg.extra_delay.clear()
+    assert waited >= 100, f"the checked commit waited {waited} cycles"
+    await bench.settle([d])
+    bench.check_point(d, 7)
+    await bench.write_table(d, HOLD_ROWS)
+    assert (await bench.commit(1 << d))[d] == "done"
+    await bench.settle([d])
+    bench.check_point(d, 7)
+
     # A new table gives entry 7 a faster divider. After the flip the raise is
     # wanted at the applied entry and waits for the bypass.
     faster = [make_row(row.vid, min(255, row.divider + 3), row.nominal) for row in HOLD_ROWS]
@@ -2266,3 +2294,30 @@ async def ldo_hold_causes(dut):
 
     dut._log.info("hold alone per cause %s, monitor %s", bench.ldo_sole, bench.ldo_seen)
     assert all(bench.ldo_sole[cause] > 0 for cause in LDO_CAUSES), bench.ldo_sole
+
+
+@cocotb.test()
+async def ldo_bypass_random(dut):
+    """Random grants with ldo_bypass_i of each domain low for random stretches.
+    The monitor checks the hold and every divider raise, and every domain
+    reaches its entry once the bypass is back."""
+    bench = await new_bench(dut, 42)
+    rng = bench.rng
+    domains = [0, 1, 5, 8]
+    await bench.bring_up(domains)
+    for cycle in range(12000):
+        if cycle % 250 == 0:
+            await bench.grant([rng.randint(0, 0x9000) for _ in range(N)])
+            continue
+        for d in domains:
+            if rng.random() < (0.01 if bench.ldo_bypass[d] else 0.004):
+                bench.set_bypass(d, 1 - bench.ldo_bypass[d])
+        await FallingEdge(dut.clk_i)
+    for d in domains:
+        bench.set_bypass(d, 1)
+    await bench.settle(domains)
+    for d in domains:
+        bench.check_point(d, bench.previous[d])
+    dut._log.info("hold alone per cause %s, monitor %s", bench.ldo_sole, bench.ldo_seen)
+    assert bench.ldo_seen["raises"] >= 40 and bench.ldo_seen["bypass_waits"] >= 2000, bench.ldo_seen
+    assert bench.ldo_sole["goal"] > 0, bench.ldo_sole

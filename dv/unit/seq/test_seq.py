@@ -52,6 +52,7 @@ TESTS = [
     "memory_random",
     "ldo_raise_waits_bypass",
     "ldo_hold_causes",
+    "ldo_bypass_random",
 ]
 
 
