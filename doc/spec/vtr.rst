@@ -429,7 +429,9 @@ for cycle t.
      - that TrimLower comes from rule 6, the transfer
 
 ``last`` is always accompanied by ``restart``, and ``take`` never is.
-``transfer`` implies ``lower`` and ``last``. The flags are formed from the
+``transfer`` implies ``lower`` and ``last``. ``last`` is high only while
+ENABLE and ``settled`` are high, which pmc_ldo relies on to raise a core trim
+only while pmc_seq is settled. The flags are formed from the
 same terms as ``cmd_o``, so they hold in every cycle, including the cycles in
 which ENABLE is 0 (``restart`` high, every other flag low).
 
@@ -660,10 +662,10 @@ are listed below.
      - ``transfer`` only with TrimLower at a window end, ``transfer_ok_i``
        high and m from ``lower`` to ``upper``, and always in that case when
        T < L and the hold-off is zero
-   * - ``WindowFlags``
+   * - ``WindowFlags``, ``WindowLastSettled``
      - single
-     - ``last`` implies ``restart``, ``take`` excludes ``restart`` and
-       ``lower`` is exactly the TrimLower command
+     - ``last`` implies ``restart``, ENABLE and ``settled``, ``take``
+       excludes ``restart`` and ``lower`` is exactly the TrimLower command
    * - ``RaiseAtWindowEnd``
      - single
      - TrimRaise only at a window end with T > 0 and m < ``lower``

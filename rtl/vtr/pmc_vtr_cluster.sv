@@ -311,6 +311,7 @@ module pmc_vtr_cluster
   `PMC_ASSERT(TransferInBand, !(window_end && transfer_ok_i && may_lower &&
                                 window_minimum >= lower_q && window_minimum <= upper_q) ||
                                window_o.transfer)
+  `PMC_ASSERT(WindowLastSettled, !window_o.last || (cfg_i.enable && seq_i.settled))
   `PMC_ASSERT(WindowFlags, (!window_o.last || window_o.restart) &&
                            (!window_o.take || !window_o.restart) &&
                            window_o.lower == (cmd == TrimLower))
