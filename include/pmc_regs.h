@@ -60,7 +60,8 @@
 #define PMC_INT_DROOP             (1u << 15)
 #define PMC_INT_ALERT             (1u << 16)
 #define PMC_INT_FLOOR_BIND        (1u << 17)
-#define PMC_NUM_INTERRUPTS        18
+#define PMC_INT_LDO_FAULT         (1u << 18)
+#define PMC_NUM_INTERRUPTS        19
 
 /* ========================================================================== */
 /* Telemetry ingest                                                           */
@@ -340,6 +341,49 @@
 #define PMC_VTR_WINDOW_MAX        256u
 #define PMC_VTR_BACKOFF_MIN       1u
 #define PMC_VTR_BACKOFF_MAX       31u
+
+/* ========================================================================== */
+/* Per-core LDO control                                                       */
+/* ========================================================================== */
+
+#define PMC_LDO_LOWERED(c)        (0x0D40u + 4u * (c))
+#define PMC_LDO_RAISED(c)         (0x0D60u + 4u * (c))
+#define PMC_LDO_BACKOFFS(c)       (0x0D80u + 4u * (c))
+#define PMC_LDO_TRANSFERS(c)      (0x0DA0u + 4u * (c))
+#define PMC_LDO_DROPOUT(c)        (0x0DC0u + 4u * (c))
+#define PMC_LDO_CORE(k)           (0x0E00u + 4u * (k))
+#define PMC_LDO_CTRL(c)           (0x0F00u + 4u * (c))
+#define PMC_LDO_LIMIT(c)          (0x0F20u + 4u * (c))
+#define PMC_LDO_TARGET(c)         (0x0F40u + 4u * (c))
+#define PMC_LDO_LOOP(c)           (0x0F60u + 4u * (c))
+#define PMC_LDO_FAULT(c)          (0x0F80u + 4u * (c))
+#define PMC_LDO_CLEAR             0x0FA0u
+
+#define PMC_LDO_CTRL_RESET        0x0000FF00u
+#define PMC_LDO_LIMIT_RESET       0x0u
+#define PMC_LDO_TARGET_RESET      0x0000FF00u
+#define PMC_LDO_LOOP_RESET        0x04200804u
+
+#define PMC_LDO_CTRL_ENABLE       (1u << 0)
+#define PMC_LDO_MASK_LSB          8
+#define PMC_LDO_LIMIT_LSB         0
+#define PMC_LDO_LOWER_LSB         0
+#define PMC_LDO_UPPER_LSB         8
+#define PMC_LDO_COARSE_LSB        0
+#define PMC_LDO_RAMP_LSB          8
+#define PMC_LDO_FLOOR_LSB         16
+#define PMC_LDO_HOLDOFF_LSB       24
+#define PMC_LDO_CORE_U_LSB        0
+#define PMC_LDO_CORE_COUNT_LSB    8
+#define PMC_LDO_CORE_MODE_LSB     16
+#define PMC_LDO_CORE_FAULT        (1u << 24)
+
+#define PMC_LDO_MODE_BYPASS       0u
+#define PMC_LDO_MODE_REGULATE     1u
+#define PMC_LDO_MODE_RAMP         2u
+
+#define PMC_LDO_COARSE_MIN        1u
+#define PMC_LDO_RAMP_MIN          1u
 
 /* ========================================================================== */
 /* Tables                                                                     */

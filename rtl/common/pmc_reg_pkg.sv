@@ -64,7 +64,8 @@ package pmc_reg_pkg;
   localparam int unsigned IntDroop       = 15;
   localparam int unsigned IntAlert       = 16;
   localparam int unsigned IntFloorBind   = 17;
-  localparam int unsigned NumInterrupts  = 18;
+  localparam int unsigned IntLdoFault    = 18;
+  localparam int unsigned NumInterrupts  = 19;
 
   // ===========================================================================
   // Telemetry ingest (pmc_evt)
@@ -341,6 +342,50 @@ package pmc_reg_pkg;
   localparam int unsigned VtrWindowMax      = 256;
   localparam int unsigned VtrBackoffMin     = 1;
   localparam int unsigned VtrBackoffMax     = 31;
+
+  // ===========================================================================
+  // Per-core LDO control (pmc_ldo)
+  // ===========================================================================
+
+  localparam reg_addr_t LdoLowered      = 16'h0D40;
+  localparam reg_addr_t LdoRaised       = 16'h0D60;
+  localparam reg_addr_t LdoBackoffs     = 16'h0D80;
+  localparam reg_addr_t LdoTransfers    = 16'h0DA0;
+  localparam reg_addr_t LdoDropout      = 16'h0DC0;
+  localparam reg_addr_t LdoCore         = 16'h0E00;
+  localparam reg_addr_t LdoCtrl         = 16'h0F00;
+  localparam reg_addr_t LdoLimit        = 16'h0F20;
+  localparam reg_addr_t LdoTarget       = 16'h0F40;
+  localparam reg_addr_t LdoLoop         = 16'h0F60;
+  localparam reg_addr_t LdoFault        = 16'h0F80;
+  localparam reg_addr_t LdoClear        = 16'h0FA0;
+
+  // control off with every core unmasked, no core trim, the widest band,
+  // recommended loop settings
+  localparam logic [31:0] LdoCtrlReset      = 32'h0000_FF00;
+  localparam logic [31:0] LdoLimitReset     = 32'h0000_0000;
+  localparam logic [31:0] LdoTargetReset    = 32'h0000_FF00;
+  localparam logic [31:0] LdoLoopReset      = 32'h0420_0804;
+
+  localparam int unsigned LdoEnableBit      = 0;
+  localparam int unsigned LdoMaskLsb        = 8;
+  localparam int unsigned LdoLimitLsb       = 0;
+  localparam int unsigned LdoLowerLsb       = 0;
+  localparam int unsigned LdoUpperLsb       = 8;
+  localparam int unsigned LdoCoarseLsb      = 0;
+  localparam int unsigned LdoRampLsb        = 8;
+  localparam int unsigned LdoFloorLsb       = 16;
+  localparam int unsigned LdoHoldoffLsb     = 24;
+  localparam int unsigned LdoCoreTrimLsb    = 0;
+  localparam int unsigned LdoCoreCountLsb   = 8;
+  localparam int unsigned LdoCoreModeLsb    = 16;
+  localparam int unsigned LdoCoreFaultBit   = 24;
+
+  // LDO_LOOP writes with COARSE or RAMP below these are refused, and so are
+  // an LDO_TARGET write with LOWER above UPPER and an LDO_LIMIT write while
+  // the cluster's control is on or a core regulates
+  localparam int unsigned LdoCoarseMin      = 1;
+  localparam int unsigned LdoRampMin        = 1;
 
   // ===========================================================================
   // Tables
