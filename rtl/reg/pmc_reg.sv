@@ -34,6 +34,7 @@ module pmc_reg
     output cfg_drp_t cfg_drp_o,
     output cfg_ddt_t cfg_ddt_o,
     output cfg_vtr_t cfg_vtr_o,
+    output cfg_ldo_t cfg_ldo_o,
 
     // flop tables and commits
     output leak_table_t                     leak_table_o,
@@ -66,6 +67,8 @@ module pmc_reg
     output logic                    snapshot_o,
     output logic [ NumClusters-1:0] ddt_clear_o,
     output logic [ NumClusters-1:0] vtr_clear_o,
+    output logic [    NumCores-1:0] ldo_fault_clear_o,
+    output logic [ NumClusters-1:0] ldo_clear_o,
 
     // unit status
     input evt_status_t evt_status_i,
@@ -82,7 +85,9 @@ module pmc_reg
     input drp_status_t drp_status_i,
     input ddt_status_t ddt_status_i,
     input seq_trim_t   [NumClusters-1:0] seq_trim_i,
-    input vtr_status_t vtr_status_i
+    input vtr_status_t vtr_status_i,
+    input ldo_status_t ldo_status_i,
+    input logic        [NumClusters-1:0] ldo_bypass_i
 );
 
   localparam logic [3:0] FullStrobe = 4'b1111;
@@ -129,6 +134,7 @@ module pmc_reg
   logic busy_q;
   logic detect_refused;
   logic vtr_refused;
+  logic ldo_refused;
 
   assign capture = psel_i && !busy_q;
 
@@ -182,6 +188,39 @@ module pmc_reg
   assign vtr_refused    = decode.block == BlockVtr &&
                           (limit_refused || target_refused || window_refused);
 
+  // ===========================================================================
+  // LDO write checks
+  // ===========================================================================
+
+  // LDO_LIMIT[c] takes a write only while the cluster's LDO control is off
+  // and pmc_ldo reports every core of the cluster in bypass, both sampled in
+  // the capture cycle. With ENABLE low no core can leave bypass.
+  logic [ClusterIdxW-1:0] ldo_cluster;
+  logic [            2:0] ldo_select;
+  logic                   ldo_limit_refused;
+  logic                   ldo_target_refused;
+  logic                   ldo_loop_refused;
+  mon_code_t              ldo_lower;
+  mon_code_t              ldo_upper;
+  logic [ LdoCoarseW-1:0] ldo_coarse;
+  legs_t                  ldo_ramp;
+
+  assign ldo_cluster = decode.local_index[ClusterIdxW-1:0];
+  assign ldo_select  = decode.local_index[LdoWordSelectLsb+:3];
+  assign ldo_lower   = pwdata_i[pmc_reg_pkg::LdoLowerLsb+:MonCodeW];
+  assign ldo_upper   = pwdata_i[pmc_reg_pkg::LdoUpperLsb+:MonCodeW];
+  assign ldo_coarse  = pwdata_i[pmc_reg_pkg::LdoCoarseLsb+:LdoCoarseW];
+  assign ldo_ramp    = pwdata_i[pmc_reg_pkg::LdoRampLsb+:LegW];
+
+  assign ldo_limit_refused  = ldo_select == LdoLimitSelect &&
+                              (cfg_ldo_o.cluster[ldo_cluster].enable || !ldo_bypass_i[ldo_cluster]);
+  assign ldo_target_refused = ldo_select == LdoTargetSelect && ldo_lower > ldo_upper;
+  assign ldo_loop_refused   = ldo_select == LdoLoopSelect &&
+                              (ldo_coarse < LdoCoarseW'(pmc_reg_pkg::LdoCoarseMin) ||
+                               ldo_ramp < LegW'(pmc_reg_pkg::LdoRampMin));
+  assign ldo_refused        = decode.block == BlockLdo &&
+                              (ldo_limit_refused || ldo_target_refused || ldo_loop_refused);
+
   // Lock and pending are sampled here, in the capture cycle. Only an APB
   // write can set either, so they cannot rise before this access ends.
   assign access_error = !decode.mapped ||
@@ -190,6 +229,7 @@ module pmc_reg
                                       (decode.lockable && lock) ||
                                       detect_refused ||
                                       vtr_refused ||
+                                      ldo_refused ||
                                       |(decode.group & pending)));
 
   // ===========================================================================
@@ -200,14 +240,32 @@ module pmc_reg
   block_data_t status_read;
   data_t       global_read;
   block_data_t block_read;
-  data_t       local_read;
+  data_t       block_select_read;
 
   always_comb begin
     block_read              = cfg_read | status_read;
     block_read[BlockGlobal] = block_read[BlockGlobal] | global_read;
-    local_read              = '0;
+    block_select_read       = '0;
     if (decode.block < block_e'(NumLocalBlocks)) begin
-      local_read = block_read[decode.block[BlockSelectW-1:0]];
+      block_select_read = block_read[decode.block[BlockSelectW-1:0]];
+    end
+  end
+
+  // The read path from paddr_i to prdata_q is the block's worst path, so the
+  // LDO pages do not go through the block decode. Their page is picked
+  // straight from paddr_i[9:8], and the result joins the other read data
+  // only at the prdata_q input. Every other page reads zero here, and
+  // block_select_read is zero on the LDO pages.
+  ldo_page_data_t cfg_ldo_read;
+  ldo_page_data_t status_ldo_read;
+  ldo_page_data_t ldo_page_read;
+  data_t          ldo_read;
+
+  always_comb begin
+    ldo_page_read = cfg_ldo_read | status_ldo_read;
+    ldo_read      = '0;
+    if (paddr_i[15:10] == LdoPagesAddress && paddr_i[9:8] != 2'b00) begin
+      ldo_read = ldo_page_read[paddr_i[9:8]-2'd1];
     end
   end
 
@@ -279,7 +337,11 @@ module pmc_reg
           local_q   <= !access_error;
           pready_q  <= 1'b1;
           pslverr_q <= access_error;
-          prdata_q  <= access_error || pwrite_i ? '0 : local_read;
+          // Each part is gated on its own and the two meet in the last OR.
+          // Gating their OR instead put the join on the longest path in
+          // synthesis.
+          prdata_q  <= (access_error || pwrite_i ? '0 : block_select_read) |
+                       (access_error || pwrite_i ? '0 : ldo_read);
         end else begin
           local_q       <= 1'b0;
           table_valid_q <= 1'b1;
@@ -357,6 +419,9 @@ module pmc_reg
   logic                    snapshot_q;
   logic [ NumClusters-1:0] ddt_clear_q;
   logic [ NumClusters-1:0] vtr_clear_q;
+  logic [    NumCores-1:0] ldo_fault_clear_q;
+  logic [ NumClusters-1:0] ldo_clear_q;
+  logic                    ldo_fault_write;
 
   function automatic logic hits(block_e decoded, local_index_t index, block_e block,
                                 local_index_t word);
@@ -365,6 +430,8 @@ module pmc_reg
 
   assign write_ok  = capture && pwrite_i && !access_error;
   assign pulse_bit = pwdata_i[0];
+
+  assign ldo_fault_write = write_ok && decode.block == BlockLdo && ldo_select == LdoFaultSelect;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,6 +443,8 @@ module pmc_reg
       snapshot_q        <= 1'b0;
       ddt_clear_q       <= '0;
       vtr_clear_q       <= '0;
+      ldo_fault_clear_q <= '0;
+      ldo_clear_q       <= '0;
     end else begin
       evt_clear_q <= write_ok && pulse_bit && hits(
           decode.block, decode.local_index, BlockEvt, EvtClearWord
@@ -401,6 +470,15 @@ module pmc_reg
       vtr_clear_q <= write_ok && hits(
           decode.block, decode.local_index, BlockVtrClear, VtrClearWord
       ) ? pwdata_i[NumClusters-1:0] : '0;
+      ldo_clear_q <= write_ok && hits(
+          decode.block, decode.local_index, BlockLdo, LdoClearWord
+      ) ? pwdata_i[NumClusters-1:0] : '0;
+
+      // a write of 1 to bit j of LDO_FAULT[c] clears core 8c + j
+      for (int c = 0; c < NumClusters; c++) begin
+        ldo_fault_clear_q[c*CoresPerCluster+:CoresPerCluster] <=
+            ldo_fault_write && ldo_cluster == ClusterIdxW'(c) ? pwdata_i[CoresPerCluster-1:0] : '0;
+      end
     end
   end
 
@@ -412,6 +490,8 @@ module pmc_reg
   assign snapshot_o        = snapshot_q;
   assign ddt_clear_o       = ddt_clear_q;
   assign vtr_clear_o       = vtr_clear_q;
+  assign ldo_fault_clear_o = ldo_fault_clear_q;
+  assign ldo_clear_o       = ldo_clear_q;
 
   // ===========================================================================
   // Configuration registers
@@ -431,6 +511,8 @@ module pmc_reg
       .cfg_drp_o     (cfg_drp_o),
       .cfg_ddt_o     (cfg_ddt_o),
       .cfg_vtr_o     (cfg_vtr_o),
+      .cfg_ldo_o     (cfg_ldo_o),
+      .ldo_read_o    (cfg_ldo_read),
       .leak_table_o  (leak_table_o),
       .budget_table_o(budget_table_o)
   );
@@ -455,6 +537,7 @@ module pmc_reg
     unit_events[pmc_reg_pkg::IntDroop]       = drp_status_i.droop_event;
     unit_events[pmc_reg_pkg::IntAlert]       = lim_status_i.alert_event;
     unit_events[pmc_reg_pkg::IntFloorBind]   = lim_status_i.floor_event;
+    unit_events[pmc_reg_pkg::IntLdoFault]    = ldo_status_i.fault_event;
   end
 
   pmc_reg_global u_global (
@@ -501,7 +584,9 @@ module pmc_reg
       .drp_status_i(drp_status_i),
       .ddt_status_i(ddt_status_i),
       .seq_trim_i  (seq_trim_i),
-      .vtr_status_i(vtr_status_i)
+      .vtr_status_i(vtr_status_i),
+      .ldo_status_i(ldo_status_i),
+      .ldo_read_o  (status_ldo_read)
   );
 
   // ===========================================================================
@@ -541,5 +626,6 @@ module pmc_reg
   `PMC_ASSERT_SEQ(TableRequestStable, table_valid_q && !table_ready |=> table_valid_q && $stable
                                       (table_req))
   `PMC_ASSERT(TableNotWhileReady, !(table_valid_q && pready_q))
+  `PMC_ASSERT(LdoReadAlone, block_select_read == '0 || ldo_read == '0)
 
 endmodule

@@ -9,21 +9,23 @@ module pmc_reg_cfg
   import pmc_reg_pkg::*;
   import pmc_reg_map_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  reg_write_t    write_i,
-    input  local_index_t  read_index_i,
-    output block_data_t   read_data_o,
-    output cfg_pwe_t      cfg_pwe_o,
-    output cfg_tsn_t      cfg_tsn_o,
-    output cfg_lim_t      cfg_lim_o,
-    output cfg_seq_t      cfg_seq_o,
-    output cfg_cpm_t      cfg_cpm_o,
-    output cfg_drp_t      cfg_drp_o,
-    output cfg_ddt_t      cfg_ddt_o,
-    output cfg_vtr_t      cfg_vtr_o,
-    output leak_table_t   leak_table_o,
-    output budget_table_t budget_table_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  reg_write_t     write_i,
+    input  local_index_t   read_index_i,
+    output block_data_t    read_data_o,
+    output cfg_pwe_t       cfg_pwe_o,
+    output cfg_tsn_t       cfg_tsn_o,
+    output cfg_lim_t       cfg_lim_o,
+    output cfg_seq_t       cfg_seq_o,
+    output cfg_cpm_t       cfg_cpm_o,
+    output cfg_drp_t       cfg_drp_o,
+    output cfg_ddt_t       cfg_ddt_o,
+    output cfg_vtr_t       cfg_vtr_o,
+    output cfg_ldo_t       cfg_ldo_o,
+    output ldo_page_data_t ldo_read_o,
+    output leak_table_t    leak_table_o,
+    output budget_table_t  budget_table_o
 );
 
   // ===========================================================================
@@ -77,6 +79,11 @@ module pmc_reg_cfg
   localparam int unsigned VtrTargetWord = 16;
   localparam int unsigned VtrWindowWord = 24;
 
+  // LDO settings words
+  localparam int unsigned LdoLimitWord = 8;
+  localparam int unsigned LdoTargetWord = 16;
+  localparam int unsigned LdoLoopWord = 24;
+
   localparam int unsigned NumLimWords = 17;
   localparam int unsigned BudWords = 4;
 
@@ -98,6 +105,7 @@ module pmc_reg_cfg
   logic  leak_write;
   logic  ddt_write;
   logic  vtr_write;
+  logic  ldo_write;
   data_t wdata;
 
   assign pwe_write  = write_i.valid && write_i.block == BlockPwe;
@@ -110,6 +118,7 @@ module pmc_reg_cfg
   assign leak_write = write_i.valid && write_i.block == BlockLeak;
   assign ddt_write  = write_i.valid && write_i.block == BlockDdt;
   assign vtr_write  = write_i.valid && write_i.block == BlockVtr;
+  assign ldo_write  = write_i.valid && write_i.block == BlockLdo;
   assign wdata      = write_i.data;
 
   // ===========================================================================
@@ -481,6 +490,58 @@ module pmc_reg_cfg
   end
 
   // ===========================================================================
+  // LDO settings
+  // ===========================================================================
+
+  // The write checks in pmc_reg keep COARSE and RAMP above zero and LOWER at
+  // or below UPPER. LDO_FAULT and LDO_CLEAR only send pulses from pmc_reg.
+  localparam ldo_cluster_t LdoClusterReset = '{
+      enable:  LdoCtrlReset[LdoEnableBit],
+      mask:    LdoCtrlReset[LdoMaskLsb+:CoresPerCluster],
+      limit:   LdoLimitReset[LdoLimitLsb+:LdoTrimW],
+      lower:   LdoTargetReset[LdoLowerLsb+:MonCodeW],
+      upper:   LdoTargetReset[LdoUpperLsb+:MonCodeW],
+      coarse:  LdoLoopReset[LdoCoarseLsb+:LdoCoarseW],
+      ramp:    LdoLoopReset[LdoRampLsb+:LegW],
+      floor:   LdoLoopReset[LdoFloorLsb+:LegW],
+      holdoff: LdoLoopReset[LdoHoldoffLsb+:HoldoffW]
+  };
+
+  cfg_ldo_t   ldo_q;
+  logic [2:0] ldo_select;
+
+  assign ldo_select = write_i.index[LdoWordSelectLsb+:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldo_q.cluster <= {NumClusters{LdoClusterReset}};
+    end else if (ldo_write) begin
+      for (int c = 0; c < NumClusters; c++) begin
+        if (write_i.index[LdoWordSelectLsb-1:0] == 3'(c)) begin
+          unique case (ldo_select)
+            LdoCtrlSelect: begin
+              ldo_q.cluster[c].enable <= wdata[LdoEnableBit];
+              ldo_q.cluster[c].mask   <= wdata[LdoMaskLsb+:CoresPerCluster];
+            end
+            LdoLimitSelect: ldo_q.cluster[c].limit <= wdata[LdoLimitLsb+:LdoTrimW];
+            LdoTargetSelect: begin
+              ldo_q.cluster[c].lower <= wdata[LdoLowerLsb+:MonCodeW];
+              ldo_q.cluster[c].upper <= wdata[LdoUpperLsb+:MonCodeW];
+            end
+            LdoLoopSelect: begin
+              ldo_q.cluster[c].coarse  <= wdata[LdoCoarseLsb+:LdoCoarseW];
+              ldo_q.cluster[c].ramp    <= wdata[LdoRampLsb+:LegW];
+              ldo_q.cluster[c].floor   <= wdata[LdoFloorLsb+:LegW];
+              ldo_q.cluster[c].holdoff <= wdata[LdoHoldoffLsb+:HoldoffW];
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Leakage table shadow
   // ===========================================================================
 
@@ -505,6 +566,7 @@ module pmc_reg_cfg
   assign cfg_drp_o      = drp_q;
   assign cfg_ddt_o      = ddt_q;
   assign cfg_vtr_o      = vtr_q;
+  assign cfg_ldo_o      = ldo_q;
   assign leak_table_o   = leak_q;
   assign budget_table_o = budget_q;
 
@@ -526,6 +588,7 @@ module pmc_reg_cfg
   data_t leak_words[BlockWords];
   data_t ddt_words [BlockWords];
   data_t vtr_words [BlockWords];
+  data_t ldo_words [BlockWords];
 
   always_comb begin
     for (int w = 0; w < BlockWords; w++) begin
@@ -539,6 +602,7 @@ module pmc_reg_cfg
       leak_words[w] = DataW'(leak_q.entry[w]);
       ddt_words[w]  = '0;
       vtr_words[w]  = '0;
+      ldo_words[w]  = '0;
     end
 
     // estimator
@@ -621,6 +685,19 @@ module pmc_reg_cfg
       vtr_words[VtrWindowWord+c][VtrBackoffLsb+:TrimW]      = vtr_q.cluster[c].backoff;
       vtr_words[VtrWindowWord+c][VtrHoldoffLsb+:HoldoffW]   = vtr_q.cluster[c].holdoff;
     end
+
+    // LDO settings
+    for (int c = 0; c < NumClusters; c++) begin
+      ldo_words[c][LdoEnableBit]                         = ldo_q.cluster[c].enable;
+      ldo_words[c][LdoMaskLsb+:CoresPerCluster]          = ldo_q.cluster[c].mask;
+      ldo_words[LdoLimitWord+c][LdoLimitLsb+:LdoTrimW]   = ldo_q.cluster[c].limit;
+      ldo_words[LdoTargetWord+c][LdoLowerLsb+:MonCodeW]  = ldo_q.cluster[c].lower;
+      ldo_words[LdoTargetWord+c][LdoUpperLsb+:MonCodeW]  = ldo_q.cluster[c].upper;
+      ldo_words[LdoLoopWord+c][LdoCoarseLsb+:LdoCoarseW] = ldo_q.cluster[c].coarse;
+      ldo_words[LdoLoopWord+c][LdoRampLsb+:LegW]         = ldo_q.cluster[c].ramp;
+      ldo_words[LdoLoopWord+c][LdoFloorLsb+:LegW]        = ldo_q.cluster[c].floor;
+      ldo_words[LdoLoopWord+c][LdoHoldoffLsb+:HoldoffW]  = ldo_q.cluster[c].holdoff;
+    end
   end
 
   always_comb begin
@@ -637,6 +714,12 @@ module pmc_reg_cfg
     read_data_o[BlockVtr]  = vtr_words[read_index_i];
   end
 
+  // the LDO settings page has its own multiplexer, see pmc_reg
+  always_comb begin
+    ldo_read_o                  = '0;
+    ldo_read_o[LdoSettingsPage] = ldo_words[read_index_i];
+  end
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -646,7 +729,8 @@ module pmc_reg_cfg
   `PMC_ASSERT(TickInRange, pwe_q.tick_len >= PeriodLenMin && pwe_q.tick_len <= PeriodLenMax)
   `PMC_ASSERT(ThermalInRange,
               pwe_q.thermal_len >= PeriodLenMin && pwe_q.thermal_len <= PeriodLenMax)
-  `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks))
+  `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks) ||
+                          write_i.block == BlockLdo)
 
   `PMC_ASSERT(VtrWriteSettings, !vtr_write || !write_i.index[VtrSettingsBit])
 
@@ -655,6 +739,12 @@ module pmc_reg_cfg
                                   vtr_q.cluster[c].window <= TrimWindowW'(VtrWindowMax))
     `PMC_ASSERT(VtrBackoffInRange, vtr_q.cluster[c].backoff >= TrimW'(VtrBackoffMin))
     `PMC_ASSERT(VtrTargetOrdered, vtr_q.cluster[c].lower <= vtr_q.cluster[c].upper)
+  end
+
+  for (genvar c = 0; c < NumClusters; c++) begin : g_ldo_check
+    `PMC_ASSERT(LdoCoarseInRange, ldo_q.cluster[c].coarse >= LdoCoarseW'(LdoCoarseMin))
+    `PMC_ASSERT(LdoRampInRange, ldo_q.cluster[c].ramp >= LegW'(LdoRampMin))
+    `PMC_ASSERT(LdoTargetOrdered, ldo_q.cluster[c].lower <= ldo_q.cluster[c].upper)
   end
 
 endmodule

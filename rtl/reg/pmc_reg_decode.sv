@@ -161,10 +161,30 @@ module pmc_reg_decode
         decode_o.lockable  = word <= 6'd31;
       end
 
-      // VTR_CLEAR, alone on the next page
+      // VTR_CLEAR, then the LDO counts
       8'h0D: begin
-        decode_o.block  = BlockVtrClear;
-        decode_o.mapped = word == 6'd0;
+        if (word == 6'd0) begin
+          decode_o.block  = BlockVtrClear;
+          decode_o.mapped = 1'b1;
+        end else begin
+          decode_o.block     = BlockLdoCount;
+          decode_o.mapped    = word >= 6'd16 && word <= 6'd55;
+          decode_o.read_only = 1'b1;
+        end
+      end
+
+      // LDO core state
+      8'h0E: begin
+        decode_o.block     = BlockLdoCore;
+        decode_o.mapped    = 1'b1;
+        decode_o.read_only = 1'b1;
+      end
+
+      // LDO settings, faults and clear
+      8'h0F: begin
+        decode_o.block    = BlockLdo;
+        decode_o.mapped   = word <= 6'd40;
+        decode_o.lockable = word <= 6'd31;
       end
 
       // core minima

@@ -11,7 +11,9 @@ package pmc_reg_map_pkg;
   // ===========================================================================
 
   // Blocks below NumLocalBlocks are read and written inside the register
-  // block, the four after them go over the table bus.
+  // block, the four after them go over the table bus. The three LDO pages
+  // are local too but are read through their own multiplexer, which joins
+  // the others just before the read data flop.
   typedef enum logic [4:0] {
     BlockGlobal   = 5'd0,
     BlockEvt      = 5'd1,
@@ -32,7 +34,10 @@ package pmc_reg_map_pkg;
     BlockCal      = 5'd16,
     BlockCoef     = 5'd17,
     BlockPst      = 5'd18,
-    BlockNone     = 5'd19
+    BlockLdoCount = 5'd19,
+    BlockLdoCore  = 5'd20,
+    BlockLdo      = 5'd21,
+    BlockNone     = 5'd22
   } block_e;
 
   localparam int unsigned NumLocalBlocks = 15;
@@ -40,6 +45,32 @@ package pmc_reg_map_pkg;
 
   typedef logic [LocalIndexW-1:0] local_index_t;
   typedef logic [NumLocalBlocks-1:0][DataW-1:0] block_data_t;
+
+  // ===========================================================================
+  // LDO pages
+  // ===========================================================================
+
+  // pages 0x0D to 0x0F, selected by paddr_i[9:8] under LdoPagesAddress
+  localparam int unsigned NumLdoPages = 3;
+  localparam logic [5:0] LdoPagesAddress = 6'b00_0011;
+  localparam int unsigned LdoCountPage = 0;
+  localparam int unsigned LdoCorePage = 1;
+  localparam int unsigned LdoSettingsPage = 2;
+
+  typedef logic [NumLdoPages-1:0][DataW-1:0] ldo_page_data_t;
+
+  // settings page: register in index bits [5:3], cluster in [2:0]
+  localparam int unsigned LdoWordSelectLsb = 3;
+  localparam logic [2:0] LdoCtrlSelect = 3'd0;
+  localparam logic [2:0] LdoLimitSelect = 3'd1;
+  localparam logic [2:0] LdoTargetSelect = 3'd2;
+  localparam logic [2:0] LdoLoopSelect = 3'd3;
+  localparam logic [2:0] LdoFaultSelect = 3'd4;
+  localparam logic [5:0] LdoClearWord = 6'd40;
+
+  // count page: the five counts from word 16, eight words each
+  localparam int unsigned LdoCountWord = 16;
+  localparam int unsigned NumLdoCounts = 5;
 
   // ===========================================================================
   // Shadow groups

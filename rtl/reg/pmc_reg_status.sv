@@ -9,25 +9,27 @@ module pmc_reg_status
   import pmc_reg_pkg::*;
   import pmc_reg_map_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  local_index_t read_index_i,
-    output block_data_t  read_data_o,
-    input  evt_status_t  evt_status_i,
-    input  pwe_status_t  pwe_status_i,
-    input  estimate_t    estimate_i,
-    input  thermal_t     thermal_i,
-    input  tsn_status_t  tsn_status_i,
-    input  lim_status_t  lim_status_i,
-    input  bud_status_t  bud_status_i,
-    input  grants_t      grants_i,
-    input  seq_status_t  seq_status_i,
-    input  acc_status_t  acc_status_i,
-    input  cpm_status_t  cpm_status_i,
-    input  drp_status_t  drp_status_i,
-    input  ddt_status_t  ddt_status_i,
-    input  seq_trim_t    [NumClusters-1:0] seq_trim_i,
-    input  vtr_status_t  vtr_status_i
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  local_index_t   read_index_i,
+    output block_data_t    read_data_o,
+    input  evt_status_t    evt_status_i,
+    input  pwe_status_t    pwe_status_i,
+    input  estimate_t      estimate_i,
+    input  thermal_t       thermal_i,
+    input  tsn_status_t    tsn_status_i,
+    input  lim_status_t    lim_status_i,
+    input  bud_status_t    bud_status_i,
+    input  grants_t        grants_i,
+    input  seq_status_t    seq_status_i,
+    input  acc_status_t    acc_status_i,
+    input  cpm_status_t    cpm_status_i,
+    input  drp_status_t    drp_status_i,
+    input  ddt_status_t    ddt_status_i,
+    input  seq_trim_t      [NumClusters-1:0] seq_trim_i,
+    input  vtr_status_t    vtr_status_i,
+    input  ldo_status_t    ldo_status_i,
+    output ldo_page_data_t ldo_read_o
 );
 
   localparam int unsigned PweNumberLsb = 0;
@@ -61,6 +63,7 @@ module pmc_reg_status
   localparam int unsigned VtrLoweredWord = 40;
   localparam int unsigned VtrRaisedWord = 48;
   localparam int unsigned VtrBackoffsWord = 56;
+  localparam int unsigned LdoFaultWord = 32;
   localparam int unsigned WordBits = 32;
   localparam int unsigned SeqErrorWidth = 27;
 
@@ -87,6 +90,10 @@ module pmc_reg_status
   data_t ddt_words [BlockWords];
   data_t vtr_words [BlockWords];
 
+  data_t ldo_count_words[BlockWords];
+  data_t ldo_core_words [BlockWords];
+  data_t ldo_fault_words[BlockWords];
+
   always_comb begin
     for (int w = 0; w < BlockWords; w++) begin
       evt_words[w]  = '0;
@@ -101,6 +108,10 @@ module pmc_reg_status
       core_words[w] = '0;
       ddt_words[w]  = '0;
       vtr_words[w]  = '0;
+
+      ldo_count_words[w] = '0;
+      ldo_core_words[w]  = '0;
+      ldo_fault_words[w] = '0;
     end
 
     // telemetry ingest
@@ -206,6 +217,24 @@ module pmc_reg_status
       vtr_words[VtrRaisedWord+c]                      = vtr_status_i.raised[c];
       vtr_words[VtrBackoffsWord+c]                    = vtr_status_i.backoffs[c];
     end
+
+    // LDO counts, core state and faults
+    for (int c = 0; c < NumClusters; c++) begin
+      ldo_count_words[LdoCountWord+c]               = ldo_status_i.lowered[c];
+      ldo_count_words[LdoCountWord+NumClusters+c]   = ldo_status_i.raised[c];
+      ldo_count_words[LdoCountWord+2*NumClusters+c] = ldo_status_i.backoffs[c];
+      ldo_count_words[LdoCountWord+3*NumClusters+c] = ldo_status_i.transfers[c];
+      ldo_count_words[LdoCountWord+4*NumClusters+c] = ldo_status_i.dropout[c];
+      for (int j = 0; j < CoresPerCluster; j++) begin
+        ldo_fault_words[LdoFaultWord+c][j] = ldo_status_i.core[c*CoresPerCluster+j].fault;
+      end
+    end
+    for (int k = 0; k < NumCores; k++) begin
+      ldo_core_words[k][LdoCoreTrimLsb+:LdoTrimW]  = ldo_status_i.core[k].trim;
+      ldo_core_words[k][LdoCoreCountLsb+:LegW]     = ldo_status_i.core[k].count;
+      ldo_core_words[k][LdoCoreModeLsb+:LdoModeW]  = ldo_status_i.core[k].mode;
+      ldo_core_words[k][LdoCoreFaultBit]           = ldo_status_i.core[k].fault;
+    end
   end
 
   // ===========================================================================
@@ -228,6 +257,14 @@ module pmc_reg_status
     read_data_o[BlockVtr]     = vtr_words[index];
   end
 
+  // the LDO pages have their own multiplexer, see pmc_reg
+  always_comb begin
+    ldo_read_o                  = '0;
+    ldo_read_o[LdoCountPage]    = ldo_count_words[index];
+    ldo_read_o[LdoCorePage]     = ldo_core_words[index];
+    ldo_read_o[LdoSettingsPage] = ldo_fault_words[index];
+  end
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -245,7 +282,7 @@ module pmc_reg_status
                            lim_status_i.alert_event, lim_status_i.floor_event,
                            grants_i.valid, grants_i.drop, seq_status_i.timeout_event,
                            seq_status_i.bad_ack_event, seq_status_i.div_timeout_event,
-                           drp_status_i.droop_event};
+                           drp_status_i.droop_event, ldo_status_i.fault_event};
 
   // the loop handshake of the sequencer goes to pmc_vtr only
   logic unused_trim;
@@ -261,5 +298,6 @@ module pmc_reg_status
   `PMC_ASSERT(ReadIndexInRange, int'(index) < BlockWords)
   `PMC_ASSERT_INIT(SeqErrorFits, SeqErrDivLsb + NumDomains <= SeqErrorWidth)
   `PMC_ASSERT_INIT(PackageAfterPowers, PwePowerWord + 2 * NumDomains <= PwePackageWord)
+  `PMC_ASSERT_INIT(LdoCountsFit, LdoCountWord + NumLdoCounts * NumClusters <= BlockWords)
 
 endmodule
