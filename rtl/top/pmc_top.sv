@@ -68,7 +68,12 @@ module pmc_top
   input  logic                                vr_alert_i,
 
   // critical thermal trip
-  output logic                                crit_trip_o
+  output logic                                crit_trip_o,
+
+  // per-core LDO comparators, legs and reference
+  input  logic [NumCores-1:0][LdoCmpW-1:0]    ldo_cmp_i,
+  output logic [NumCores-1:0][LegW-1:0]       ldo_legs_o,
+  output logic [NumCores-1:0][VidW-1:0]       ldo_vref_o
 );
 
   `include "pmc_assert.svh"
@@ -99,6 +104,7 @@ module pmc_top
   cfg_drp_t                            cfg_drp;
   cfg_ddt_t                            cfg_ddt;
   cfg_vtr_t                            cfg_vtr;
+  cfg_ldo_t                            cfg_ldo;
 
   leak_table_t                         leak_table;
   logic                                leak_commit;
@@ -128,6 +134,8 @@ module pmc_top
   logic                                snapshot;
   logic [NumClusters-1:0]              ddt_clear;
   logic [NumClusters-1:0]              vtr_clear;
+  logic [NumCores-1:0]                 ldo_fault_clear;
+  logic [NumClusters-1:0]              ldo_clear;
 
   timebase_t                           timebase;
   record_t                             record;
@@ -151,6 +159,7 @@ module pmc_top
   logic [NumMonitors-1:0]              mon_emergency;
   logic [NumMonitors-1:0]              mon_warning;
   logic [NumClusters-1:0]              cluster_emergency_now;
+  logic [NumCores-1:0]                 core_emergency_now;
 
   logic [NumClusters-1:0][SkipW-1:0]   pre_skip;
   logic [NumClusters-1:0][SkipW-1:0]   pre_skip_in_force;
@@ -168,12 +177,22 @@ module pmc_top
   drp_status_t                         drp_status;
   ddt_status_t                         ddt_status;
   vtr_status_t                         vtr_status;
+  ldo_status_t                         ldo_status;
 
   trim_cmd_e [NumClusters-1:0]         trim_cmd;
   // The uncore entry of the trim state has no reader, because the uncore has
   // no monitors and is never trimmed.
   /* verilator lint_off UNUSEDSIGNAL */
   seq_trim_t [NumDomains-1:0]          seq_trim;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vtr_window_t [NumClusters-1:0]       vtr_window;
+  logic [NumClusters-1:0]              ldo_transfer_ok;
+  logic [NumClusters-1:0]              ldo_bypass;
+  ldo_core_t [NumCores-1:0]            ldo_core;
+  // The uncore has no LDOs, so its hold bit has no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumDomains-1:0]               ldo_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -203,6 +222,7 @@ module pmc_top
     .cfg_drp_o           (cfg_drp),
     .cfg_ddt_o           (cfg_ddt),
     .cfg_vtr_o           (cfg_vtr),
+    .cfg_ldo_o           (cfg_ldo),
     .leak_table_o        (leak_table),
     .leak_commit_o       (leak_commit),
     .leak_commit_i       (leak_commit_rsp),
@@ -229,6 +249,8 @@ module pmc_top
     .snapshot_o          (snapshot),
     .ddt_clear_o         (ddt_clear),
     .vtr_clear_o         (vtr_clear),
+    .ldo_fault_clear_o   (ldo_fault_clear),
+    .ldo_clear_o         (ldo_clear),
     .evt_status_i        (evt_status),
     .pwe_status_i        (pwe_status),
     .estimate_i          (estimate),
@@ -243,7 +265,9 @@ module pmc_top
     .drp_status_i        (drp_status),
     .ddt_status_i        (ddt_status),
     .seq_trim_i          (seq_trim[NumClusters-1:0]),
-    .vtr_status_i        (vtr_status)
+    .vtr_status_i        (vtr_status),
+    .ldo_status_i        (ldo_status),
+    .ldo_bypass_i        (ldo_bypass)
   );
 
   // ===========================================================================
@@ -281,6 +305,7 @@ module pmc_top
     .record_i            (record),
     .oppoint_i           (oppoint),
     .thermal_i           (thermal),
+    .ldo_core_i          (ldo_core),
     .leak_table_i        (leak_table),
     .leak_commit_i       (leak_commit),
     .leak_commit_o       (leak_commit_rsp),
@@ -428,6 +453,8 @@ module pmc_top
     .trim_limit_i        (domain_trim_limit),
     .trim_backoff_i      (domain_trim_backoff),
     .trim_o              (seq_trim),
+    .ldo_bypass_i        ({1'b1, ldo_bypass}),
+    .ldo_hold_o          (ldo_hold),
     .table_i             (pst_table_req),
     .table_o             (pst_table_rsp),
     .commit_i            (pst_commit),
@@ -502,6 +529,7 @@ module pmc_top
     .emergency_o         (mon_emergency),
     .warning_o           (mon_warning),
     .emergency_now_o     (cluster_emergency_now),
+    .core_emergency_now_o(core_emergency_now),
     .status_o            (cpm_status)
   );
 
@@ -556,9 +584,38 @@ module pmc_top
     .emergency_i         (mon_emergency),
     .droop_busy_i        (droop_busy),
     .seq_i               (seq_trim[NumClusters-1:0]),
+    .transfer_ok_i       (ldo_transfer_ok),
     .clear_i             (vtr_clear),
     .cmd_o               (trim_cmd),
+    .window_o            (vtr_window),
     .status_o            (vtr_status)
+  );
+
+  // ===========================================================================
+  // Per-core LDO control
+  // ===========================================================================
+
+  // The comparator codes go straight to the unit's input flop, and the legs
+  // and references leave from its flops.
+  pmc_ldo u_ldo (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg_ldo),
+    .cmp_i               (ldo_cmp_i),
+    .core_min_i          (cpm_status.core_live),
+    .warning_i           (mon_warning),
+    .emergency_now_i     (core_emergency_now),
+    .window_i            (vtr_window),
+    .oppoint_i           (oppoint[NumClusters-1:0]),
+    .hold_i              (ldo_hold[NumClusters-1:0]),
+    .fault_clear_i       (ldo_fault_clear),
+    .clear_i             (ldo_clear),
+    .legs_o              (ldo_legs_o),
+    .vref_o              (ldo_vref_o),
+    .transfer_ok_o       (ldo_transfer_ok),
+    .bypass_o            (ldo_bypass),
+    .core_o              (ldo_core),
+    .status_o            (ldo_status)
   );
 
   // ===========================================================================
