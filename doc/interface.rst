@@ -19,9 +19,13 @@ ahead of a rise in issue rate that the cores announce. The capping path estimate
 runs the limit loops, splits the package budget over the nine domains and
 moves each domain's voltage and frequency through the regulator and clock
 generator handshakes. Voltage trimming lowers the rail of each cluster below
-its table VID while the cluster's monitors show spare timing margin.
+its table VID while the cluster's monitors show spare timing margin. Each core
+is fed from its cluster's rail through its own digital LDO, whose leg count
+the block sets every cycle from the regulator's comparators. A core with
+spare margin runs a few VID steps below the rail, and the steps that all
+eight cores of a cluster share are moved into the rail.
 
-The block is built from twelve units under ``pmc_top``.
+The block is built from thirteen units under ``pmc_top``.
 
 .. code-block:: text
 
@@ -50,7 +54,14 @@ The block is built from twelve units under ``pmc_top``.
                           |  flags, minima
                           |     +-------+  trim commands
                           +---->|pmc_vtr|<--------------> pmc_seq
-                                +-------+  trim state
+                          |     +-+---^-+  trim state
+                          |       |   |
+                          |windows|   |transfer allowed
+                          |     +-v---+-+  hold, rail range
+                          +---->|pmc_ldo|<--------------- pmc_seq
+   LDO comparators ------------>|       |---> leg counts, references
+                                +---+---+
+                                    +----> bypass to pmc_seq, core supply to pmc_pwe
 
 The following table gives every unit and its job.
 
@@ -92,6 +103,10 @@ The following table gives every unit and its job.
    * - pmc_vtr
      - observation windows of the cluster minima, trim decisions, back-off
        and hold-off, trim counts
+   * - pmc_ldo
+     - leg count per core from its comparators, core trim at the window ends,
+       reference VID, transfer of the shared trim to the rail, comparator
+       faults, LDO counts
 
 Index rules
 -----------
@@ -142,7 +157,9 @@ state. While the internal reset is asserted the block behaves as follows:
 * ``vr_req_valid_o``, ``div_req_o``, ``interval_strobe_o`` and ``irq_o`` are
   low.
 * ``skip_ratio_o``, ``throttle_o`` and ``crit_trip_o`` are zero.
-* Every acknowledge, alert, monitor and hint input is ignored.
+* ``ldo_legs_o`` is 255 for every core, so every leg is on and every core is
+  in bypass, and ``ldo_vref_o`` is zero.
+* Every acknowledge, alert, monitor, hint and comparator input is ignored.
 
 Every port accepts its first transfer in cycle 0. RAM contents are not reset,
 and no datapath reads a RAM word before it has been written after reset
@@ -306,6 +323,18 @@ flattened vector.
      - out
      - 1
      - critical thermal trip, latched until reset
+   * - ``ldo_cmp_i``
+     - in
+     - 64 x 4
+     - comparator code of the LDO of each core
+   * - ``ldo_legs_o``
+     - out
+     - 64 x 8
+     - number of legs switched on in the LDO of each core
+   * - ``ldo_vref_o``
+     - out
+     - 64 x 8
+     - reference VID of the LDO of each core
 
 APB4
 ----
@@ -404,6 +433,18 @@ Critical trip
 
 ``crit_trip_o`` rises when any filtered temperature is at or above the
 critical threshold and stays high until reset. It is driven from a flop.
+
+Core LDOs
+---------
+
+Every cycle each core's comparator code on ``ldo_cmp_i`` is captured in an
+input flop. ``ldo_legs_o[k]`` is the number of the 255 legs of core k that
+are switched on, and ``ldo_vref_o[k]`` is the reference of core k as a VID
+(section `Number formats`_). Both are driven directly from flops. While
+every LDO_CTRL[c].ENABLE is 0, as after reset, the codes are never used and
+every count stays at 255, so a part without LDOs ties ``ldo_cmp_i`` to any
+value and leaves both outputs open. The loops are described in section
+`Per-core LDO control (pmc_ldo)`_.
 
 Number formats
 ==============
