@@ -119,24 +119,28 @@ module pmc_reg
   // ===========================================================================
 
   decode_t decode;
+  block_e  read_block;
   logic    lock;
   group_t  pending;
 
   pmc_reg_decode u_decode (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .paddr_i (paddr_i),
-      .decode_o(decode)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .paddr_i     (paddr_i),
+      .decode_o    (decode),
+      .read_block_o(read_block)
   );
 
   logic access_error;
   logic capture;
+  logic read_zero;
   logic busy_q;
   logic detect_refused;
   logic vtr_refused;
   logic ldo_refused;
 
-  assign capture = psel_i && !busy_q;
+  assign capture   = psel_i && !busy_q;
+  assign read_zero = !decode.mapped || pwrite_i;
 
   // DDT_DETECT takes only a legal window and rise
   logic [   WindowW-1:0] detect_window;
@@ -246,8 +250,8 @@ module pmc_reg
     block_read              = cfg_read | status_read;
     block_read[BlockGlobal] = block_read[BlockGlobal] | global_read;
     block_select_read       = '0;
-    if (decode.block < block_e'(NumLocalBlocks)) begin
-      block_select_read = block_read[decode.block[BlockSelectW-1:0]];
+    if (read_block < block_e'(NumLocalBlocks)) begin
+      block_select_read = block_read[read_block[BlockSelectW-1:0]];
     end
   end
 
@@ -255,7 +259,8 @@ module pmc_reg
   // LDO pages do not go through the block decode. Their page is picked
   // straight from paddr_i[9:8], and the result joins the other read data
   // only at the prdata_q input. Every other page reads zero here, and
-  // block_select_read is zero on the LDO pages.
+  // block_select_read is zero on the LDO pages (VTR_CLEAR on page 0x0D is
+  // write-only).
   ldo_page_data_t cfg_ldo_read;
   ldo_page_data_t status_ldo_read;
   ldo_page_data_t ldo_page_read;
@@ -333,15 +338,16 @@ module pmc_reg
         index_q         <= decode.local_index;
         wdata_q         <= pwdata_i;
         table_address_q <= decode.table_index;
+        // prdata_q is zero while no access runs and both parts read zero on
+        // the table pages, so the read data is taken at every capture. For a
+        // read, access_error is only an unmapped address, so the write
+        // checks and the table decode stay off the read path. The two parts
+        // are gated apart and meet in the last OR.
+        prdata_q        <= (read_zero ? '0 : block_select_read) | (read_zero ? '0 : ldo_read);
         if (access_error || !decode.table_access) begin
           local_q   <= !access_error;
           pready_q  <= 1'b1;
           pslverr_q <= access_error;
-          // Each part is gated on its own and the two meet in the last OR.
-          // Gating their OR instead put the join on the longest path in
-          // synthesis.
-          prdata_q  <= (access_error || pwrite_i ? '0 : block_select_read) |
-                       (access_error || pwrite_i ? '0 : ldo_read);
         end else begin
           local_q       <= 1'b0;
           table_valid_q <= 1'b1;
@@ -627,5 +633,7 @@ module pmc_reg
                                       (table_req))
   `PMC_ASSERT(TableNotWhileReady, !(table_valid_q && pready_q))
   `PMC_ASSERT(LdoReadAlone, block_select_read == '0 || ldo_read == '0)
+  `PMC_ASSERT(ReadDataIdle, busy_q || prdata_q == '0)
+  `PMC_ASSERT(TableReadsZero, !decode.table_access || (block_select_read == '0 && ldo_read == '0))
 
 endmodule
