@@ -40,9 +40,11 @@ BOUNDARY_PREFIXES = (
 )
 
 # unmapped words named by the specification's map: its examples of gaps, the
-# words after residency reason 8 and around the predictor group, the end of
-# the register space and a P-state word of domain 9
-SPEC_HOLES = (0x03C, 0x124, 0x218, 0x50C, 0x7C8, 0x7FC, 0xBA8, 0xBBC, 0xBE0, 0xFFC, 0x4900)
+# words after residency reason 8 and around the predictor group, the words
+# around VTR_CLEAR and the LDO groups, the end of the register space and a
+# P-state word of domain 9
+SPEC_HOLES = (0x03C, 0x124, 0x218, 0x50C, 0x7C8, 0x7FC, 0xBA8, 0xBBC, 0xBE0, 0xD04, 0xD3C, 0xDE0, 0xDFC,
+              0xFA4, 0xFFC, 0x4900)
 
 OUTPUTS_LOW_IN_RESET = (
     "tlm_tready_o", "ths_tready_o", "pready_o", "vr_req_valid_o", "div_req_o",
@@ -96,7 +98,7 @@ class Checker:
 
     async def write(self, target, data: int, strobe: int = 0xF, why: str = ""):
         offset = self.offset_of(target)
-        reason = why or self.registers.write_error(offset, strobe) or ""
+        reason = why or self.registers.write_error(offset, strobe, data) or ""
         predicted = self.registers.write(offset, data, strobe)
         seen = await self.env.apb.write(offset, data, strobe)
         if seen.error != predicted.error:
@@ -110,7 +112,7 @@ class Checker:
     async def write_expect(self, target, data: int, error: bool, strobe: int = 0xF):
         """Write whose error outcome the test states, then apply it to the model."""
         offset = self.offset_of(target)
-        reason = self.registers.write_error(offset, strobe)
+        reason = self.registers.write_error(offset, strobe, data)
         if (reason is not None) != error:
             raise AssertionError(f"test expects error={error} for {self.label(offset)} but the model says {reason}")
         return await self.write(offset, data, strobe, why=reason or "")
@@ -124,6 +126,10 @@ class Checker:
 
 async def bring_up(dut, config: TopConfig | None = None) -> tuple[TopEnv, Checker, int]:
     env = TopEnv(dut, config)
+    # The comparators are read only while an LDO_CTRL ENABLE is set, but a
+    # random code would set faults in the tests that write ENABLE at random.
+    if hasattr(dut, "ldo_cmp_i"):
+        LdoComparators(dut)
     registers = model.RegisterModel()
     cycle0 = await env.start()
     return env, Checker(env, registers), cycle0
@@ -1004,3 +1010,319 @@ async def access_phase_in_cycle_zero(dut):
     # A setup phase in the last reset cycle is not seen, so cycle 0 is taken as
     # the capture cycle and the access completes in cycle 1 (APB timing).
     await first_cycle_access(dut, -1, 1)
+
+
+# =============================================================================
+# LDO registers
+# =============================================================================
+
+LDO_IN_BAND = 0b0011
+LDO_NOT_THERMOMETER = 0b0101
+LDO_CMP_BITS = 4
+LDO_LEG_BITS = 8
+LDO_LEGS_ALL_ON = 255
+LDO_FAULT_INT = 1 << model.INT["LDO_FAULT"]
+CORES_PER_CLUSTER = regmap.NUM_CORES // regmap.NUM_CLUSTERS
+
+
+class LdoComparators:
+    """Drives ldo_cmp_i, core k at [4k+3:4k], every core in band unless set."""
+
+    def __init__(self, dut) -> None:
+        self.dut = dut
+        self.codes = [LDO_IN_BAND] * regmap.NUM_CORES
+        self.apply()
+
+    def apply(self) -> None:
+        value = 0
+        for core, code in enumerate(self.codes):
+            value |= (code & 0xF) << (LDO_CMP_BITS * core)
+        self.dut.ldo_cmp_i.value = value
+
+    def set(self, core: int, code: int) -> None:
+        self.codes[core] = code
+        self.apply()
+
+
+def ldo_ctrl(enable: int, mask: int) -> int:
+    return (regmap.PMC_LDO_CTRL_ENABLE if enable else 0) | (mask & 0xFF) << regmap.PMC_LDO_MASK_LSB
+
+
+def ldo_target(lower: int, upper: int) -> int:
+    return lower << regmap.PMC_LDO_LOWER_LSB | upper << regmap.PMC_LDO_UPPER_LSB
+
+
+def ldo_loop(coarse: int, ramp: int, floor: int, holdoff: int) -> int:
+    return (coarse << regmap.PMC_LDO_COARSE_LSB | ramp << regmap.PMC_LDO_RAMP_LSB
+            | floor << regmap.PMC_LDO_FLOOR_LSB | holdoff << regmap.PMC_LDO_HOLDOFF_LSB)
+
+
+def ldo_core_word(trim: int, count: int, mode: int, fault: int) -> int:
+    return (trim << regmap.PMC_LDO_CORE_U_LSB | count << regmap.PMC_LDO_CORE_COUNT_LSB
+            | mode << regmap.PMC_LDO_CORE_MODE_LSB | (regmap.PMC_LDO_CORE_FAULT if fault else 0))
+
+
+def ldo_field(vector: int, index: int, bits: int) -> int:
+    return vector >> (bits * index) & ((1 << bits) - 1)
+
+
+@cocotb.test()
+async def ldo_settings_access(dut):
+    env, check, _ = await bring_up(dut)
+    cluster, other = 3, 6
+    if not hasattr(dut, "ldo_cmp_i"):
+        check.fail("pmc_top has no ldo_cmp_i port")
+        check.finish()
+
+    # reset values of every LDO register, then the words around the groups
+    for reg in model.REGISTERS:
+        if reg.name.startswith("LDO_"):
+            await check.read(reg.offset)
+    for address in (0xD04, 0xD3C, 0xDE0, 0xDFC, 0xFA4, 0xFFC):
+        await check.read(address)
+        await check.write_expect(address, MASK32, error=True)
+    await check.read("VTR_CLEAR")
+
+    # LDO_TARGET: LOWER above UPPER is refused and leaves the register alone
+    for lower, upper, error in ((0x81, 0x80, True), (0x80, 0x80, False), (0xFF, 0x00, True),
+                                (0x00, 0xFF, False), (0x11, 0x10, True), (0x10, 0x11, False)):
+        await check.write_expect(f"LDO_TARGET[{cluster}]", 0xA5A5_0000 | ldo_target(lower, upper), error=error)
+        await check.read(f"LDO_TARGET[{cluster}]")
+    await check.read(f"LDO_TARGET[{other}]")
+
+    # LDO_LOOP: COARSE or RAMP of zero is refused, bits [7:4] are not stored
+    for coarse, ramp, floor, holdoff, error in ((0, 8, 32, 4, True), (4, 0, 32, 4, True), (0, 0, 0, 0, True),
+                                                (1, 1, 0, 0, False), (15, 255, 255, 255, False),
+                                                (0, 255, 255, 255, True), (15, 0, 255, 255, True),
+                                                (4, 8, 32, 4, False)):
+        await check.write_expect(f"LDO_LOOP[{cluster}]", 0xF0 | ldo_loop(coarse, ramp, floor, holdoff), error=error)
+        await check.read(f"LDO_LOOP[{cluster}]")
+
+    # LDO_LIMIT with the control off and every core in bypass
+    for value in (5, 15, 0xFFFF_FFF7, 0):
+        await check.write_expect(f"LDO_LIMIT[{cluster}]", value, error=False)
+        await check.read(f"LDO_LIMIT[{cluster}]")
+
+    # ENABLE set: LDO_LIMIT of the cluster is refused, the other cluster's is not.
+    # Trimming is off, so no window ends and every core stays in bypass.
+    await check.write_expect(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 0xFF), error=False)
+    await check.read(f"LDO_CTRL[{cluster}]")
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 9, error=True)
+    await check.read(f"LDO_LIMIT[{cluster}]")
+    await check.write_expect(f"LDO_LIMIT[{other}]", 9, error=False)
+    await check.read(f"LDO_LIMIT[{other}]")
+
+    # ENABLE alone refuses, even with every core masked
+    await check.write_expect(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 0x00), error=False)
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 3, error=True)
+    await check.write_expect(f"LDO_CTRL[{cluster}]", 0xFFFF_0000 | ldo_ctrl(0, 0x5A), error=False)
+    await check.read(f"LDO_CTRL[{cluster}]")
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 3, error=False)
+    await check.read(f"LDO_LIMIT[{cluster}]")
+
+    # the core state, counts and faults are read-only or W1C, LDO_CLEAR reads zero
+    for name in (f"LDO_CORE[{cluster * CORES_PER_CLUSTER}]", f"LDO_CORE[{regmap.NUM_CORES - 1}]",
+                 f"LDO_LOWERED[{cluster}]", f"LDO_RAISED[{cluster}]", f"LDO_BACKOFFS[{cluster}]",
+                 f"LDO_TRANSFERS[{cluster}]", f"LDO_DROPOUT[{cluster}]"):
+        await check.write_expect(name, MASK32, error=True)
+        await check.read(name)
+    for value in (0, 1, MASK32):
+        await check.write_expect(f"LDO_FAULT[{cluster}]", value, error=False)
+        await check.read(f"LDO_FAULT[{cluster}]")
+        await check.write_expect("LDO_CLEAR", value, error=False)
+        await check.read("LDO_CLEAR")
+    for strobe in (0x0, 0x7, 0xE):
+        await check.write(f"LDO_LOOP[{cluster}]", ldo_loop(2, 2, 2, 2), strobe)
+        await check.write(f"LDO_FAULT[{cluster}]", MASK32, strobe)
+    await check.read(f"LDO_LOOP[{cluster}]")
+
+    # the lock covers the settings, not LDO_FAULT and LDO_CLEAR
+    await check.write("CTRL", regmap.PMC_CTRL_LOCK)
+    await check.write_expect(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 0xFF), error=True)
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 1, error=True)
+    await check.write_expect(f"LDO_TARGET[{cluster}]", ldo_target(1, 2), error=True)
+    await check.write_expect(f"LDO_LOOP[{cluster}]", ldo_loop(1, 1, 1, 1), error=True)
+    await check.write_expect(f"LDO_FAULT[{cluster}]", MASK32, error=False)
+    await check.write_expect("LDO_CLEAR", 0xFF, error=False)
+    for reg in model.REGISTERS:
+        if reg.name.startswith("LDO_"):
+            await check.read(reg.offset)
+    check.finish()
+
+
+@cocotb.test()
+async def ldo_fault_clear(dut):
+    env, check, _ = await bring_up(dut)
+    if not hasattr(dut, "ldo_cmp_i"):
+        check.fail("pmc_top has no ldo_cmp_i port")
+        check.finish()
+    comparators = LdoComparators(dut)
+    irq = env.trace("irq_o")
+    cluster, other = 2, 5
+    first, second = cluster * CORES_PER_CLUSTER + 1, cluster * CORES_PER_CLUSTER + 6
+    elsewhere = other * CORES_PER_CLUSTER + 1
+    faulted = {cluster: (1 << 1) | (1 << 6), other: 1 << 1}
+    fault_word = ldo_core_word(0, LDO_LEGS_ALL_ON, regmap.PMC_LDO_MODE_BYPASS, 1)
+    clear_word = ldo_core_word(0, LDO_LEGS_ALL_ON, regmap.PMC_LDO_MODE_BYPASS, 0)
+    await check.write("INT_ENABLE", LDO_FAULT_INT)
+
+    async def faults_read(expected: dict[int, int]) -> None:
+        for c, bits in expected.items():
+            await check.read(f"LDO_FAULT[{c}]", expect=bits)
+            for j in range(CORES_PER_CLUSTER):
+                word = fault_word if bits >> j & 1 else clear_word
+                await check.read(f"LDO_CORE[{c * CORES_PER_CLUSTER + j}]", expect=word)
+
+    # a code that is no thermometer code sets nothing while the control is off
+    for core in (first, second, elsewhere):
+        comparators.set(core, LDO_NOT_THERMOMETER)
+    await env.cycles(8)
+    await faults_read({cluster: 0, other: 0})
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT, expect=0)
+
+    # nor on a masked core
+    await check.write(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 0xFF & ~faulted[cluster]))
+    await check.write(f"LDO_CTRL[{other}]", ldo_ctrl(1, 0xFF & ~faulted[other]))
+    await env.cycles(8)
+    await faults_read({cluster: 0, other: 0})
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT, expect=0)
+
+    # unmasked: the faults are set and raise INT_STATUS.LDO_FAULT and irq_o
+    await check.write(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 0xFF))
+    await check.write(f"LDO_CTRL[{other}]", ldo_ctrl(1, 0xFF))
+    await poll_until(env, check, f"LDO_FAULT[{cluster}]", 0xFF, faulted[cluster], 32)
+    await poll_until(env, check, f"LDO_FAULT[{other}]", 0xFF, faulted[other], 32)
+    for c, bits in faulted.items():
+        check.registers.hardware_set({f"LDO_FAULT[{c}]": bits})
+    check.registers.interrupt("LDO_FAULT")
+    await faults_read(faulted)
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT)
+    await env.cycles(2)
+    if irq.values.get(env.cycle - 1) != 1:
+        check.fail("irq_o low with INT_STATUS.LDO_FAULT and its enable set")
+
+    # a clear while the code is still bad leaves the fault set
+    await check.write(f"LDO_FAULT[{cluster}]", 1 << 1)
+    check.registers.hardware_set({f"LDO_FAULT[{cluster}]": faulted[cluster]})
+    await env.cycles(4)
+    await faults_read(faulted)
+
+    # codes back in band: a 1 in bit j of LDO_FAULT[c] clears core 8c + j only,
+    # and a 0 clears nothing
+    for core in (first, second, elsewhere):
+        comparators.set(core, LDO_IN_BAND)
+    await env.cycles(4)
+    await check.write(f"LDO_FAULT[{cluster}]", 0xFFFF_FF00 | 1 << 1)
+    await faults_read({cluster: 1 << 6, other: faulted[other]})
+    await check.write(f"LDO_FAULT[{cluster}]", 0)
+    await check.write(f"LDO_FAULT[{other}]", 1 << 6)
+    await faults_read({cluster: 1 << 6, other: faulted[other]})
+
+    # INT_STATUS.LDO_FAULT stays set until it is cleared itself
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT)
+    await check.write("INT_STATUS", LDO_FAULT_INT)
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT)
+
+    # LDO_FAULT stays writable under the lock
+    await check.write("CTRL", regmap.PMC_CTRL_LOCK)
+    await check.write_expect(f"LDO_FAULT[{cluster}]", MASK32, error=False)
+    await check.write_expect(f"LDO_FAULT[{other}]", 1 << 1, error=False)
+    await faults_read({cluster: 0, other: 0})
+    await env.cycles(4)
+    if irq.values.get(env.cycle - 1) != 0:
+        check.fail("irq_o high after every LDO fault and INT_STATUS.LDO_FAULT were cleared")
+    await check.read("INT_STATUS", mask=LDO_FAULT_INT, expect=0)
+    check.finish()
+
+
+@cocotb.test()
+async def ldo_counts_clear(dut):
+    env, check, _ = await bring_up(dut)
+    if not hasattr(dut, "ldo_cmp_i"):
+        check.fail("pmc_top has no ldo_cmp_i port")
+        check.finish()
+    warning_code, low_code = 100, 50
+    enabled = {1: (8, 10), 4: (33,)}
+    masked = 9
+    rounds = 3
+
+    # A warning edge of an enabled core adds one to LDO_BACKOFFS of its
+    # cluster. The emergency threshold stays 0, below every code used.
+    for c in enabled:
+        await check.write(f"CPM_THRESHOLD[{c}]", warning_code)
+    await check.write("LDO_CTRL[1]", ldo_ctrl(1, 1 << 0 | 1 << 2))
+    await check.write("LDO_CTRL[4]", ldo_ctrl(1, 0xFF))
+    await env.cycles(4)
+    cores = [core for group in enabled.values() for core in group] + [masked]
+    for index in range(rounds):
+        for core in cores:
+            env.monitors.set(2 * core + index % 2, low_code)
+        await env.cycles(8)
+        for core in cores:
+            env.monitors.set(2 * core + index % 2, 0xFF)
+        await env.cycles(8)
+
+    backoffs = {c: rounds * len(group) for c, group in enabled.items()}
+    for c in range(regmap.NUM_CLUSTERS):
+        await check.read(f"LDO_BACKOFFS[{c}]", expect=backoffs.get(c, 0))
+        for name in ("LDO_LOWERED", "LDO_RAISED", "LDO_TRANSFERS", "LDO_DROPOUT"):
+            await check.read(f"{name}[{c}]")
+
+    # LDO_CLEAR restarts the counts of the clusters whose bit is 1
+    await check.write("LDO_CLEAR", 0)
+    await check.read("LDO_BACKOFFS[1]", expect=backoffs[1])
+    await check.write("LDO_CLEAR", 1 << 1)
+    await check.read("LDO_BACKOFFS[1]", expect=0)
+    await check.read("LDO_BACKOFFS[4]", expect=backoffs[4])
+    await check.write("LDO_CLEAR", 0xFFFF_FF00 | 1 << 4)
+    await check.read("LDO_BACKOFFS[4]", expect=0)
+
+    # counting goes on after a clear
+    env.monitors.set(2 * 33, low_code)
+    await env.cycles(8)
+    env.monitors.set(2 * 33, 0xFF)
+    await env.cycles(4)
+    await check.read("LDO_BACKOFFS[4]", expect=1)
+    await check.read("LDO_BACKOFFS[1]", expect=0)
+    check.finish()
+
+
+@cocotb.test()
+async def ldo_outputs_in_reset(dut):
+    env, check, _ = await bring_up(dut)
+    if not hasattr(dut, "ldo_legs_o"):
+        check.fail("pmc_top has no ldo_legs_o port")
+        check.finish()
+    legs = env.trace("ldo_legs_o")
+    vref = env.trace("ldo_vref_o")
+    all_on = sum(LDO_LEGS_ALL_ON << (LDO_LEG_BITS * core) for core in range(regmap.NUM_CORES))
+
+    # control on for every core with codes in band; no core leaves bypass
+    # while trimming is off, so every leg stays on
+    for c in range(regmap.NUM_CLUSTERS):
+        await check.write(f"LDO_CTRL[{c}]", ldo_ctrl(1, 0xFF))
+    await env.cycles(16)
+
+    await env.clock_reset.assert_reset()
+    asserted = env.cycle
+    await env.cycles(6)
+    cycle0 = await env.clock_reset.release_reset()
+    check.registers.reset()
+    await env.cycles(32)
+
+    for cycle in range(cycle0 - 32 - 8, cycle0 + 32):
+        if cycle not in legs.values:
+            continue
+        if legs.values[cycle] != all_on:
+            seen = [ldo_field(legs.values[cycle], core, LDO_LEG_BITS) for core in range(regmap.NUM_CORES)]
+            check.fail(f"cycle {cycle - cycle0}: ldo_legs_o {seen}, expected 255 for every core")
+            break
+    for cycle in range(asserted + 1, cycle0):
+        if vref.values.get(cycle) != 0:
+            check.fail(f"cycle {cycle - cycle0}: ldo_vref_o 0x{vref.values.get(cycle, -1):X} in reset, expected zero")
+            break
+    for reg in model.REGISTERS:
+        if reg.name.startswith(("LDO_CTRL", "LDO_CORE", "LDO_FAULT")):
+            await check.read(reg.offset)
+    check.finish()
+
