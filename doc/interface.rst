@@ -56,7 +56,8 @@ The block is built from thirteen units under ``pmc_top``.
                           +---->|pmc_vtr|<--------------> pmc_seq
                           |     +-+---^-+  trim state
                           |       |   |
-                          |windows|   |transfer allowed
+                          |  windows  transfer allowed
+                          |       |   |
                           |     +-v---+-+  hold, rail range
                           +---->|pmc_ldo|<--------------- pmc_seq
    LDO comparators ------------>|       |---> leg counts, references
