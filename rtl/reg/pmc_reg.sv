@@ -198,7 +198,8 @@ module pmc_reg
 
   // LDO_LIMIT[c] takes a write only while the cluster's LDO control is off
   // and pmc_ldo reports every core of the cluster in bypass, both sampled in
-  // the capture cycle. With ENABLE low no core can leave bypass.
+  // the capture cycle. With ENABLE low a core can only ramp toward bypass, so
+  // both still hold when the write lands.
   logic [ClusterIdxW-1:0] ldo_cluster;
   logic [            2:0] ldo_select;
   logic                   ldo_limit_refused;
