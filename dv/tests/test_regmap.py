@@ -742,3 +742,120 @@ def test_header_interrupts_match_specification():
     assert regmap.PMC_NUM_INTERRUPTS == len(SPEC_INTERRUPTS)
     assert (regmap.PMC_VALID_PST_LSB, regmap.PMC_VALID_COEF_LSB) == (0, 9)
     assert (regmap.PMC_VALID_LEAK, regmap.PMC_VALID_BUDGET) == (1 << 17, 1 << 18)
+
+
+# =============================================================================
+# LDO fields and write checks
+# =============================================================================
+
+# (register, field of the specification's Fields column) -> header expression of the field's low bit
+LDO_FIELDS = {
+    ("LDO_CTRL", "ENABLE"):   "bit(PMC_LDO_CTRL_ENABLE)",
+    ("LDO_CTRL", "MASK"):     "PMC_LDO_MASK_LSB",
+    ("LDO_LIMIT", "LIMIT"):   "PMC_LDO_LIMIT_LSB",
+    ("LDO_TARGET", "LOWER"):  "PMC_LDO_LOWER_LSB",
+    ("LDO_TARGET", "UPPER"):  "PMC_LDO_UPPER_LSB",
+    ("LDO_LOOP", "COARSE"):   "PMC_LDO_COARSE_LSB",
+    ("LDO_LOOP", "RAMP"):     "PMC_LDO_RAMP_LSB",
+    ("LDO_LOOP", "FLOOR"):    "PMC_LDO_FLOOR_LSB",
+    ("LDO_LOOP", "HOLDOFF"):  "PMC_LDO_HOLDOFF_LSB",
+    ("LDO_CORE", "U"):        "PMC_LDO_CORE_U_LSB",
+    ("LDO_CORE", "COUNT"):    "PMC_LDO_CORE_COUNT_LSB",
+    ("LDO_CORE", "MODE"):     "PMC_LDO_CORE_MODE_LSB",
+    ("LDO_CORE", "FAULT"):    "bit(PMC_LDO_CORE_FAULT)",
+}
+
+_FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z_]*)\b")
+
+
+def spec_fields(path: Path = SPECIFICATION) -> dict[str, dict[str, tuple[int, int]]]:
+    """Named bit fields of every register row, as {register: {field: (high, low)}}."""
+    fields: dict[str, dict[str, tuple[int, int]]] = {}
+    for rows in list_tables(path):
+        if not rows or rows[0] != REGISTER_COLUMNS:
+            continue
+        for row in rows[1:]:
+            name = _NAME.match(row[1]).group(1)
+            for high, low, field in _FIELD.findall(row[-1]):
+                fields.setdefault(name, {})[field] = (int(high), int(low or high))
+    return fields
+
+
+@pytest.mark.parametrize("register, field", sorted(LDO_FIELDS))
+def test_ldo_field_matches_specification(register, field):
+    high, low = spec_fields()[register][field]
+    assert _c_value(LDO_FIELDS[(register, field)]) == low, f"{register}.{field} at [{high}:{low}]"
+
+
+@pytest.mark.parametrize("register", sorted({register for register, _ in LDO_FIELDS}))
+def test_ldo_model_mask_is_the_fields(register_model, register):
+    fields = spec_fields()[register]
+    mask = 0
+    for high, low in fields.values():
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    index = 0 if register != "LDO_CORE" else 63
+    assert register_model.BY_NAME[f"{register}[{index}]"].mask == mask
+
+
+def test_ldo_mode_codes_match_specification():
+    text = " ".join(SPECIFICATION.read_text().split())
+    match = re.search(r"its mode \((\d) bypass, (\d) regulation, (\d) ramp\)", text)
+    assert match, "mode codes of LDO_CORE not found in the specification"
+    assert (regmap.PMC_LDO_MODE_BYPASS, regmap.PMC_LDO_MODE_REGULATE, regmap.PMC_LDO_MODE_RAMP) == \
+        tuple(int(code) for code in match.groups())
+
+
+def _ldo_loop(coarse: int, ramp: int, floor: int = 32, holdoff: int = 4) -> int:
+    return (coarse << regmap.PMC_LDO_COARSE_LSB | ramp << regmap.PMC_LDO_RAMP_LSB
+            | floor << regmap.PMC_LDO_FLOOR_LSB | holdoff << regmap.PMC_LDO_HOLDOFF_LSB)
+
+
+def _ldo_target(lower: int, upper: int) -> int:
+    return lower << regmap.PMC_LDO_LOWER_LSB | upper << regmap.PMC_LDO_UPPER_LSB
+
+
+# writes that the access rules refuse or take, with the control off and every core in bypass
+LDO_WRITES = [
+    ("LDO_TARGET", _ldo_target(0x81, 0x80), True),
+    ("LDO_TARGET", _ldo_target(0xFF, 0x00), True),
+    ("LDO_TARGET", _ldo_target(0x80, 0x80), False),
+    ("LDO_TARGET", _ldo_target(0x00, 0xFF), False),
+    ("LDO_LOOP", _ldo_loop(0, 8), True),
+    ("LDO_LOOP", _ldo_loop(4, 0), True),
+    ("LDO_LOOP", _ldo_loop(0, 0, 0, 0), True),
+    ("LDO_LOOP", _ldo_loop(regmap.PMC_LDO_COARSE_MIN, regmap.PMC_LDO_RAMP_MIN, 0, 0), False),
+    ("LDO_LOOP", _ldo_loop(15, 255, 255, 255), False),
+    ("LDO_LIMIT", 15, False),
+    ("LDO_CTRL", 0xFFFF_FFFF, False),
+    ("LDO_FAULT", 0xFFFF_FFFF, False),
+]
+
+
+@pytest.mark.parametrize("kind, data, refused", LDO_WRITES)
+def test_model_ldo_write_rules(register_model, kind, data, refused):
+    registers = register_model.RegisterModel()
+    for cluster in (0, 7):
+        reason = registers.write_error(register_model.BY_NAME[f"{kind}[{cluster}]"].offset, 0xF, data)
+        assert (reason is not None) == refused, f"{kind}[{cluster}] = 0x{data:08X}: {reason}"
+
+
+def test_model_ldo_limit_rule(register_model):
+    registers = register_model.RegisterModel()
+    limit = register_model.BY_NAME["LDO_LIMIT[3]"].offset
+    assert registers.write_error(limit, 0xF, 5) is None
+
+    # a core of the cluster out of bypass, then the cluster's control on
+    registers.ldo_bypass[3] = False
+    assert registers.write_error(limit, 0xF, 5) is not None
+    assert registers.write_error(register_model.BY_NAME["LDO_LIMIT[4]"].offset, 0xF, 5) is None
+    registers.ldo_bypass[3] = True
+    registers.write(register_model.BY_NAME["LDO_CTRL[3]"].offset, regmap.PMC_LDO_CTRL_ENABLE)
+    assert registers.write_error(limit, 0xF, 5) is not None
+
+    # the lock covers the settings but not LDO_FAULT and LDO_CLEAR
+    registers.write(register_model.BY_NAME["LDO_CTRL[3]"].offset, 0)
+    registers.write(regmap.PMC_GLB_CTRL, regmap.PMC_CTRL_LOCK)
+    for name in ("LDO_CTRL[3]", "LDO_LIMIT[3]", "LDO_TARGET[3]", "LDO_LOOP[3]"):
+        assert registers.write_error(register_model.BY_NAME[name].offset, 0xF, 0x0101) == "locked", name
+    for name in ("LDO_FAULT[3]", "LDO_CLEAR"):
+        assert registers.write_error(register_model.BY_NAME[name].offset, 0xF, 0xFF) is None, name
