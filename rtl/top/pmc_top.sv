@@ -631,6 +631,14 @@ module pmc_top
     end
   end
 
+  // a cluster reported in bypass has every leg of its cores on
+  for (genvar c = 0; c < NumClusters; c++) begin : g_ldo_check
+    for (genvar k = 0; k < CoresPerCluster; k++) begin : g_core
+      `PMC_ASSERT_CLK(LdoBypassAllLegs,
+                      !ldo_bypass[c] || ldo_legs_o[c*CoresPerCluster+k] == '1, clk_i, rst_n)
+    end
+  end
+
   // The estimator's table and copy bounds hold for records at least three
   // cycles apart, which the three-beat telemetry frame gives.
   `PMC_ASSERT_SEQ_CLK(RecordsThreeApart, record_valid && record_ready |=> !(record_valid && record_ready) [* 2], clk_i, rst_n)
