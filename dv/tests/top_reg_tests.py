@@ -1326,3 +1326,67 @@ async def ldo_outputs_in_reset(dut):
             await check.read(reg.offset)
     check.finish()
 
+
+
+async def wait_seq_idle(env: TopEnv, check: Checker, domain: int, limit: int) -> None:
+    """Wait until the domain's point is known and no transition runs."""
+    await poll_until(env, check, f"SEQ_STATE[{domain}]", regmap.PMC_SEQ_STATE_KNOWN | regmap.PMC_SEQ_STATE_BUSY,
+                     regmap.PMC_SEQ_STATE_KNOWN, limit)
+
+
+@cocotb.test()
+async def ldo_limit_refused_out_of_bypass(dut):
+    env, check, _ = await bring_up(dut)
+    if not hasattr(dut, "ldo_cmp_i"):
+        check.fail("pmc_top has no ldo_cmp_i port")
+        check.finish()
+    comparators = LdoComparators(dut)
+    cluster = 2
+    core = cluster * CORES_PER_CLUSTER + 3
+    floor, ramp = 32, 1
+    mode_mask = 0x3 << regmap.PMC_LDO_CORE_MODE_LSB
+    count_mask = 0xFF << regmap.PMC_LDO_CORE_COUNT_LSB
+
+    # the cluster's domain idle on a known point with trimming on at limit 0,
+    # so its windows run and the rail is never lowered
+    await set_interval(env, check, 256)
+    await write_pstate_table(check, cluster, pstate_rows(30, 8))
+    await check.write("PST_COMMIT", 1 << cluster)
+    await poll_until(env, check, "PST_COMMIT", 1 << cluster, 0, 2000)
+    check.registers.answer("PST", cluster, "done")
+    await check.write(f"SEQ_REQUEST[{cluster}]", 31)
+    await check.write("CTRL", regmap.PMC_CTRL_ENABLE)
+    await wait_seq_idle(env, check, cluster, 40_000)
+    await check.write(f"VTR_WINDOW[{cluster}]", 1 << regmap.PMC_VTR_WINDOW_LSB | 1 << regmap.PMC_VTR_BACKOFF_LSB)
+    await check.write(f"VTR_CTRL[{cluster}]", regmap.PMC_VTR_CTRL_ENABLE)
+
+    # One core with a trim limit of 2 and an upper target below the monitor
+    # codes (255), so its trim rises at the next window end. Its comparator
+    # reads above, so the count walks down to the floor, and RAMP of 1 makes
+    # the way back to bypass last 255 - FLOOR cycles.
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 2, error=False)
+    await check.write(f"LDO_TARGET[{cluster}]", ldo_target(0, 254))
+    await check.write(f"LDO_LOOP[{cluster}]", ldo_loop(4, ramp, floor, 0))
+    comparators.set(core, 0b0111)
+    await check.write(f"LDO_CTRL[{cluster}]", ldo_ctrl(1, 1 << (core % CORES_PER_CLUSTER)))
+    await poll_until(env, check, f"LDO_CORE[{core}]", mode_mask | count_mask,
+                     regmap.PMC_LDO_MODE_REGULATE << regmap.PMC_LDO_CORE_MODE_LSB
+                     | floor << regmap.PMC_LDO_CORE_COUNT_LSB, 8 * 256 + 4 * LDO_LEGS_ALL_ON)
+    check.registers.ldo_bypass[cluster] = False
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 1, error=True)
+
+    # control off: the core ramps back to bypass, and until it gets there
+    # LDO_LIMIT stays refused with ENABLE at 0
+    await check.write(f"LDO_CTRL[{cluster}]", ldo_ctrl(0, 0xFF))
+    await env.cycles(2)
+    seen = await env.apb.read(regmap.PMC_LDO_CORE(core))
+    if (seen.rdata & mode_mask) >> regmap.PMC_LDO_CORE_MODE_LSB != regmap.PMC_LDO_MODE_RAMP:
+        check.fail(f"LDO_CORE[{core}] 0x{seen.rdata:08X} after the control went off, expected mode ramp")
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 1, error=True)
+    await check.write_expect(f"LDO_LIMIT[{(cluster + 1) % regmap.NUM_CLUSTERS}]", 1, error=False)
+    await poll_until(env, check, f"LDO_CORE[{core}]", MASK32,
+                     ldo_core_word(0, LDO_LEGS_ALL_ON, regmap.PMC_LDO_MODE_BYPASS, 0), 2 * LDO_LEGS_ALL_ON)
+    check.registers.ldo_bypass[cluster] = True
+    await check.write_expect(f"LDO_LIMIT[{cluster}]", 1, error=False)
+    await check.read(f"LDO_LIMIT[{cluster}]")
+    check.finish()
