@@ -3,6 +3,8 @@ rtl/common/pmc_pkg.sv
 rtl/common/pmc_reg_pkg.sv
 rtl/common/pmc_ram_sp.sv
 rtl/pwe/pmc_pwe_pkg.sv
+rtl/pwe/pmc_pwe_volt_pkg.sv
+rtl/seq/pmc_seq_vid_pkg.sv
 rtl/pwe/pmc_pwe_mul.sv
 rtl/pwe/pmc_pwe_recip.sv
 rtl/pwe/pmc_pwe_point.sv

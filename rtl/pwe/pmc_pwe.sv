@@ -17,8 +17,9 @@ module pmc_pwe
     output logic    record_ready_o,
     input  record_t record_i,
 
-    input oppoint_t [NumDomains-1:0] oppoint_i,
-    input thermal_t                  thermal_i,
+    input oppoint_t  [NumDomains-1:0] oppoint_i,
+    input thermal_t                   thermal_i,
+    input ldo_core_t [  NumCores-1:0] ldo_core_i,
 
     // tables and commits
     input  leak_table_t                   leak_table_i,
@@ -175,20 +176,47 @@ module pmc_pwe
   );
 
   // ===========================================================================
+  // Core samples, taken in every boundary cycle
+  // ===========================================================================
+
+  ldo_core_t [NumCores-1:0] core_sample_q;
+  ldo_core_t [NumCores-1:0] pass_sample_q;
+  logic      [NumCores-1:0] pass_regulating;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_sample_q <= '0;
+      pass_sample_q <= '0;
+    end else if (timebase.boundary) begin
+      core_sample_q <= ldo_core_i;
+      pass_sample_q <= core_sample_q;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      pass_regulating[k] = pass_sample_q[k].regulating;
+    end
+  end
+
+  // ===========================================================================
   // Core energies and domain pass
   // ===========================================================================
 
   cluster_energy_t [NumClusters-1:0]            cluster_sum;
+  core_energy_t    [   NumCores-1:0]            core_energy;
   interval_num_t                                summed_number;
   logic            [ NumDomains-1:0][TempW-1:0] temp;
 
   pmc_pwe_energy u_energy (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (energy_write),
-      .fill_i  (pass_start),
-      .parity_i(pass_number_q[0]),
-      .sum_o   (cluster_sum)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (energy_write),
+      .fill_i      (pass_start),
+      .parity_i    (pass_number_q[0]),
+      .regulating_i(pass_regulating),
+      .sum_o       (cluster_sum),
+      .energy_o    (core_energy)
   );
 
   assign temp = thermal_i.temp;
@@ -197,10 +225,14 @@ module pmc_pwe
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (pass_start),
+      .run_i       (point_start),
       .number_i    (pass_number_q),
       .tick_i      (pass_tick_q),
       .enable_i    (enable_i),
       .sum_i       (cluster_sum),
+      .energy_i    (core_energy),
+      .pass_core_i (pass_sample_q),
+      .run_core_i  (core_sample_q),
       .point_i     (point),
       .rate_i      (rate_q[pass_number_q[0]]),
       .temp_i      (temp),

@@ -9,11 +9,15 @@ module pmc_pwe_energy
     input logic clk_i,
     input logic rst_ni,
 
-    input energy_write_t write_i,
-    input logic          fill_i,
-    input logic          parity_i,
+    input energy_write_t                write_i,
+    input logic                         fill_i,
+    input logic                         parity_i,
+    // cores left out of the cluster sums, taken in the fill cycle
+    input logic          [NumCores-1:0] regulating_i,
 
-    output cluster_energy_t [NumClusters-1:0] sum_o
+    output cluster_energy_t [NumClusters-1:0] sum_o,
+    // energies of the summed interval, from the cycle after the fill
+    output core_energy_t    [   NumCores-1:0] energy_o
 );
 
   `include "pmc_assert.svh"
@@ -28,11 +32,13 @@ module pmc_pwe_energy
   core_energy_t [         1:0][NumCores-1:0] slot_q;
   logic         [         1:0][NumCores-1:0] fresh_q;
   core_energy_t [NumCores-1:0]               effective;
+  core_energy_t [NumCores-1:0]               bypassed;
 
   // a stale core takes the energy it had in the previous interval
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
       effective[k] = fresh_q[parity_i][k] ? slot_q[parity_i][k] : slot_q[!parity_i][k];
+      bypassed[k]  = regulating_i[k] ? '0 : effective[k];
     end
   end
 
@@ -53,7 +59,7 @@ module pmc_pwe_energy
   end
 
   // ===========================================================================
-  // Cluster sums, three add stages, held from cycle P+3 until the next fill
+  // Bypassed cluster sums, three add stages, held from P+3 until the next fill
   // ===========================================================================
 
   logic            [NumClusters-1:0][PairsPerCluster-1:0][  CoreEnergyW:0] pair_q;
@@ -64,8 +70,8 @@ module pmc_pwe_energy
     for (int c = 0; c < NumClusters; c++) begin
       for (int i = 0; i < PairsPerCluster; i++) begin
         if (fill_i) begin
-          pair_q[c][i] <= (CoreEnergyW + 1)'(effective[c*CoresPerCluster+2*i]) +
-              (CoreEnergyW + 1)'(effective[c*CoresPerCluster+2*i+1]);
+          pair_q[c][i] <= (CoreEnergyW + 1)'(bypassed[c*CoresPerCluster+2*i]) +
+              (CoreEnergyW + 1)'(bypassed[c*CoresPerCluster+2*i+1]);
         end
       end
       for (int i = 0; i < QuadsPerCluster; i++) begin
@@ -75,7 +81,8 @@ module pmc_pwe_energy
     end
   end
 
-  assign sum_o = sum_q;
+  assign sum_o    = sum_q;
+  assign energy_o = slot_q[parity_i];
 
   // ===========================================================================
   // Checks

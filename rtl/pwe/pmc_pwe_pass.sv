@@ -5,24 +5,34 @@
 module pmc_pwe_pass
   import pmc_pkg::*;
   import pmc_pwe_pkg::*;
+  import pmc_pwe_volt_pkg::*;
+  import pmc_seq_vid_pkg::vid_vinv;
 (
     input logic clk_i,
     input logic rst_ni,
 
     // pass start, cycle P
     input logic          start_i,
+    // core leakage run, in every cycle P and after the first boundary
+    input logic          run_i,
     input interval_num_t number_i,
     input logic          tick_i,
     input logic          enable_i,
 
-    // cluster sums, valid from cycle P+3
+    // bypassed cluster sums, valid from cycle P+3
     input cluster_energy_t [NumClusters-1:0] sum_i,
+    // core energies, valid from cycle P+1
+    input core_energy_t    [   NumCores-1:0] energy_i,
+
+    // core samples of the summed interval and of the interval of the run
+    input ldo_core_t [NumCores-1:0] pass_core_i,
+    input ldo_core_t [NumCores-1:0] run_core_i,
 
     // interval values, taken in cycle P
     input interval_point_t [NumDomains-1:0] point_i,
     input interval_rate_t                   rate_i,
 
-    // sampled in cycle P
+    // uncore energy sampled at the pass start, the rest at the run start
     input logic       [NumDomains-1:0][TempW-1:0] temp_i,
     input logic       [UncoreDynW-1:0]            uncore_dyn_i,
     input leak_axis_t                             axis_i,
@@ -39,17 +49,23 @@ module pmc_pwe_pass
 
   localparam int unsigned DomainW = DomainIdxW;
   localparam int unsigned PhaseW = 5;
-  localparam int unsigned IssueFirst = 2;
-  localparam int unsigned PipeLen = 16;
-  localparam int unsigned PowerStage = 10;
-  localparam int unsigned PackageStage = 11;
-  localparam int unsigned EnergyStage = 15;
+  localparam int unsigned IssueFirst = 7;
+  localparam int unsigned PipeLen = 17;
+  localparam int unsigned PowerStage = 11;
+  localparam int unsigned PackageStage = 12;
+  localparam int unsigned EnergyStage = 16;
+  localparam int unsigned CoreLeakStage = 5;
+  localparam int unsigned BypassedStage = 9;
   localparam int unsigned DynProductW = ScaledEnergyW + RecipW;
   localparam int unsigned DynPowerW = DynProductW - 26;
   localparam int unsigned DynEnergyOutW = ScaledEnergyW - 23;
-  localparam int unsigned LeakProductW = (LeakPowerW - 16) + PeriodW;
+  localparam int unsigned LeakProductW = (TotalLeakW - 16) + PeriodW;
   localparam int unsigned EdynDelay = 13;
   localparam int unsigned PdynDelay = 3;
+  localparam int unsigned RatioPhase = 5;
+  localparam int unsigned RegDynProductW = RegEnergyW + 2 * VsqW;
+  localparam int unsigned CoreLeakProductW = CoreLeakW + VoltW;
+  localparam int unsigned BypassedW = $clog2(CoresPerCluster + 1);
   localparam logic [DomainW-1:0] LastDomain = DomainW'(NumDomains - 1);
   localparam logic [PowerW:0] PowerMax = {1'b0, {PowerW{1'b1}}};
 
@@ -57,18 +73,20 @@ module pmc_pwe_pass
   // Pass control and sampling
   // ===========================================================================
 
-  logic                                        running_q;
-  logic            [    PhaseW-1:0]            phase_q;
-  interval_num_t                               number_q;
-  logic                                        tick_q;
-  logic            [NumDomains-1:0][TempW-1:0] temp_q;
-  logic            [UncoreDynW-1:0]            uncore_q;
-  leak_axis_t                                  axis_q;
-  logic            [NumDomains-1:0][GainW-1:0] scale_q;
-  interval_point_t [NumDomains-1:0]            point_q;
-  interval_rate_t                              rate_q;
-  logic                                        issue;
-  logic            [   DomainW-1:0]            issue_domain;
+  logic                                          running_q;
+  logic            [    PhaseW-1:0]              phase_q;
+  interval_num_t                                 number_q;
+  logic                                          tick_q;
+  logic            [NumDomains-1:0][  TempW-1:0] temp_q;
+  logic            [UncoreDynW-1:0]              uncore_q;
+  leak_axis_t                                    axis_q;
+  logic            [NumDomains-1:0][  GainW-1:0] scale_q;
+  interval_point_t [NumDomains-1:0]              point_q;
+  interval_rate_t                                rate_q;
+  logic                                          issue;
+  logic            [   DomainW-1:0]              issue_domain;
+  logic            [   PipeLen-1:0]              pipe_valid_q;
+  logic            [   PipeLen-1:0][DomainW-1:0] pipe_domain_q;
 
   assign issue = running_q && phase_q >= PhaseW'(IssueFirst) &&
       phase_q < PhaseW'(IssueFirst + NumDomains);
@@ -93,12 +111,14 @@ module pmc_pwe_pass
     if (start_i) begin
       number_q <= number_i;
       tick_q   <= tick_i;
-      temp_q   <= temp_i;
       uncore_q <= uncore_dyn_i;
-      axis_q   <= axis_i;
-      scale_q  <= scale_i;
       point_q  <= point_i;
       rate_q   <= rate_i;
+    end
+    if (run_i) begin
+      temp_q  <= temp_i;
+      axis_q  <= axis_i;
+      scale_q <= scale_i;
     end
   end
 
@@ -135,6 +155,170 @@ module pmc_pwe_pass
   end
 
   // ===========================================================================
+  // Core leakage run
+  // ===========================================================================
+
+  localparam int unsigned RunCountW = 7;
+  localparam int unsigned RunFirst = IssueFirst + NumDomains + 1;
+  localparam int unsigned RunResult = RunFirst + 12;
+  localparam int unsigned RunProduct = RunResult + 3;
+  localparam int unsigned RunLast = RunProduct + NumCores - 1;
+
+  logic                                       run_q;
+  logic [       RunCountW-1:0]                run_count_q;
+  logic                                       run_issue;
+  logic [        CoreIdxW-1:0]                run_issue_core;
+  logic                                       run_result;
+  logic [        CoreIdxW-1:0]                run_result_core;
+  logic                                       run_product_valid;
+  logic [        CoreIdxW-1:0]                run_product_core;
+  logic [      LeakPowerW-1:0]                leak_power;
+  logic [      LeakPowerW-1:0]                run_leak;
+  logic [LeakPowerW+VinvW-1:0]                run_product;
+  logic [       CoreLeakW-1:0]                run_total;
+  logic [       CoreLeakW-1:0]                run_acc_q;
+  logic [     NumClusters-1:0][CoreLeakW-1:0] core_leak_q;
+  logic                                       core_leak_write;
+
+  assign run_issue = run_q && run_count_q >= RunCountW'(RunFirst) &&
+      run_count_q < RunCountW'(RunFirst + NumCores);
+  assign run_issue_core = CoreIdxW'(run_count_q - RunCountW'(RunFirst));
+  assign run_result = run_q && run_count_q >= RunCountW'(RunResult) &&
+      run_count_q < RunCountW'(RunResult + NumCores);
+  assign run_result_core = CoreIdxW'(run_count_q - RunCountW'(RunResult));
+  assign run_product_valid = run_q && run_count_q >= RunCountW'(RunProduct);
+  assign run_product_core = CoreIdxW'(run_count_q - RunCountW'(RunProduct));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= 1'b0;
+      run_count_q <= '0;
+    end else if (run_i) begin
+      run_q       <= 1'b1;
+      run_count_q <= '0;
+    end else if (run_q) begin
+      run_count_q <= run_count_q + RunCountW'(1);
+      if (run_count_q == RunCountW'(RunLast)) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  // a bypassed core of the run adds nothing
+  assign run_leak = run_result && run_core_i[run_result_core].regulating ? leak_power : '0;
+
+  pmc_pwe_mul #(
+      .AW(LeakPowerW),
+      .BW(VinvW)
+  ) u_mul_core_vinv (
+      .clk_i(clk_i),
+      .a_i  (run_leak),
+      .b_i  (vid_vinv(run_core_i[run_result_core].vid)),
+      .p_o  (run_product)
+  );
+
+  assign run_total = (run_product_core[ClusterIdxW-1:0] == '0 ? '0 : run_acc_q) +
+      CoreLeakW'(run_product);
+  assign core_leak_write = run_product_valid && run_product_core[ClusterIdxW-1:0] == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_leak_q <= '0;
+    end else if (core_leak_write) begin
+      core_leak_q[run_product_core[CoreIdxW-1-:ClusterIdxW]] <= run_total;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_product_valid) begin
+      run_acc_q <= run_total;
+    end
+  end
+
+  // ===========================================================================
+  // Regulating cores, one cluster per cycle on eight lanes
+  // ===========================================================================
+
+  logic                                                      lane_select;
+  logic         [    ClusterIdxW-1:0]                        lane_cluster;
+  core_energy_t [CoresPerCluster-1:0]                        lane_energy_q;
+  volt_t        [CoresPerCluster-1:0]                        lane_volt_q;
+  logic         [CoresPerCluster-1:0][CoreEnergyW+VoltW-1:0] lane_product;
+  logic         [                3:0][  CoreEnergyW+VoltW:0] lane_pair_q;
+  logic         [                1:0][CoreEnergyW+VoltW+1:0] lane_quad_q;
+  logic         [     RegEnergyW-1:0]                        lane_sum_q;
+  logic         [        DomainW-1:0]                        ratio_domain;
+  vsq_t                                                      ratio_vsq;
+  vinv_t                                                     ratio_vinv;
+  logic         [         2*VsqW-1:0]                        ratio;
+  logic         [ RegDynProductW-1:0]                        reg_product;
+  logic         [  ScaledEnergyW-1:0]                        reg_scaled_q;
+
+  assign lane_select  = running_q && phase_q < PhaseW'(NumClusters);
+  assign lane_cluster = ClusterIdxW'(phase_q);
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < CoresPerCluster; j++) begin
+      lane_energy_q[j] <= lane_select && pass_core_i[lane_cluster*CoresPerCluster+j].regulating ?
+          energy_i[lane_cluster*CoresPerCluster+j] : '0;
+      lane_volt_q[j] <= vid_volt(pass_core_i[lane_cluster*CoresPerCluster+j].vid);
+    end
+  end
+
+  for (genvar j = 0; j < CoresPerCluster; j++) begin : g_lane
+    pmc_pwe_mul #(
+        .AW(CoreEnergyW),
+        .BW(VoltW)
+    ) u_mul_volt (
+        .clk_i(clk_i),
+        .a_i  (lane_energy_q[j]),
+        .b_i  (lane_volt_q[j]),
+        .p_o  (lane_product[j])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 4; i++) begin
+      lane_pair_q[i] <= (CoreEnergyW + VoltW + 1)'(lane_product[2*i]) +
+          (CoreEnergyW + VoltW + 1)'(lane_product[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      lane_quad_q[i] <= (CoreEnergyW + VoltW + 2)'(lane_pair_q[2*i]) +
+          (CoreEnergyW + VoltW + 2)'(lane_pair_q[2*i+1]);
+    end
+    lane_sum_q <= RegEnergyW'(lane_quad_q[0]) + RegEnergyW'(lane_quad_q[1]);
+  end
+
+  // rail V squared times 1/V, ready with the lane sum of the same domain
+  assign ratio_domain = DomainW'(phase_q - PhaseW'(RatioPhase));
+  assign ratio_vsq = ratio_domain <= LastDomain ? point_q[ratio_domain].vsq : '0;
+  assign ratio_vinv = ratio_domain <= LastDomain ? point_q[ratio_domain].vinv : '0;
+
+  pmc_pwe_mul #(
+      .AW(VsqW),
+      .BW(VinvW)
+  ) u_mul_ratio (
+      .clk_i(clk_i),
+      .a_i  (ratio_vsq),
+      .b_i  (ratio_vinv),
+      .p_o  (ratio)
+  );
+
+  pmc_pwe_mul #(
+      .AW(RegEnergyW),
+      .BW(2 * VsqW)
+  ) u_mul_reg (
+      .clk_i(clk_i),
+      .a_i  (lane_sum_q),
+      .b_i  (ratio),
+      .p_o  (reg_product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    reg_scaled_q <= ScaledEnergyW'((reg_product + RegDynProductW'(1 << 28)) >> 29);
+  end
+
+  // ===========================================================================
   // Stage 0: one domain per cycle
   // ===========================================================================
 
@@ -154,14 +338,21 @@ module pmc_pwe_pass
     end
   end
 
+  // the run feeds the interpolator in the cycles the pass leaves free
   always_ff @(posedge clk_i) begin
     stage_domain_q <= issue_domain;
     stage_energy_q <= issue_domain == LastDomain ? DynEnergyW'(uncore_energy) :
         DynEnergyW'(sum_i[issue_domain[ClusterIdxW-1:0]]);
     stage_vsq_q <= point_q[issue_domain].vsq;
-    stage_vid_q <= point_q[issue_domain].vid;
-    stage_temp_q <= temp_q[issue_domain];
-    stage_scale_q <= scale_q[issue_domain];
+    if (run_issue) begin
+      stage_vid_q   <= run_core_i[run_issue_core].vid;
+      stage_temp_q  <= temp_q[run_issue_core[CoreIdxW-1-:ClusterIdxW]];
+      stage_scale_q <= scale_q[run_issue_core[CoreIdxW-1-:ClusterIdxW]];
+    end else begin
+      stage_vid_q   <= point_q[issue_domain].vid;
+      stage_temp_q  <= temp_q[issue_domain];
+      stage_scale_q <= scale_q[issue_domain];
+    end
   end
 
   // ===========================================================================
@@ -169,6 +360,7 @@ module pmc_pwe_pass
   // ===========================================================================
 
   logic [ScaledEnergyW-1:0]                    scaled_energy;
+  logic [ScaledEnergyW-1:0]                    dyn_scaled_q;
   logic [  DynProductW-1:0]                    dyn_product;
   logic [    DynPowerW-1:0]                    dyn_power_q;
   logic [    PdynDelay-1:0][    DynPowerW-1:0] dyn_power_delay_q;
@@ -184,19 +376,23 @@ module pmc_pwe_pass
       .p_o  (scaled_energy)
   );
 
+  always_ff @(posedge clk_i) begin
+    dyn_scaled_q <= scaled_energy + reg_scaled_q;
+  end
+
   pmc_pwe_mul #(
       .AW(ScaledEnergyW),
       .BW(RecipW)
   ) u_mul_recip (
       .clk_i(clk_i),
-      .a_i  (scaled_energy),
+      .a_i  (dyn_scaled_q),
       .b_i  (rate_q.recip),
       .p_o  (dyn_product)
   );
 
   always_ff @(posedge clk_i) begin
     dyn_energy_q <= {
-      dyn_energy_q[EdynDelay-2:0], DynEnergyOutW'((scaled_energy + ScaledEnergyW'(1 << 22)) >> 23)
+      dyn_energy_q[EdynDelay-2:0], DynEnergyOutW'((dyn_scaled_q + ScaledEnergyW'(1 << 22)) >> 23)
     };
     dyn_power_q <= DynPowerW'((dyn_product + DynProductW'(1 << 25)) >> 26);
     dyn_power_delay_q <= {dyn_power_delay_q[PdynDelay-2:0], dyn_power_q};
@@ -206,10 +402,16 @@ module pmc_pwe_pass
   // Leakage power and energy
   // ===========================================================================
 
-  logic [  LeakPowerW-1:0] leak_power;
-  logic [LeakProductW-1:0] leak_product;
-  logic [LeakProductW-1:0] leak_rounded;
-  logic [     EnergyW-1:0] leak_energy_q;
+  logic  [          TotalLeakW-1:0] total_leak_q;
+  logic  [        LeakProductW-1:0] leak_product;
+  logic  [        LeakProductW-1:0] leak_rounded;
+  logic  [             EnergyW-1:0] leak_energy_q;
+  logic  [           CoreLeakW-1:0] core_leak_sel_q;
+  volt_t                            rail_volt_q;
+  logic  [    CoreLeakProductW-1:0] core_leak_product;
+  logic  [           BypassedW-1:0] bypassed;
+  logic  [           BypassedW-1:0] bypassed_q;
+  logic  [LeakPowerW+BypassedW-1:0] bypassed_leak;
 
   pmc_pwe_leak u_leak (
       .clk_i        (clk_i),
@@ -222,12 +424,54 @@ module pmc_pwe_pass
       .power_o      (leak_power)
   );
 
+  // regulating cores of the domain, at the rail voltage of the interval
+  always_ff @(posedge clk_i) begin
+    if (pipe_domain_q[CoreLeakStage] == LastDomain) begin
+      core_leak_sel_q <= '0;
+    end else begin
+      core_leak_sel_q <= core_leak_q[pipe_domain_q[CoreLeakStage][ClusterIdxW-1:0]];
+    end
+    rail_volt_q <= vid_volt(point_q[pipe_domain_q[CoreLeakStage]].vid);
+  end
+
   pmc_pwe_mul #(
-      .AW(LeakPowerW - 16),
+      .AW(CoreLeakW),
+      .BW(VoltW)
+  ) u_mul_core_leak (
+      .clk_i(clk_i),
+      .a_i  (core_leak_sel_q),
+      .b_i  (rail_volt_q),
+      .p_o  (core_leak_product)
+  );
+
+  // bypassed cores of the domain, eight for the uncore
+  always_comb begin
+    bypassed = BypassedW'(CoresPerCluster);
+    if (pipe_domain_q[BypassedStage] != LastDomain) begin
+      for (int j = 0; j < CoresPerCluster; j++) begin
+        bypassed -= BypassedW'(
+            pass_core_i[pipe_domain_q[BypassedStage][ClusterIdxW-1:0]*CoresPerCluster+j].regulating);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bypassed_q <= bypassed;
+  end
+
+  assign bypassed_leak = leak_power * bypassed_q;
+
+  always_ff @(posedge clk_i) begin
+    total_leak_q <= TotalLeakW'((bypassed_leak + (LeakPowerW + BypassedW)'(4)) >> 3) +
+        TotalLeakW'((core_leak_product + CoreLeakProductW'(1 << 31)) >> 32);
+  end
+
+  pmc_pwe_mul #(
+      .AW(TotalLeakW - 16),
       .BW(PeriodW)
   ) u_mul_leak_energy (
       .clk_i(clk_i),
-      .a_i  (leak_power[LeakPowerW-1:16]),
+      .a_i  (total_leak_q[TotalLeakW-1:16]),
       .b_i  (period_q),
       .p_o  (leak_product)
   );
@@ -242,14 +486,12 @@ module pmc_pwe_pass
   // Results
   // ===========================================================================
 
-  logic           [   PipeLen-1:0]              pipe_valid_q;
-  logic           [   PipeLen-1:0][DomainW-1:0] pipe_domain_q;
-  logic           [      PowerW:0]              power_sum;
-  power_t                                       power_q;
-  power_t         [NumDomains-1:0]              power_stage_q;
-  energy_t        [NumDomains-1:0]              energy_stage_q;
-  package_power_t                               package_q;
-  logic                                         publish_q;
+  logic           [    PowerW+1:0] power_sum;
+  power_t                          power_q;
+  power_t         [NumDomains-1:0] power_stage_q;
+  energy_t        [NumDomains-1:0] energy_stage_q;
+  package_power_t                  package_q;
+  logic                            publish_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,15 +503,15 @@ module pmc_pwe_pass
     end
   end
 
-  assign power_sum = (PowerW + 1)'(dyn_power_delay_q[PdynDelay-1]) + (PowerW + 1)'(leak_power);
+  assign power_sum = (PowerW + 2)'(dyn_power_delay_q[PdynDelay-1]) + (PowerW + 2)'(total_leak_q);
 
   always_ff @(posedge clk_i) begin
     pipe_domain_q <= {pipe_domain_q[PipeLen-2:0], stage_domain_q};
     if (pipe_valid_q[PowerStage]) begin
-      power_q <= (dyn_power_delay_q[PdynDelay-1] > DynPowerW'(PowerMax) || power_sum > PowerMax) ?
-          PowerMax[PowerW-1:0] : power_sum[PowerW-1:0];
+      power_q <= (dyn_power_delay_q[PdynDelay-1] > DynPowerW'(PowerMax) ||
+          power_sum > (PowerW + 2)'(PowerMax)) ? PowerMax[PowerW-1:0] : power_sum[PowerW-1:0];
       power_stage_q[pipe_domain_q[PowerStage]] <= (dyn_power_delay_q[PdynDelay-1] >
-          DynPowerW'(PowerMax) || power_sum > PowerMax) ? PowerMax[PowerW-1:0] :
+          DynPowerW'(PowerMax) || power_sum > (PowerW + 2)'(PowerMax)) ? PowerMax[PowerW-1:0] :
           power_sum[PowerW-1:0];
     end
     if (pipe_valid_q[PackageStage]) begin
@@ -313,6 +555,12 @@ module pmc_pwe_pass
   // ===========================================================================
 
   `PMC_ASSERT(NoStartWhileRunning, !(start_i && running_q))
+  `PMC_ASSERT(NoRunWhileRunning, !(run_i && run_q))
+  `PMC_ASSERT(CoreLeakReadBeforeWrite, !(core_leak_write && pipe_valid_q[CoreLeakStage]))
+  `PMC_ASSERT(RunAfterPassIssue, !(run_issue && issue))
+  `PMC_ASSERT(
+      ScaledEnergyFits,
+      !pipe_valid_q[2] || {1'b0, scaled_energy} + {1'b0, reg_scaled_q} < {1'b1, {ScaledEnergyW{1'b0}}})
   `PMC_ASSERT(LeakEnergyFits,
               !pipe_valid_q[EnergyStage-1] || leak_rounded[LeakProductW-1:EnergyW] == '0)
   `PMC_ASSERT(

@@ -5,6 +5,7 @@
 from __future__ import annotations
 
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 
@@ -24,7 +25,7 @@ N_RESET = 400
 N_MIN = 256
 N_MAX = 65_536
 PASS_START = 9
-PUBLISH = 39
+PUBLISH = 45
 DIVIDER_BUSY = 40
 COEF_FLIP = 2
 RECORD_WRITE = 7
@@ -49,6 +50,29 @@ def signed(value: int, bits: int) -> int:
 
 def rounded(value: int, shift: int) -> int:
     return (value + (1 << (shift - 1))) >> shift
+
+
+# ---- Voltage tables --------------------------------------------------------------
+
+VID_MAX = 150
+
+
+def exact_volts(vid: int) -> Fraction:
+    return Fraction(450 + 5 * min(vid, VID_MAX), 1000)
+
+
+def half_up(value: Fraction) -> int:
+    return (value.numerator * 2 + value.denominator) // (value.denominator * 2)
+
+
+def volt(vid: int) -> int:
+    """VV: V of a VID in U1.15, VIDs above 150 read as 150."""
+    return half_up(exact_volts(vid) * 2**15)
+
+
+def vid_vinv(vid: int) -> int:
+    """VT: 1/V of a VID in U2.14, as the P-state table holds it."""
+    return min(0xFFFF, half_up(2**14 / exact_volts(vid)))
 
 
 # ---- Inputs ------------------------------------------------------------------
@@ -129,6 +153,32 @@ def leak_power(temp: int, vid: int, axis: LeakAxis, table: list[int], scale: int
 
 
 @dataclass
+class RunInputs:
+    """Core sample and leakage inputs of one core leakage run."""
+
+    cores: list[tuple[int, int]]  # (regulating, vid) per core
+    temps: list[int]
+    axis: LeakAxis
+    scales: list[int]
+    table: list[int]
+    table_valid: bool
+
+
+def core_leakage(run: RunInputs) -> list[int]:
+    """LR per cluster: the regulating cores' leakage times their own 1/V."""
+    totals = [0] * NUM_CLUSTERS
+    for k, (regulating, vid) in enumerate(run.cores):
+        c = k >> 3
+        if regulating and run.table_valid:
+            leak = leak_power(run.temps[c], vid, run.axis, run.table, run.scales[c])
+            totals[c] += leak * vid_vinv(vid)
+    return totals
+
+
+BYPASSED = [(0, 0)] * NUM_CORES
+
+
+@dataclass
 class PassInputs:
     number: int
     tick: int
@@ -142,6 +192,8 @@ class PassInputs:
     scales: list[int]
     table: list[int]
     table_valid: bool
+    cores: list[tuple[int, int]] = field(default_factory=lambda: list(BYPASSED))
+    run: RunInputs | None = None
 
 
 @dataclass
@@ -154,7 +206,8 @@ class Estimate:
     package: int
 
 
-def domain_pass(inputs: PassInputs) -> Estimate:
+def released_pass(inputs: PassInputs) -> Estimate:
+    """The estimator without LDO control, every core charged at the rail."""
     period = rounded(inputs.n * PERIOD_CONST, 12)
     power, energy = [], []
     for d in range(NUM_DOMAINS):
@@ -182,34 +235,94 @@ def domain_pass(inputs: PassInputs) -> Estimate:
     )
 
 
-def float_power(inputs: PassInputs) -> np.ndarray:
-    """float64 reference of the nine domain powers in watts."""
-    result = np.zeros(NUM_DOMAINS, dtype=np.float64)
-    table = np.asarray(inputs.table, dtype=np.float64) / 2.0**10
+def domain_pass(inputs: PassInputs) -> Estimate:
+    period = rounded(inputs.n * PERIOD_CONST, 12)
+    core_leak = core_leakage(inputs.run) if inputs.run is not None else [0] * NUM_CLUSTERS
+    power, energy = [], []
     for d in range(NUM_DOMAINS):
-        vsq, vid, _ = inputs.points[d]
-        if d < NUM_CLUSTERS:
-            joules = np.float64(sum(inputs.energies[8 * d : 8 * d + 8])) * 2.0**-40
-        else:
-            joules = np.float64(inputs.uncore_dyn) * np.float64(inputs.n) * 2.0**-40
-        dynamic = joules * (np.float64(vsq) / 2.0**15) * 400e6 / np.float64(inputs.n)
-        leak = 0.0
+        vsq, vid, vinv = inputs.points[d]
+        leak = 0
         if inputs.table_valid:
-            axis = inputs.axis
-            t = max(np.float64(inputs.temps[d] - signed(axis.temp_base, 12)), 0.0) / 2.0**axis.temp_shift
-            v = max(np.float64(vid - axis.vid_base), 0.0) / 2.0**axis.vid_shift
-            i0 = min(int(np.floor(t)), 7)
-            j0 = min(int(np.floor(v)), 7)
-            ft = 0.0 if i0 >= 7 else t - i0
-            fv = 0.0 if j0 >= 7 else v - j0
-            i1, j1 = min(i0 + 1, 7), min(j0 + 1, 7)
-            bilinear = (
-                (1 - ft) * (1 - fv) * table[8 * i0 + j0]
-                + (1 - ft) * fv * table[8 * i0 + j1]
-                + ft * (1 - fv) * table[8 * i1 + j0]
-                + ft * fv * table[8 * i1 + j1]
-            )
-            leak = bilinear * np.float64(inputs.scales[d]) / 2.0**12
+            leak = leak_power(inputs.temps[d], vid, inputs.axis, inputs.table, inputs.scales[d])
+        if d < NUM_CLUSTERS:
+            cores = range(8 * d, 8 * d + 8)
+            bypassed = [k for k in cores if not inputs.cores[k][0]]
+            regulating = [k for k in cores if inputs.cores[k][0]]
+            total = sum(inputs.energies[k] for k in bypassed)
+            core_volts = sum(inputs.energies[k] * volt(inputs.cores[k][1]) for k in regulating)
+            scaled = total * vsq + rounded(core_volts * (vsq * vinv), 29)
+            leak = rounded(leak * len(bypassed), 3) + rounded(core_leak[d] * volt(vid), 32)
+        else:
+            scaled = inputs.uncore_dyn * inputs.n * vsq
+        dyn_power = rounded(scaled * inputs.r, 26)
+        dyn_energy = rounded(scaled, 23)
+        leak_energy = rounded((leak >> 16) * period, 32)
+        power.append(min(dyn_power + leak, POWER_MAX))
+        energy.append(dyn_energy + leak_energy)
+    return Estimate(
+        number=inputs.number,
+        tick=inputs.tick,
+        power=power,
+        energy=energy,
+        vinv=[p[2] for p in inputs.points],
+        package=sum(power),
+    )
+
+
+def float_bilinear(temp: int, vid: int, axis: LeakAxis, table: list[int], scale: int) -> float:
+    """Leakage in watts at one temperature and VID, interpolated in float64."""
+    entries = np.asarray(table, dtype=np.float64) / 2.0**10
+    t = max(np.float64(temp - signed(axis.temp_base, 12)), 0.0) / 2.0**axis.temp_shift
+    v = max(np.float64(vid - axis.vid_base), 0.0) / 2.0**axis.vid_shift
+    i0 = min(int(np.floor(t)), 7)
+    j0 = min(int(np.floor(v)), 7)
+    ft = 0.0 if i0 >= 7 else t - i0
+    fv = 0.0 if j0 >= 7 else v - j0
+    i1, j1 = min(i0 + 1, 7), min(j0 + 1, 7)
+    bilinear = (
+        (1 - ft) * (1 - fv) * entries[8 * i0 + j0]
+        + (1 - ft) * fv * entries[8 * i0 + j1]
+        + ft * (1 - fv) * entries[8 * i1 + j0]
+        + ft * fv * entries[8 * i1 + j1]
+    )
+    return bilinear * np.float64(scale) / 2.0**12
+
+
+def float_volts(vid: int) -> float:
+    return 0.45 + 0.005 * min(vid, VID_MAX)
+
+
+def float_power(inputs: PassInputs) -> np.ndarray:
+    """float64 reference of the nine domain powers in watts, with regulating
+    cores at their exact reference voltage."""
+    result = np.zeros(NUM_DOMAINS, dtype=np.float64)
+    rate = 400e6 / np.float64(inputs.n)
+    for d in range(NUM_DOMAINS):
+        vsq, vid, vinv = inputs.points[d]
+        rail_vsq = np.float64(vsq) / 2.0**15
+        rail_vinv = np.float64(vinv) / 2.0**14
+        rail_leak = 0.0
+        if inputs.table_valid:
+            rail_leak = float_bilinear(inputs.temps[d], vid, inputs.axis, inputs.table, inputs.scales[d])
+        if d >= NUM_CLUSTERS:
+            joules = np.float64(inputs.uncore_dyn) * np.float64(inputs.n) * 2.0**-40
+            result[d] = joules * rail_vsq * rate + rail_leak
+            continue
+        dynamic = 0.0
+        leak = 0.0
+        for k in range(8 * d, 8 * d + 8):
+            joules = np.float64(inputs.energies[k]) * 2.0**-40
+            regulating, core_vid = inputs.cores[k]
+            if not regulating:
+                dynamic += joules * rail_vsq * rate
+                leak += rail_leak / 8
+                continue
+            core_volts = float_volts(core_vid)
+            dynamic += joules * rail_vsq * core_volts * rail_vinv * rate
+            run = inputs.run
+            if run is not None and run.table_valid:
+                core_leak = float_bilinear(run.temps[d], core_vid, run.axis, run.table, run.scales[d])
+                leak += core_leak / 8 * float_volts(vid) / core_volts
         result[d] = dynamic + leak
     return result
 
@@ -277,6 +390,11 @@ class PweModel:
         self.slots = [[0] * NUM_CORES, [0] * NUM_CORES]
         self.fresh = [[False] * NUM_CORES, [False] * NUM_CORES]
         self.writes: list[tuple[int, int, int, int]] = []
+        # core samples and the core leakage run
+        self.core_sample = list(BYPASSED)
+        self.pass_sample = list(BYPASSED)
+        self.run_at = None
+        self.run: RunInputs | None = None
         # pass
         self.started = False
         self.pass_at = None
@@ -312,6 +430,7 @@ class PweModel:
         leak_commit: int,
         leak_table: list[int],
         record: tuple[int, int, list[int]] | None,
+        cores: list[tuple[int, int]] | None = None,
     ) -> Outputs:
         """Apply cycle t and return the outputs expected in cycle t."""
         t = self.cycle
@@ -331,9 +450,18 @@ class PweModel:
             self.copy_running[cluster] = True
         self.flips = [f for f in self.flips if f[0] > t]
 
-        # pass start
+        # pass start, then the run that starts in the same cycle
         if self.pass_at == t:
             self._start_pass(cfg, temps)
+        if self.run_at == t:
+            self.run = RunInputs(
+                cores=list(self.core_sample),
+                temps=list(temps),
+                axis=LeakAxis(**vars(cfg.axis)),
+                scales=list(cfg.leak_scale),
+                table=list(self.leak_table),
+                table_valid=self.leak_valid,
+            )
 
         # record taken in this cycle
         if record is not None:
@@ -427,6 +555,9 @@ class PweModel:
                 self.leak_table = list(leak_table)
                 self.leak_valid = True
                 self.leak_done_at = t + 1
+            self.pass_sample = self.core_sample
+            self.core_sample = list(cores) if cores is not None else list(BYPASSED)
+            self.run_at = t + PASS_START
             if self.started:
                 self.pass_at = t + PASS_START
                 self.pass_number = (out.number - 1) & 0xFF
@@ -464,6 +595,8 @@ class PweModel:
             scales=list(cfg.leak_scale),
             table=list(self.leak_table),
             table_valid=self.leak_valid,
+            cores=list(self.pass_sample),
+            run=self.run,
         )
         self.publish.append(
             {"cycle": self.cycle + PUBLISH - PASS_START, "estimate": domain_pass(inputs),

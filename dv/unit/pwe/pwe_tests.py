@@ -13,6 +13,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from pwe_model import (
+    BYPASSED,
     NUM_CLUSTERS,
     NUM_CORES,
     NUM_DOMAINS,
@@ -110,6 +111,10 @@ def pack_thermal(temps: list[int]) -> int:
     return pack_array(temps, 12) << 120
 
 
+def pack_cores(cores: list[tuple[int, int]]) -> int:
+    return pack_array([pack([(regulating, 1), (vid, 8)]) for regulating, vid in cores], 9)
+
+
 def pack_table(valid: int, write: int, address: int, data: int) -> int:
     return pack([(valid, 1), (write, 1), (address, 12), (data, 32)])
 
@@ -148,6 +153,9 @@ class Bench:
         self.enable = 1
         self.oppoints = [OpPoint.settled(1, 150, VSQ_120, VINV_120) for _ in range(NUM_DOMAINS)]
         self.temps = [0] * NUM_DOMAINS
+        self.cores = list(BYPASSED)
+        self.core_rate = 0.0
+        self.core_hook = None
         self.leak_shadow = [0] * 64
         self.leak_commit = 0
         self.coef_commit = [0] * NUM_CLUSTERS
@@ -219,6 +227,7 @@ class Bench:
             dut.record_i.value = 0
         dut.oppoint_i.value = pack_oppoints(self.oppoints)
         dut.thermal_i.value = pack_thermal(self.temps)
+        dut.ldo_core_i.value = pack_cores(self.cores)
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
         dut.leak_commit_i.value = 0
         dut.coef_commit_i.value = 0
@@ -238,6 +247,11 @@ class Bench:
         point = OpPoint.moving(row_point(low), row_point(high))
         point.known = int(self.rng.random() > 0.05)
         return point
+
+    def random_core(self) -> tuple[int, int]:
+        """Regulating three times in five, at any VID including codes above 150."""
+        vid = self.rng.choice([0, 150, 255, self.rng.randint(0, 150)])
+        return int(self.rng.random() < 0.6), vid
 
     def random_config(self) -> None:
         self.cfg.uncore_dyn = self.rng.choice([0, 1, self.rng.getrandbits(24), (1 << 24) - 1])
@@ -334,6 +348,10 @@ class Bench:
             self.oppoints[d] = self.random_oppoint()
         if self.rng.random() < 0.005:
             self.temps[self.rng.randrange(NUM_DOMAINS)] = self.rng.randint(-2048, 2047)
+        if self.rng.random() < self.core_rate:
+            self.cores[self.rng.randrange(NUM_CORES)] = self.random_core()
+        if self.core_hook is not None:
+            self.core_hook(self)
 
         record = None
         if self.chain:
@@ -351,6 +369,7 @@ class Bench:
         dut.cfg_i.value = pack_cfg(self.cfg)
         dut.oppoint_i.value = pack_oppoints(self.oppoints)
         dut.thermal_i.value = pack_thermal(self.temps)
+        dut.ldo_core_i.value = pack_cores(self.cores)
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
         dut.leak_commit_i.value = self.leak_commit
         dut.coef_commit_i.value = pack_array(self.coef_commit, 1)
@@ -398,6 +417,7 @@ class Bench:
             self.leak_commit,
             self.leak_shadow,
             record if (record is not None and ready) else None,
+            self.cores,
         )
 
         # time base and status
