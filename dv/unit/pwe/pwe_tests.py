@@ -25,6 +25,7 @@ from pwe_model import (
     factor,
     float_power,
     interval_mean,
+    released_pass,
 )
 
 CLOCK_NS = 2.5
@@ -1020,3 +1021,217 @@ async def accuracy(dut):
     )
     dut._log.info(REPORT.read_text())
     assert worst < 0.0025, f"target 2 missed: worst relative error {worst:.3e}"
+
+
+# ---- Regulating cores ------------------------------------------------------------
+
+
+def regulating_passes(bench: Bench) -> list:
+    return [(estimate, inputs) for estimate, inputs in bench.model.passes if any(r for r, _ in inputs.cores)]
+
+
+async def load_everything(bench: Bench, mode: str = "random") -> None:
+    await bench.load_all_coefficients(mode)
+    bench.seed_leak_table()
+    await bench.commit(list(range(NUM_CLUSTERS)), leak=True)
+
+
+@cocotb.test()
+async def regulating_random_traffic(dut):
+    """Cores enter and leave regulation at random cycles under records, moves and commits."""
+    bench = Bench(dut, seed_of("regulating_random_traffic"))
+    await bench.start()
+    bench.random_config()
+    bench.core_rate = 0.1
+    bench.point_rate = 0.02
+    await load_everything(bench)
+    for length in (256, 400, 1000, 257):
+        bench.cfg.interval_len = length
+        bench.random_config()
+        await bench.run(4 * length + 300)
+    bench.seed_leak_table()
+    await bench.commit([1, 6], leak=True)
+    await bench.run(1500)
+    passes = regulating_passes(bench)
+    assert len(passes) >= 15, f"only {len(passes)} passes with regulating cores"
+    mixed = [inputs for _, inputs in passes if not all(r for r, _ in inputs.cores)]
+    assert mixed, "no pass mixed regulating and bypassed cores"
+
+
+@cocotb.test()
+async def regulating_every_mix(dut):
+    """Every set of regulating cores in every cluster, one set per interval."""
+    bench = Bench(dut, seed_of("regulating_every_mix"))
+    await bench.start()
+    rng = bench.rng
+    bench.random_config()
+    bench.record_rate = 1.0
+    bench.point_rate = 0.01
+    await load_everything(bench)
+    bench.cfg.interval_len = 256
+    await bench.run_until(lambda: bench.model.n == 256, 4000)
+    await next_interval(bench)
+    vids = [rng.randint(0, 150) for _ in range(NUM_CORES)]
+
+    # the set of cluster c in interval i is (37 i + 29 c) mod 256, every set once in 256 intervals
+    for index in range(256):
+        for c in range(NUM_CLUSTERS):
+            mask = (37 * index + 29 * c) & 0xFF
+            for j in range(8):
+                k = 8 * c + j
+                if rng.random() < 0.1:
+                    vids[k] = rng.choice([0, 150, rng.randint(0, 150)])
+                bench.cores[k] = ((mask >> j) & 1, vids[k])
+        await bench.run(256)
+    # the last set is summed after the next boundary
+    await bench.run(256 + 60)
+
+    seen = [set() for _ in range(NUM_CLUSTERS)]
+    for _, inputs in bench.model.passes:
+        for c in range(NUM_CLUSTERS):
+            seen[c].add(sum(inputs.cores[8 * c + j][0] << j for j in range(8)))
+    for c in range(NUM_CLUSTERS):
+        assert len(seen[c]) == 256, f"cluster {c}: {len(seen[c])} sets of regulating cores published"
+    assert not bench.errors, "\n".join(bench.errors)
+
+
+@cocotb.test()
+async def regulating_changes_within_interval(dut):
+    """Flags and VIDs changed next to the boundary and inside the interval, with rail moves."""
+    bench = Bench(dut, seed_of("regulating_changes_within_interval"))
+    await bench.start()
+    rng = bench.rng
+    await show_point_effects(bench)
+    bench.record_rate = 1.0
+    await bench.load_all_coefficients()
+    await bench.commit(list(range(NUM_CLUSTERS)))
+    n = 300
+    bench.cfg.interval_len = n
+    await bench.run_until(lambda: bench.model.n == n, 4000)
+
+    # in every interval the cores take one state in the boundary cycle and others next to it
+    def near_boundary(b: Bench) -> None:
+        remaining = b.model.remaining
+        if remaining in (0, 1, 2, b.model.n - 1, b.model.n // 2):
+            for k in range(NUM_CORES):
+                b.cores[k] = b.random_core()
+
+    bench.core_hook = near_boundary
+    await next_interval(bench)
+    driven = []
+    for _ in range(6):
+        plans = {}
+        for d in range(NUM_DOMAINS):
+            low, high = sorted(rng.sample(range(151), 2))
+            cut = rng.randint(1, n - 2)
+            plans[d] = [(cut, settled_at(high)), (1, range_of(low, high)), (n - cut - 1, settled_at(low))]
+        driven.append(await drive_interval(bench, plans))
+    bench.core_hook = None
+    await publish(bench, driven[-1][0])
+    for number, length, totals in driven:
+        check_interval(bench, number, length, totals)
+    assert len(regulating_passes(bench)) >= 6
+    assert not bench.errors, "\n".join(bench.errors)
+
+
+@cocotb.test()
+async def bypassed_matches_released(dut):
+    """With every core bypassed, whatever VID it shows, each result is the released one."""
+    bench = Bench(dut, seed_of("bypassed_matches_released"))
+    await bench.start()
+    bench.random_config()
+    bench.point_rate = 0.02
+    await load_everything(bench)
+
+    def bypassed_cores(b: Bench) -> None:
+        if b.rng.random() < 0.2:
+            b.cores[b.rng.randrange(NUM_CORES)] = (0, b.rng.randint(0, 255))
+
+    bench.core_hook = bypassed_cores
+    for length in (256, 700):
+        bench.cfg.interval_len = length
+        bench.random_config()
+        await bench.run(5 * length + 300)
+    compared = 0
+    for estimate, inputs in bench.model.passes:
+        assert not any(r for r, _ in inputs.cores)
+        released = released_pass(inputs)
+        assert estimate == released, f"interval {estimate.number}: {estimate} != released {released}"
+        compared += 1
+    assert compared >= 10, f"only {compared} passes compared"
+    assert not bench.errors, "\n".join(bench.errors)
+
+
+@cocotb.test()
+async def regulating_accuracy(dut):
+    """Published power with regulating cores against float64 over the whole VID range."""
+    bench = Bench(dut, seed_of("regulating_accuracy"))
+    rng = bench.rng
+    await bench.start()
+    bench.point_rate = 0.0
+    cases = [
+        (256, "max", 150),
+        (400, "random", 0),
+        (1000, "random", None),
+        (256, "one", 1),
+        (4099, "random", 75),
+        (300, "max", None),
+        (65536, "random", 16),
+        (512, "random", -1),
+    ]
+    if os.environ.get("PWE_ACCURACY_CASES"):
+        cases = cases[-int(os.environ["PWE_ACCURACY_CASES"]) :]
+    for n, coef_mode, rail in cases:
+        bench.record_rate = 0.0
+        bench.random_config()
+        bench.cfg.leak_scale = [rng.choice([0x1000, rng.randint(1, 0xFFFF)]) for _ in range(NUM_DOMAINS)]
+        rails = []
+        for d in range(NUM_DOMAINS):
+            vid = rail if rail is not None and rail >= 0 else rng.randint(0, 150)
+            rails.append(vid)
+            bench.oppoints[d] = settled_at(vid)
+            # an unknown rail is charged at 1.2 V squared, VID 150 and 1/V of 0.45 V
+            if rail == -1 and d % 2:
+                bench.oppoints[d].known = 0
+            bench.temps[d] = rng.randint(-2048, 2047)
+        # regulating cores 1 to 15 steps below the rail, a few bypassed, every core of a cluster in some
+        for k in range(NUM_CORES):
+            rail_vid = rails[k >> 3]
+            if rail_vid == 0 or rng.random() < 0.2:
+                bench.cores[k] = (0, rng.randint(0, 150))
+            else:
+                bench.cores[k] = (1, rail_vid - rng.randint(1, min(15, rail_vid)))
+        for c in range(NUM_CLUSTERS):
+            bench.queue_coefficients(c, coef_mode)
+        await bench.run_until(lambda: not bench.table_ops and bench.table_active is None, 30000)
+        bench.leak_shadow = [rng.randint(1, 0xFFFF) for _ in range(64)]
+        await bench.commit(list(range(NUM_CLUSTERS)), leak=True)
+        bench.cfg.interval_len = n
+        bench.record_rate = 0.5
+        await bench.run_until(lambda: bench.model.n == n, 4 * 65536)
+        count = bench.published
+        await bench.run_until(lambda: bench.published >= count + 3, 4 * 65536)
+
+    results = []
+    regulating = 0
+    for estimate, inputs in bench.model.passes:
+        reference = float_power(inputs)
+        for d in range(NUM_DOMAINS):
+            if reference[d] == 0.0 or reference[d] >= 4096.0:
+                continue
+            error = abs(estimate.power[d] * 2.0**-40 - reference[d]) / reference[d]
+            if reference[d] >= SMALLEST_ESTIMATE:
+                results.append(error)
+                if d < NUM_CLUSTERS and any(inputs.cores[8 * d + j][0] for j in range(8)):
+                    regulating += 1
+    assert regulating >= 100, f"only {regulating} domains with regulating cores compared"
+    worst = max(results)
+    report = REPORT.with_name("accuracy_regulating.txt")
+    report.parent.mkdir(parents=True, exist_ok=True)
+    report.write_text(
+        f"estimates compared: {len(results)}\n"
+        f"domains with regulating cores: {regulating}\n"
+        f"worst relative error: {worst:.3e}\n"
+    )
+    dut._log.info(report.read_text())
+    assert worst < 0.0025, f"regulating accuracy missed: worst relative error {worst:.3e}"

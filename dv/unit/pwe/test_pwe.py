@@ -25,6 +25,11 @@ TESTS = [
     "timed_out_move",
     "length_changes_with_moves",
     "accuracy",
+    "regulating_random_traffic",
+    "regulating_every_mix",
+    "regulating_changes_within_interval",
+    "bypassed_matches_released",
+    "regulating_accuracy",
 ]
 
 
