@@ -13,7 +13,7 @@ module pmc_pwe_pass
 
     // pass start, cycle P
     input logic          start_i,
-    // core leakage run, in every cycle P and after the first boundary
+    // core leakage run, nine cycles after every boundary
     input logic          run_i,
     input interval_num_t number_i,
     input logic          tick_i,
@@ -62,7 +62,7 @@ module pmc_pwe_pass
   localparam int unsigned LeakProductW = (TotalLeakW - 16) + PeriodW;
   localparam int unsigned EdynDelay = 13;
   localparam int unsigned PdynDelay = 3;
-  localparam int unsigned RatioPhase = 5;
+  localparam int unsigned RatioPhase = 4;
   localparam int unsigned RegDynProductW = RegEnergyW + 2 * VsqW;
   localparam int unsigned CoreLeakProductW = CoreLeakW + VoltW;
   localparam int unsigned BypassedW = $clog2(CoresPerCluster + 1);
@@ -164,28 +164,30 @@ module pmc_pwe_pass
   localparam int unsigned RunProduct = RunResult + 3;
   localparam int unsigned RunLast = RunProduct + NumCores - 1;
 
-  logic                                       run_q;
-  logic [       RunCountW-1:0]                run_count_q;
-  logic                                       run_issue;
-  logic [        CoreIdxW-1:0]                run_issue_core;
-  logic                                       run_result;
-  logic [        CoreIdxW-1:0]                run_result_core;
-  logic                                       run_product_valid;
-  logic [        CoreIdxW-1:0]                run_product_core;
-  logic [      LeakPowerW-1:0]                leak_power;
-  logic [      LeakPowerW-1:0]                run_leak;
-  logic [LeakPowerW+VinvW-1:0]                run_product;
-  logic [       CoreLeakW-1:0]                run_total;
-  logic [       CoreLeakW-1:0]                run_acc_q;
-  logic [     NumClusters-1:0][CoreLeakW-1:0] core_leak_q;
-  logic                                       core_leak_write;
+  logic                                        run_q;
+  logic  [       RunCountW-1:0]                run_count_q;
+  logic                                        run_issue;
+  logic  [        CoreIdxW-1:0]                run_issue_core;
+  logic                                        run_result;
+  logic  [        CoreIdxW-1:0]                run_next_core;
+  logic                                        run_regulating_q;
+  vinv_t                                       run_vinv_q;
+  logic                                        run_product_valid;
+  logic  [        CoreIdxW-1:0]                run_product_core;
+  logic  [      LeakPowerW-1:0]                leak_power;
+  logic  [      LeakPowerW-1:0]                run_leak;
+  logic  [LeakPowerW+VinvW-1:0]                run_product;
+  logic  [       CoreLeakW-1:0]                run_total;
+  logic  [       CoreLeakW-1:0]                run_acc_q;
+  logic  [     NumClusters-1:0][CoreLeakW-1:0] core_leak_q;
+  logic                                        core_leak_write;
 
   assign run_issue = run_q && run_count_q >= RunCountW'(RunFirst) &&
       run_count_q < RunCountW'(RunFirst + NumCores);
   assign run_issue_core = CoreIdxW'(run_count_q - RunCountW'(RunFirst));
   assign run_result = run_q && run_count_q >= RunCountW'(RunResult) &&
       run_count_q < RunCountW'(RunResult + NumCores);
-  assign run_result_core = CoreIdxW'(run_count_q - RunCountW'(RunResult));
+  assign run_next_core = CoreIdxW'(run_count_q - RunCountW'(RunResult - 1));
   assign run_product_valid = run_q && run_count_q >= RunCountW'(RunProduct);
   assign run_product_core = CoreIdxW'(run_count_q - RunCountW'(RunProduct));
 
@@ -204,8 +206,14 @@ module pmc_pwe_pass
     end
   end
 
+  // flag and 1/V of each core one cycle ahead of its leakage
+  always_ff @(posedge clk_i) begin
+    run_regulating_q <= run_core_i[run_next_core].regulating;
+    run_vinv_q       <= vid_vinv(run_core_i[run_next_core].vid);
+  end
+
   // a bypassed core of the run adds nothing
-  assign run_leak = run_result && run_core_i[run_result_core].regulating ? leak_power : '0;
+  assign run_leak = run_result && run_regulating_q ? leak_power : '0;
 
   pmc_pwe_mul #(
       .AW(LeakPowerW),
@@ -213,7 +221,7 @@ module pmc_pwe_pass
   ) u_mul_core_vinv (
       .clk_i(clk_i),
       .a_i  (run_leak),
-      .b_i  (vid_vinv(run_core_i[run_result_core].vid)),
+      .b_i  (run_vinv_q),
       .p_o  (run_product)
   );
 
@@ -248,8 +256,8 @@ module pmc_pwe_pass
   logic         [                1:0][CoreEnergyW+VoltW+1:0] lane_quad_q;
   logic         [     RegEnergyW-1:0]                        lane_sum_q;
   logic         [        DomainW-1:0]                        ratio_domain;
-  vsq_t                                                      ratio_vsq;
-  vinv_t                                                     ratio_vinv;
+  vsq_t                                                      ratio_vsq_q;
+  vinv_t                                                     ratio_vinv_q;
   logic         [         2*VsqW-1:0]                        ratio;
   logic         [ RegDynProductW-1:0]                        reg_product;
   logic         [  ScaledEnergyW-1:0]                        reg_scaled_q;
@@ -291,16 +299,19 @@ module pmc_pwe_pass
 
   // rail V squared times 1/V, ready with the lane sum of the same domain
   assign ratio_domain = DomainW'(phase_q - PhaseW'(RatioPhase));
-  assign ratio_vsq = ratio_domain <= LastDomain ? point_q[ratio_domain].vsq : '0;
-  assign ratio_vinv = ratio_domain <= LastDomain ? point_q[ratio_domain].vinv : '0;
+
+  always_ff @(posedge clk_i) begin
+    ratio_vsq_q  <= ratio_domain <= LastDomain ? point_q[ratio_domain].vsq : '0;
+    ratio_vinv_q <= ratio_domain <= LastDomain ? point_q[ratio_domain].vinv : '0;
+  end
 
   pmc_pwe_mul #(
       .AW(VsqW),
       .BW(VinvW)
   ) u_mul_ratio (
       .clk_i(clk_i),
-      .a_i  (ratio_vsq),
-      .b_i  (ratio_vinv),
+      .a_i  (ratio_vsq_q),
+      .b_i  (ratio_vinv_q),
       .p_o  (ratio)
   );
 
