@@ -524,12 +524,13 @@ Pass timing
 ~~~~~~~~~~~
 
 The products E[k] * VV(vk) are formed for one cluster per cycle on eight
-lanes, from cycle P+1 for cluster 0, and the cluster's domain enters the
-existing pass five cycles later than before, so every result is published in
-cycle b+45 and ``status_o.number`` changes in the same cycle. The core
-leakage of interval n is complete by cycle b+120, long before the pass that
-uses it. Interval lengths of 256 cycles and more leave every run and pass
-free of overlap.
+lanes, from cycle P+1 for cluster 0. Each domain enters the pass five cycles
+later than in the released estimator, and one more stage adds the two terms
+of D[d], so every result is published in cycle b+45, six cycles later than
+before, and ``status_o.number`` changes in the same cycle. The core leakage
+run uses the interpolator from cycle P+19, after the last domain, and its
+totals LR are complete by cycle b+120, long before the pass that uses them.
+Interval lengths of 256 cycles and more keep every run and pass apart.
 
 Accuracy
 --------
