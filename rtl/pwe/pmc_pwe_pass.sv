@@ -161,14 +161,14 @@ module pmc_pwe_pass
   localparam int unsigned RunCountW = 7;
   localparam int unsigned RunFirst = IssueFirst + NumDomains + 1;
   localparam int unsigned RunResult = RunFirst + 12;
-  localparam int unsigned RunProduct = RunResult + 3;
+  localparam int unsigned RunProduct = RunResult + 4;
   localparam int unsigned RunLast = RunProduct + NumCores - 1;
 
   logic                                        run_q;
   logic  [       RunCountW-1:0]                run_count_q;
   logic                                        run_issue;
   logic  [        CoreIdxW-1:0]                run_issue_core;
-  logic                                        run_result;
+  logic                                        run_window_q;
   logic  [        CoreIdxW-1:0]                run_next_core;
   logic                                        run_regulating_q;
   vinv_t                                       run_vinv_q;
@@ -185,23 +185,26 @@ module pmc_pwe_pass
   assign run_issue = run_q && run_count_q >= RunCountW'(RunFirst) &&
       run_count_q < RunCountW'(RunFirst + NumCores);
   assign run_issue_core = CoreIdxW'(run_count_q - RunCountW'(RunFirst));
-  assign run_result = run_q && run_count_q >= RunCountW'(RunResult) &&
-      run_count_q < RunCountW'(RunResult + NumCores);
   assign run_next_core = CoreIdxW'(run_count_q - RunCountW'(RunResult - 1));
   assign run_product_valid = run_q && run_count_q >= RunCountW'(RunProduct);
   assign run_product_core = CoreIdxW'(run_count_q - RunCountW'(RunProduct));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q       <= 1'b0;
-      run_count_q <= '0;
-    end else if (run_i) begin
-      run_q       <= 1'b1;
-      run_count_q <= '0;
-    end else if (run_q) begin
-      run_count_q <= run_count_q + RunCountW'(1);
-      if (run_count_q == RunCountW'(RunLast)) begin
-        run_q <= 1'b0;
+      run_q        <= 1'b0;
+      run_count_q  <= '0;
+      run_window_q <= 1'b0;
+    end else begin
+      run_window_q <= run_q && run_count_q >= RunCountW'(RunResult - 1) &&
+          run_count_q < RunCountW'(RunResult + NumCores - 1);
+      if (run_i) begin
+        run_q       <= 1'b1;
+        run_count_q <= '0;
+      end else if (run_q) begin
+        run_count_q <= run_count_q + RunCountW'(1);
+        if (run_count_q == RunCountW'(RunLast)) begin
+          run_q <= 1'b0;
+        end
       end
     end
   end
@@ -209,21 +212,11 @@ module pmc_pwe_pass
   // flag and 1/V of each core one cycle ahead of its leakage
   always_ff @(posedge clk_i) begin
     run_regulating_q <= run_core_i[run_next_core].regulating;
-    run_vinv_q       <= vid_vinv(run_core_i[run_next_core].vid);
+    run_vinv_q <= vid_vinv(run_core_i[run_next_core].vid);
   end
 
   // a bypassed core of the run adds nothing
-  assign run_leak = run_result && run_regulating_q ? leak_power : '0;
-
-  pmc_pwe_mul #(
-      .AW(LeakPowerW),
-      .BW(VinvW)
-  ) u_mul_core_vinv (
-      .clk_i(clk_i),
-      .a_i  (run_leak),
-      .b_i  (run_vinv_q),
-      .p_o  (run_product)
-  );
+  assign run_leak = run_window_q && run_regulating_q ? leak_power : '0;
 
   assign run_total = (run_product_core[ClusterIdxW-1:0] == '0 ? '0 : run_acc_q) +
       CoreLeakW'(run_product);
@@ -445,15 +438,20 @@ module pmc_pwe_pass
     rail_volt_q <= vid_volt(point_q[pipe_domain_q[CoreLeakStage]].vid);
   end
 
+  // The run and the pass take this multiplier in turn, the pass from P+16 to
+  // P+23 and the run from P+30, so the core 1/V products need no multiplier of
+  // their own.
   pmc_pwe_mul #(
       .AW(CoreLeakW),
       .BW(VoltW)
   ) u_mul_core_leak (
       .clk_i(clk_i),
-      .a_i  (core_leak_sel_q),
-      .b_i  (rail_volt_q),
+      .a_i  (run_window_q ? CoreLeakW'(run_leak) : core_leak_sel_q),
+      .b_i  (run_window_q ? run_vinv_q : rail_volt_q),
       .p_o  (core_leak_product)
   );
+
+  assign run_product = (LeakPowerW + VinvW)'(core_leak_product);
 
   // bypassed cores of the domain, eight for the uncore
   always_comb begin
@@ -569,6 +567,7 @@ module pmc_pwe_pass
   `PMC_ASSERT(NoRunWhileRunning, !(run_i && run_q))
   `PMC_ASSERT(CoreLeakReadBeforeWrite, !(core_leak_write && pipe_valid_q[CoreLeakStage]))
   `PMC_ASSERT(RunAfterPassIssue, !(run_issue && issue))
+  `PMC_ASSERT(SharedMultiplierFree, !(run_window_q && pipe_valid_q[CoreLeakStage+1]))
   `PMC_ASSERT(
       ScaledEnergyFits,
       !pipe_valid_q[2] || {1'b0, scaled_energy} + {1'b0, reg_scaled_q} < {1'b1, {ScaledEnergyW{1'b0}}})
