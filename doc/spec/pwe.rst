@@ -481,15 +481,17 @@ Pdyn[d] and Edyn[d] follow from D[d] as in section `Domain pass`_.
 Leakage
 ~~~~~~~
 
-The leakage of the regulating cores of interval n is computed once, in the
-cycles after the point start b+9 of the boundary b that ends interval n, on
-the interpolator that the pass leaves free. It uses the temperature,
-``cfg_i.leak_axis`` and ``cfg_i.leak_scale`` sampled in cycle b+9 and the
-leakage table and its valid bit in force in cycle b+9, which are those of
-the pass that starts in cycle b+9 when there is one. The pass of interval n
-then uses the result. The core leakage therefore runs one interval behind the
-rail leakage in temperature and table, which is well inside the time
-constant of the filtered temperature.
+The leakage of the regulating cores of interval n is computed once by a core
+leakage run, which starts in cycle b+9 of the boundary b that ends interval
+n and uses the interpolator while the pass leaves it free. The run starts
+after every boundary, the first one after reset included. It uses the
+temperature, ``cfg_i.leak_axis`` and ``cfg_i.leak_scale`` sampled in cycle
+b+9 and the leakage table and its valid bit in force in cycle b+9, which are
+those of the pass that starts in cycle b+9 when there is one. The pass of
+interval n then uses the result. The core leakage therefore lags the rail
+leakage by one interval in temperature, scale, axis and table, and the first
+pass after a leakage commit still charges regulating cores with the old
+table.
 
 For every regulating core k of cluster c, PK[k] is Pleak of section `Domain
 pass`_ evaluated with the temperature and scale of domain c and with VID vk
@@ -545,16 +547,23 @@ relative error is below 2^-23. Power is therefore within 1 LSB (2^-40 W) plus
        + bilinear(LT / 2^10, temperature, VID) * leak_scale / 2^12
 
 in which the bilinear interpolation and clamping use the same points and
-weights as above. For a regulating core the first term uses
-E x VSQ / 2^15 x V_core x VINV / 2^14 and the second
-bilinear(LT / 2^10, temperature, vk) x leak_scale / 2^12 / 8 x V_rail / V_core,
-with the exact V_core = 0.45 + 0.005 vk and V_rail = 0.45 + 0.005 VID[d].
-The tables VV and VT add a relative error below 4 x 10^-5 each, so the
-0.25 % target holds with regulating cores over the whole VID range. The smallest nonzero dynamic estimate, one coefficient LSB
+weights as above. The smallest nonzero dynamic estimate, one coefficient LSB
 times one event at 0.45 V (VSQ = 6,636) and N = 65,536, is 1,236 LSB, so the
 error there is below 0.09 %. Values from there up to the saturation at
 4,096 W meet the 0.25 % target. The float64 reference model evaluates the
 formula above with the same integer inputs.
+
+For a regulating core k the two terms of the formula become the ones below,
+with V_core = 0.45 + 0.005 vk and V_rail = 0.45 + 0.005 VID[d] exactly and
+with the temperature, scale and table of the core leakage run.
+
+.. code-block:: text
+
+   2^-40 * E * VSQ / 2^15 * V_core * VINV / 2^14 * 400e6 / N
+   bilinear(LT / 2^10, temperature, vk) * leak_scale / 2^12 / 8 * V_rail / V_core
+
+VV and VT add a relative error below 4 x 10^-5 each, so the 0.25 % target
+holds with regulating cores over the whole VID range.
 
 Commits
 -------
