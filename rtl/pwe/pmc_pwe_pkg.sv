@@ -39,7 +39,7 @@ package pmc_pwe_pkg;
   localparam int unsigned DynEnergyW = 40;
   localparam int unsigned ScaledEnergyW = 56;
   localparam int unsigned LeakPowerW = 51;
-  // regulating cores: energy times core voltage, leakage times core 1/V, cluster leakage
+  // sums over regulating cores and the leakage of a cluster
   localparam int unsigned RegEnergyW = 51;
   localparam int unsigned CoreLeakW = 70;
   localparam int unsigned TotalLeakW = 53;
