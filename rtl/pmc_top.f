@@ -4,6 +4,7 @@ rtl/common/pmc_reg_pkg.sv
 rtl/reg/pmc_reg_map_pkg.sv
 rtl/evt/pmc_evt_pkg.sv
 rtl/pwe/pmc_pwe_pkg.sv
+rtl/pwe/pmc_pwe_volt_pkg.sv
 rtl/lim/pmc_lim_pkg.sv
 rtl/seq/pmc_seq_pkg.sv
 rtl/seq/pmc_seq_vid_pkg.sv
