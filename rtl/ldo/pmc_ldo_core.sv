@@ -194,15 +194,15 @@ module pmc_ldo_core
   // R - max(0, uw - d) is R itself unless u is kept, and then it equals the
   // higher of R and R_low of the cycle before less uw, which needs no
   // subtraction after the kept compare.
-  function automatic outcome_t outcome(ldo_trim_t window_trim, vid_t rail_fall, vid_t rail_top,
-                                       vid_t rail_low);
+  function automatic outcome_t outcome(ldo_trim_t trim_in, vid_t fall_in, vid_t top_in,
+                                       vid_t low_in);
     outcome_t result;
-    result.kept = vid_t'(window_trim) > rail_fall;
-    result.trim = result.kept ? window_trim - ldo_trim_t'(rail_fall) : '0;
+    result.kept = vid_t'(trim_in) > fall_in;
+    result.trim = result.kept ? trim_in - ldo_trim_t'(fall_in) : '0;
     if (!result.kept) begin
-      result.vref = rail_low;
-    end else if (rail_top >= vid_t'(window_trim)) begin
-      result.vref = rail_top - vid_t'(window_trim);
+      result.vref = low_in;
+    end else if (top_in >= vid_t'(trim_in)) begin
+      result.vref = top_in - vid_t'(trim_in);
     end else begin
       result.vref = '0;
     end
