@@ -620,7 +620,8 @@ that the count stays between the floor and 255 in Regulate and is 255 in
 Bypass, that it moves only by the steps of section `Fast loop`_, that it is
 255 in the cycle after an emergency, that u stays within L_ldo, that
 ``vref_o`` equals R_low of the cycle before less u (so the clamp never acts),
-that ``NoFallWithRail`` holds, and the single-expression assertions of
-section `LDO checks`_. A cover task of the same job reaches regulation below
+that ``NoFallWithRail`` holds, that each of the five counts adds its event
+and saturates as in section `Counts and clear`_, and the single-expression
+assertions of section `LDO checks`_. A cover task of the same job reaches regulation below
 255 legs, a step onto the floor, an emergency from regulation, the ramp and
 a rail fall with the reference held.
