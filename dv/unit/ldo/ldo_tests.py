@@ -766,7 +766,7 @@ async def random_traffic(dut):
     level = [125] * NUM_CORES
     events = {"rise": 0, "fall": 0, "zero_d": 0, "bad": 0, "dropout": 0}
 
-    for cycle in range(6000):
+    for cycle in range(15000):
         for c in range(NUM_CLUSTERS):
             cfg = now.settings[c]
             if cfg.enable and rng.random() < 0.002:
@@ -782,8 +782,8 @@ async def random_traffic(dut):
                 cfg.lower = rng.randrange(100, 130)
                 cfg.upper = rng.randrange(cfg.lower, 140)
                 cfg.coarse = rng.randrange(1, 16)
-                cfg.ramp = rng.choice([1, 4, 8, 64, 255, rng.randrange(1, 256)])
-                cfg.floor = rng.choice([0, 32, 128, 255, rng.randrange(256)])
+                cfg.ramp = rng.choice([1, 4, 8, 16, 64, rng.randrange(1, 256)])
+                cfg.floor = rng.choice([0, 32, 32, 128, rng.randrange(256)])
                 cfg.holdoff = rng.choice([0, 0, 1, 3, 255])
             # rail: mostly still, falls of one or more steps, raises
             r = rng.random()
@@ -804,11 +804,11 @@ async def random_traffic(dut):
         for k in range(NUM_CORES):
             level[k] = max(0, min(255, level[k] + rng.randrange(-3, 4)))
             if rng.random() < 0.01:
-                level[k] = rng.choice([60, 105, 115, 125, 135, 200])
+                level[k] = rng.choice([60, 105, 115, 125, 135, 160, 200])
             now.core_min[k] = max(0, min(255, level[k] + rng.randrange(-4, 5)))
             r = rng.random()
             count = bench.count(k)
-            if r < 0.004:
+            if r < 0.0025:
                 now.cmp[k] = rng.choice([code for code in range(16)])
             elif count > 180:
                 now.cmp[k] = rng.choice([FAR_ABOVE, ABOVE, ABOVE, IN_BAND, BELOW])
