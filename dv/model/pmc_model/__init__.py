@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 
 import regmap  # noqa: E402
 
-from . import ddt, vtr  # noqa: E402
+from . import ddt, ldo, vtr  # noqa: E402
 from .sequencer import HYSTERESIS_RESET  # noqa: E402
 
 RW, RO, W1C, W1S, WO = "RW", "RO", "W1C", "W1S", "WO"
@@ -232,6 +232,23 @@ def _build_map() -> list[Register]:
             add(f"VTR_BACKOFFS[{c}]", r.PMC_VTR_BACKOFFS(c), RO, False, 0, MASK32, live=True)
         add("VTR_CLEAR", r.PMC_VTR_CLEAR, WO, False, 0, _bits(NUM_CLUSTERS - 1))
 
+    # LDO control, at the offsets of the specification
+    for name, base in (("LOWERED", ldo.LOWERED_BASE), ("RAISED", ldo.RAISED_BASE), ("BACKOFFS", ldo.BACKOFFS_BASE),
+                       ("TRANSFERS", ldo.TRANSFERS_BASE), ("DROPOUT", ldo.DROPOUT_BASE)):
+        for c in range(NUM_CLUSTERS):
+            add(f"LDO_{name}[{c}]", base + 4 * c, RO, False, 0, MASK32, live=True)
+    for k in range(regmap.NUM_CORES):
+        add(f"LDO_CORE[{k}]", ldo.CORE_BASE + 4 * k, RO, False, ldo.CORE_RESET, _bits(3) | _bits(17, 8) | _bits(24),
+            live=True)
+    for c in range(NUM_CLUSTERS):
+        add(f"LDO_CTRL[{c}]",   ldo.CTRL_BASE + 4 * c,   RW, True, ldo.CTRL_RESET, _bits(0) | _bits(15, 8))
+        add(f"LDO_LIMIT[{c}]",  ldo.LIMIT_BASE + 4 * c,  RW, True, ldo.LIMIT_RESET, _bits(3))
+        add(f"LDO_TARGET[{c}]", ldo.TARGET_BASE + 4 * c, RW, True, ldo.TARGET_RESET, _bits(15))
+        add(f"LDO_LOOP[{c}]",   ldo.LOOP_BASE + 4 * c,   RW, True, ldo.LOOP_RESET, _bits(3) | _bits(31, 8))
+    for c in range(NUM_CLUSTERS):
+        add(f"LDO_FAULT[{c}]", ldo.FAULT_BASE + 4 * c, W1C, False, 0, _bits(7), live=True)
+    add("LDO_CLEAR", ldo.CLEAR_OFFSET, WO, False, 0, _bits(NUM_CLUSTERS - 1))
+
     # tables; RAM shadows and the leakage table have no reset value
     for i in range(regmap.NUM_LEAK_POINTS):
         add(f"LEAK[{i}]", r.PMC_LEAK(i), RW, True, None, _bits(15), shadow=("TBL", 0), table="leak")
@@ -296,6 +313,8 @@ class RegisterModel:
         self.committed_budget = [(0, 0, 0)] * NUM_DOMAINS
         # seq_trim_t.untrimmed of each cluster in the setup cycle, kept by the bench
         self.untrimmed = [True] * NUM_CLUSTERS
+        # bypass_o of pmc_ldo per cluster in the setup cycle, kept by the bench
+        self.ldo_bypass = [True] * NUM_CLUSTERS
 
     # ---- helpers ------------------------------------------------------------
 
@@ -338,6 +357,16 @@ class RegisterModel:
                 return "trimming"
             if not self.untrimmed[cluster]:
                 return "trimmed"
+        if data is not None and reg.name.startswith("LDO_TARGET[") and ldo.target_refused(data):
+            return "range"
+        if data is not None and reg.name.startswith("LDO_LOOP[") and ldo.loop_refused(data):
+            return "range"
+        if reg.name.startswith("LDO_LIMIT["):
+            cluster = ldo.split_name(reg.name)[1]
+            if self.get(f"LDO_CTRL[{cluster}]") & 1:
+                return "ldo_enabled"
+            if not self.ldo_bypass[cluster]:
+                return "ldo_regulating"
         return None
 
     # ---- APB ---------------------------------------------------------------
@@ -374,7 +403,7 @@ class RegisterModel:
         elif reg.access == W1S:
             self.values[reg.offset] |= data & reg.mask
         elif reg.access == WO:
-            if reg.name in ("DDT_CLEAR", "VTR_CLEAR"):
+            if reg.name in ("DDT_CLEAR", "VTR_CLEAR", "LDO_CLEAR"):
                 pulses += [f"{reg.name}[{c}]" for c in range(NUM_CLUSTERS) if data >> c & 1]
             elif data & 1:
                 pulses.append(reg.name)
@@ -440,6 +469,7 @@ from .ddt import PredictorModel  # noqa: E402
 from .droop import DroopPathModel, MonitorModel, ResponseModel as DroopModel  # noqa: E402
 from .estimator import EstimatorModel  # noqa: E402
 from .evt import TelemetryModel  # noqa: E402
+from .ldo import LdoModel  # noqa: E402
 from .limiter import LimiterModel  # noqa: E402
 from .thermal import ThermalModel  # noqa: E402
 from .vtr import TrimDecisionModel  # noqa: E402
@@ -463,6 +493,7 @@ class TopModel:
         self.droop = self.droop_path.response
         self.predictor = self.droop_path.predictor
         self.trim = TrimDecisionModel()
+        self.ldo = LdoModel()
 
     def reset(self) -> None:
         self.__init__()

@@ -172,3 +172,19 @@ class RailRange:
 
     def collapse(self, row: Row) -> None:
         self.low = self.high = RangeEnd.of(row)
+
+
+# =============================================================================
+# LDO hold and divider gate
+# =============================================================================
+
+
+def ldo_hold(known: bool, commit: bool, commit_waiting: bool, timeout: bool, wanted_divider: int, div_high: int,
+             goal: int, applied: int) -> bool:
+    """ldo_hold_o of a domain in the cycle after these values; it resets high."""
+    return not known or commit or commit_waiting or timeout or wanted_divider > div_high or goal > applied
+
+
+def divider_raise_allowed(bypass: bool) -> bool:
+    """A divider raise of a cluster domain further needs every core of the cluster in bypass."""
+    return bypass

@@ -212,6 +212,8 @@ class Decision:
     minimum: int = MINIMUM_RESET
     restart: bool = False
     count: str | None = None
+    transfer: bool = False
+    take: bool = False
 
 
 class TrimDecisionModel:
@@ -228,11 +230,14 @@ class TrimDecisionModel:
         self.settings = [TrimSettings() for _ in range(CLUSTERS)]
         self.clusters = [ClusterTrim() for _ in range(CLUSTERS)]
         self.pending: list[Decision] | None = None
+        # transfer_ok_i from pmc_ldo, set by the bench before each evaluate
+        self.transfer_ok = [False] * CLUSTERS
+        self.windows: list[tuple[bool, bool, bool, bool, bool]] = [(True, False, False, False, False)] * CLUSTERS
         # event counts survive a reset, so a test can report them over its whole run
         if not hasattr(self, "counts"):
             self.counts = {name: 0 for name in ("window_end", "lowered", "raised", "kept", "held_off", "at_limit",
                                                 "backoff_edge", "backoff_walk", "emergency", "clear_meets_count",
-                                                "memory_step", "memory_step_at_end")}
+                                                "memory_step", "memory_step_at_end", "transfer")}
 
     # ---- register block side ------------------------------------------------
 
@@ -271,6 +276,9 @@ class TrimDecisionModel:
                 decision = Decision(LOWER, "above_upper", count="lowered")
             elif window_end and minimum < state.lower and trim > 0:
                 decision = Decision(RAISE, "below_lower", count="raised")
+            elif window_end and minimum >= state.lower and self.transfer_ok[c] and trim < settings.limit \
+                    and state.holdoff == 0:
+                decision = Decision(LOWER, "transfer", count="lowered", transfer=True)
             elif quiet and seq[c].deeper and trim < settings.limit and state.holdoff == 0:
                 decision = Decision(LOWER, "memory_step", count="lowered")
             elif window_end and minimum > state.upper:
@@ -282,8 +290,10 @@ class TrimDecisionModel:
             decision.window_end = window_end
             decision.minimum = minimum
             decision.restart = not quiet or decision.command != KEEP or window_end
+            decision.take = not decision.restart and state.lag == 0
             result.append(decision)
         self.pending = result
+        self.windows = [(d.restart, d.take, d.window_end, d.command == LOWER, d.transfer) for d in result]
         return result
 
     # ---- clock edge ---------------------------------------------------------
@@ -309,6 +319,8 @@ class TrimDecisionModel:
                 self.counts["memory_step"] += 1
                 if decision.window_end:
                     self.counts["memory_step_at_end"] += 1
+            if decision.transfer:
+                self.counts["transfer"] += 1
             if decision.reason == "warning_edge":
                 self.counts["backoff_edge"] += 1
             elif decision.reason == "backoff_ack":
