@@ -1,0 +1,427 @@
+# =============================================================================
+# test_ldo_model.py : directed checks of the LDO control model
+# =============================================================================
+
+from __future__ import annotations
+
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import pmc_model as model  # noqa: E402
+from pmc_model import ldo, sequencer, vtr  # noqa: E402
+from pmc_model.ldo import BYPASS, CORES, LEGS_MAX, RAMP, REGULATE, Window  # noqa: E402
+
+END = Window(restart=True, take=False, last=True)
+RUN = Window(restart=False, take=True)
+IDLE = Window()
+
+
+class Unit:
+    """The LDO model with cluster 0 enabled and every other input held by the test."""
+
+    def __init__(self, limit: int = 4, lower: int = 100, upper: int = 120, rail: int = 60,
+                 loop: int = ldo.LOOP_RESET, enable: bool = True, mask: int = 0xFF) -> None:
+        self.model = ldo.LdoModel()
+        self.model.set_register("LDO_LIMIT[0]", limit)
+        self.model.set_register("LDO_TARGET[0]", ldo.target_word(lower, upper))
+        self.model.set_register("LDO_LOOP[0]", loop)
+        self.model.set_register("LDO_CTRL[0]", ldo.ctrl_word(enable, mask))
+        self.inputs = ldo.LdoInputs(hold=[False] * ldo.CLUSTERS, vid_low=[rail] * ldo.CLUSTERS)
+        self.inputs.core_min = [200] * CORES
+        # a restart copies the targets and loop settings, and rlow takes R
+        self.cycle(IDLE)
+
+    def cycle(self, window: Window = RUN, **changes) -> list[ldo.CoreStep]:
+        inputs = self.inputs
+        inputs.windows = [window] + [IDLE] * (ldo.CLUSTERS - 1)
+        for name, value in changes.items():
+            setattr(inputs, name, value)
+        steps = self.model.evaluate(inputs)
+        self.model.step(inputs)
+        inputs.fault_clear = 0
+        inputs.clear = 0
+        return steps
+
+    def core(self, k: int = 0) -> ldo.CoreState:
+        return self.model.cores[k]
+
+    def regulate(self, steps: int = 1) -> None:
+        """Window ends above UPPER until u reaches the given number of steps."""
+        for _ in range(steps):
+            self.cycle(RUN)
+            self.cycle(END)
+        self.cycle(RUN)
+
+
+def test_reset_values():
+    unit = ldo.LdoModel()
+    assert unit.legs() == [LEGS_MAX] * CORES
+    assert unit.modes() == [BYPASS] * CORES
+    assert unit.vrefs() == [0] * CORES
+    assert unit.bypass() == [True] * ldo.CLUSTERS
+    assert unit.transfer_ok() == [False] * ldo.CLUSTERS
+    assert unit.read("LDO_CORE[5]") == ldo.CORE_RESET
+    assert all(unit.read(f"{name}[3]") == 0 for name in ldo.COUNT_REGISTERS)
+
+
+def test_disabled_stays_in_bypass_whatever_the_inputs():
+    unit = Unit(enable=False)
+    generator = random.Random(3)
+    for _ in range(400):
+        unit.cycle(generator.choice([RUN, END, IDLE]),
+                   cmp=[generator.randrange(16) for _ in range(CORES)],
+                   core_min=[generator.randrange(256) for _ in range(CORES)],
+                   emergency_now=[generator.random() < 0.1 for _ in range(CORES)],
+                   warning=[generator.random() < 0.1 for _ in range(2 * CORES)],
+                   vid_low=[generator.randrange(151) for _ in range(ldo.CLUSTERS)])
+        assert unit.model.legs() == [LEGS_MAX] * CORES
+        assert not any(state.trim or state.fault for state in unit.model.cores)
+        assert unit.model.transfer_ok() == [False] * ldo.CLUSTERS
+    assert unit.model.read("LDO_BACKOFFS[0]") == 0 and unit.model.read("LDO_LOWERED[0]") == 0
+
+
+def test_window_end_above_upper_raises_u_and_enters_regulation():
+    unit = Unit()
+    unit.cycle(RUN)
+    steps = unit.cycle(END)
+    assert steps[0].rise and unit.core().trim == 1
+    assert unit.core().vref == 59 and unit.core().mode == REGULATE and unit.core().count == LEGS_MAX
+    assert unit.model.read("LDO_LOWERED[0]") == 8
+    # cores of other clusters are disabled and stay in bypass
+    assert unit.core(8).mode == BYPASS and unit.core(8).trim == 0
+
+
+def test_fast_loop_steps_and_floor():
+    unit = Unit(loop=ldo.loop_word(coarse=5, ramp=8, floor=240, holdoff=0))
+    unit.regulate()
+    assert unit.core().mode == REGULATE
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    unit.cycle(RUN)
+    counts = []
+    for _ in range(6):
+        unit.cycle(RUN)
+        counts.append(unit.core().count)
+    assert counts == [250, 245, 240, 240, 240, 240]
+    unit.inputs.cmp = [ldo.BELOW] * CORES
+    unit.cycle(RUN)
+    counts = []
+    for _ in range(17):
+        unit.cycle(RUN)
+        counts.append(unit.core().count)
+    assert counts == list(range(241, 256)) + [255, 255]
+    assert unit.core().mode == REGULATE
+
+
+def test_count_follows_the_code_two_edges_later():
+    unit = Unit(loop=ldo.loop_word(coarse=3, ramp=8, floor=0, holdoff=0))
+    unit.regulate()
+    generator = random.Random(5)
+    history = []
+    for _ in range(300):
+        code = generator.choice(ldo.THERMOMETER)
+        before = unit.core().count
+        flop = unit.core().cmp
+        unit.cycle(RUN, cmp=[code] * CORES)
+        history.append(code)
+        assert unit.core().count == min(LEGS_MAX, max(0, before + ldo.count_step(flop, 3)))
+
+
+def test_emergency_sets_255_and_counts_a_backoff():
+    unit = Unit(loop=ldo.loop_word(coarse=4, ramp=8, floor=32, holdoff=3))
+    unit.regulate()
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(10):
+        unit.cycle(RUN)
+    assert unit.core().count < LEGS_MAX
+    backoffs = unit.model.read("LDO_BACKOFFS[0]")
+    emergency = [False] * CORES
+    emergency[0] = True
+    unit.cycle(RUN, emergency_now=emergency)
+    assert unit.core().count == LEGS_MAX and unit.core().mode == BYPASS
+    assert unit.core().trim == 0 and unit.core().holdoff == 3
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1
+    # the other cores keep regulating
+    assert unit.core(1).mode == REGULATE and unit.core(1).count < LEGS_MAX
+    # an emergency in bypass is no back-off
+    unit.cycle(RUN, emergency_now=emergency)
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1
+    unit.cycle(RUN, emergency_now=[False] * CORES)
+    # the hold-off counts window ends and blocks the rise
+    for left in (2, 1, 0):
+        unit.cycle(END)
+        assert unit.core().trim == 0 and unit.core().holdoff == left
+    unit.cycle(END)
+    assert unit.core().trim == 1
+
+
+def test_warning_edge_only_once():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.regulate()
+    warning = [False] * 2 * CORES
+    warning[1] = True
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(4):
+        unit.cycle(RUN)
+    assert unit.core().count == 243
+    steps = unit.cycle(RUN, warning=warning)
+    assert steps[0].edge and unit.core().trim == 0
+    assert unit.core().mode == RAMP and unit.core().count == 251
+    unit.cycle(RUN)
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX
+    assert unit.core(1).mode == REGULATE
+    unit.inputs.cmp = [ldo.IN_BAND] * CORES
+    unit.regulate()
+    assert unit.core().trim == 1, "a warning that stays high gives no second edge"
+
+
+def test_non_thermometer_code_sets_fault_and_ramps_out():
+    unit = Unit(loop=ldo.loop_word(coarse=4, ramp=100, floor=32, holdoff=0))
+    unit.regulate()
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(60):
+        unit.cycle(RUN)
+    assert unit.core().count == 32
+    codes = [ldo.FAR_ABOVE] * CORES
+    codes[0] = 0b0101
+    unit.cycle(RUN, cmp=codes)
+    steps = unit.cycle(RUN, cmp=[ldo.FAR_ABOVE] * CORES)
+    assert steps[0].bad and unit.core().fault and unit.model.fault_event
+    # the fault takes the core out from the next cycle
+    assert unit.core().count == 36 and unit.core().trim == 1 and unit.core().mode == REGULATE
+    unit.cycle(RUN)
+    assert not unit.model.fault_event
+    assert unit.core().mode == RAMP and unit.core().count == 136 and unit.core().trim == 0
+    unit.cycle(RUN)
+    assert unit.core().mode == RAMP and unit.core().count == 236
+    unit.cycle(RUN)
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX
+    assert unit.model.read("LDO_FAULT[0]") == 1
+    # a faulted core is not enabled, so it neither rises nor blocks nothing else
+    unit.cycle(END)
+    assert unit.core().trim == 0 and unit.core(1).trim == 2
+    unit.cycle(RUN, fault_clear=1)
+    assert not unit.core().fault
+
+
+def test_fault_set_wins_over_clear():
+    unit = Unit()
+    codes = [ldo.IN_BAND] * CORES
+    codes[2] = 0b1000
+    unit.cycle(RUN, cmp=codes)
+    unit.cycle(RUN, fault_clear=1 << 2)
+    assert unit.core(2).fault
+    unit.cycle(RUN, cmp=[ldo.IN_BAND] * CORES)
+    unit.cycle(RUN, fault_clear=1 << 2)
+    assert not unit.core(2).fault
+    # a masked core takes no fault
+    unit = Unit(mask=0xFE)
+    unit.cycle(RUN, cmp=[0b1010] * CORES)
+    unit.cycle(RUN)
+    assert not unit.core(0).fault and unit.core(1).fault
+
+
+def test_rise_rules():
+    # limit
+    unit = Unit(limit=2)
+    unit.regulate(4)
+    assert unit.core().trim == 2
+    # the reference stays at or above VID 0
+    unit = Unit(limit=15, rail=3)
+    unit.regulate(6)
+    assert unit.core().trim == 3 and unit.core().vref == 0
+    # TrimLower at the same window end
+    unit = Unit()
+    unit.cycle(RUN)
+    unit.cycle(Window(restart=True, last=True, lower=True))
+    assert unit.core().trim == 0
+    # inside the band and exactly at the targets
+    for minimum in (100, 110, 120):
+        unit = Unit()
+        unit.inputs.core_min = [minimum] * CORES
+        unit.regulate()
+        assert unit.core().trim == 0
+
+
+def test_fall_and_hold():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.regulate(3)
+    assert unit.core().trim == 3
+    unit.inputs.core_min = [90] * CORES
+    unit.cycle(RUN)
+    unit.cycle(RUN)
+    steps = unit.cycle(END)
+    assert steps[0].fall and unit.core().trim == 2
+    assert unit.model.read("LDO_RAISED[0]") == 8
+    unit.cycle(RUN, hold=[True] + [False] * 7)
+    assert unit.core().trim == 0
+
+
+def test_rail_fall_keeps_the_reference():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.regulate(3)
+    assert unit.core().vref == 57
+    unit.cycle(RUN, vid_low=[58] + [60] * 7)
+    assert unit.core().trim == 1 and unit.core().vref == 57
+    unit.cycle(RUN, vid_low=[56] + [60] * 7)
+    assert unit.core().trim == 0 and unit.core().vref == 56
+    # a raise of R leaves u, so the reference rises with it
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.regulate(2)
+    unit.cycle(RUN, vid_low=[64] + [60] * 7)
+    assert unit.core().trim == 2 and unit.core().vref == 62
+
+
+def test_ramp_blocks_rise_and_takes_ceiling_cycles():
+    unit = Unit(loop=ldo.loop_word(coarse=4, ramp=7, floor=0, holdoff=0))
+    unit.regulate()
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(80):
+        unit.cycle(RUN)
+    assert unit.core().count == 0
+    unit.cycle(RUN, hold=[True] + [False] * 7)
+    cycles = 1
+    unit.inputs.hold = [False] * 8
+    while unit.core().mode == RAMP:
+        steps = unit.cycle(END if cycles == 3 else RUN)
+        if cycles == 3:
+            assert not steps[0].rise
+        cycles += 1
+    assert cycles == -(-255 // 7)
+    assert unit.core().count == LEGS_MAX
+
+
+def test_transfer_ok_and_counts():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    assert unit.model.transfer_ok()[0] is False
+    unit.regulate()
+    assert unit.model.transfer_ok()[0]
+    # one core below LOWER blocks it
+    minimum = [200] * CORES
+    minimum[3] = 99
+    unit.cycle(RUN, core_min=minimum)
+    unit.cycle(RUN)
+    assert not unit.model.transfer_ok()[0]
+    unit.cycle(IDLE, core_min=[200] * CORES)
+    unit.cycle(RUN)
+    assert unit.model.transfer_ok()[0]
+    # mask 0 and a masked core block it
+    unit.model.set_register("LDO_CTRL[0]", ldo.ctrl_word(True, 0x7F))
+    unit.cycle(RUN)
+    assert not unit.model.transfer_ok()[0]
+    unit.model.set_register("LDO_CTRL[0]", ldo.ctrl_word(True, 0))
+    unit.cycle(RUN)
+    assert not unit.model.transfer_ok()[0]
+    # transfers and the clear
+    unit.cycle(Window(restart=True, last=True, lower=True, transfer=True))
+    assert unit.model.read("LDO_TRANSFERS[0]") == 1
+    unit.cycle(Window(restart=True, last=True, lower=True, transfer=True), clear=1)
+    assert unit.model.read("LDO_TRANSFERS[0]") == 1
+    unit.cycle(RUN, clear=1)
+    assert unit.model.read("LDO_TRANSFERS[0]") == 0
+
+
+def test_dropout_counts_cycles():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.regulate()
+    before = unit.model.read("LDO_DROPOUT[0]")
+    unit.cycle(RUN, cmp=[ldo.BELOW] * CORES)
+    for _ in range(5):
+        unit.cycle(RUN)
+    assert unit.core().count == LEGS_MAX
+    assert unit.model.read("LDO_DROPOUT[0]") - before == 5
+
+
+def test_window_minimum_follows_restart_and_take():
+    unit = Unit()
+    unit.cycle(IDLE, core_min=[50] * CORES)
+    unit.cycle(IDLE, core_min=[200] * CORES)
+    # code 50 sits in the flop of the restart cycle and is not taken
+    unit.cycle(RUN)
+    assert unit.model.window_minimum(0) == 200
+    unit.cycle(Window(restart=False, take=False), core_min=[10] * CORES)
+    unit.cycle(Window(restart=False, take=False), core_min=[200] * CORES)
+    assert unit.core().minimum == 200
+
+
+def test_transfer_rule_of_the_trim_decisions():
+    unit = vtr.TrimDecisionModel()
+    unit.set_register("VTR_LIMIT[0]", 4)
+    unit.set_register("VTR_TARGET[0]", vtr.target_word(100, 120))
+    unit.set_register("VTR_WINDOW[0]", vtr.window_word(1, 2, 0))
+    seq = [vtr.SeqTrim(True, False, 1, 0, False, False)] * vtr.CLUSTERS
+    inputs = (False, [110] * vtr.CLUSTERS, [False] * 128, [False] * 128, [False] * vtr.CLUSTERS, seq)
+    unit.step(*inputs)
+    unit.set_register("VTR_CTRL[0]", 1)
+    for _ in range(2):
+        unit.evaluate(*inputs)
+        unit.step(*inputs)
+    unit.transfer_ok = [True] + [False] * 7
+    strobe = (True,) + inputs[1:]
+    decision = unit.evaluate(*strobe)[0]
+    assert decision.command == vtr.LOWER and decision.transfer and decision.reason == "transfer"
+    assert unit.windows[0] == (True, False, True, True, True)
+    unit.transfer_ok = [False] * 8
+    unit.pending = None
+    assert unit.evaluate(*strobe)[0].command == vtr.KEEP
+    assert unit.windows[0] == (True, False, True, False, False)
+    # below LOWER raises the rail and is no transfer
+    unit.transfer_ok = [True] * 8
+    low = (True, [90] * vtr.CLUSTERS) + inputs[2:]
+    assert unit.evaluate(*low)[0].command == vtr.RAISE
+    # at L no transfer
+    at_limit = [vtr.SeqTrim(True, False, 4, 0, False, False)] * vtr.CLUSTERS
+    assert unit.evaluate(*(strobe[:5] + (at_limit,)))[0].command == vtr.KEEP
+    unit.step(*strobe)
+    assert unit.read("VTR_LOWERED[0]") == 0
+
+
+def test_sequencer_hold_and_gate():
+    assert sequencer.ldo_hold(False, False, False, False, 8, 8, 3, 3)
+    assert not sequencer.ldo_hold(True, False, False, False, 8, 8, 3, 3)
+    assert sequencer.ldo_hold(True, False, False, False, 9, 8, 3, 3)
+    assert sequencer.ldo_hold(True, False, False, False, 8, 8, 4, 3)
+    assert not sequencer.ldo_hold(True, False, False, False, 8, 8, 2, 3)
+    assert sequencer.ldo_hold(True, True, False, False, 8, 8, 3, 3)
+    assert sequencer.ldo_hold(True, False, False, True, 8, 8, 3, 3)
+    assert sequencer.divider_raise_allowed(True) and not sequencer.divider_raise_allowed(False)
+
+
+@pytest.mark.parametrize("data, refused", [(ldo.loop_word(0, 8), True), (ldo.loop_word(4, 0), True),
+                                           (ldo.loop_word(1, 1, 0, 0), False)])
+def test_register_rules(data, refused):
+    registers = model.RegisterModel()
+    offset = model.BY_NAME["LDO_LOOP[2]"].offset
+    assert (registers.write_error(offset, data=data) is not None) == refused
+    offset = model.BY_NAME["LDO_TARGET[2]"].offset
+    assert registers.write_error(offset, data=ldo.target_word(5, 4)) == "range"
+    assert registers.write_error(offset, data=ldo.target_word(4, 4)) is None
+    limit = model.BY_NAME["LDO_LIMIT[2]"].offset
+    assert registers.write_error(limit, data=3) is None
+    registers.ldo_bypass[2] = False
+    assert registers.write_error(limit, data=3) == "ldo_regulating"
+    registers.ldo_bypass[2] = True
+    registers.write(model.BY_NAME["LDO_CTRL[2]"].offset, ldo.ctrl_word(True))
+    assert registers.write_error(limit, data=3) == "ldo_enabled"
+    registers.write(model.BY_NAME["CTRL"].offset, 0x2)
+    assert registers.write_error(model.BY_NAME["LDO_CTRL[2]"].offset, data=0) == "locked"
+    assert registers.write_error(model.BY_NAME["LDO_FAULT[2]"].offset, data=1) is None
+    assert registers.write(model.BY_NAME["LDO_CLEAR"].offset, 0x5).pulses == ["LDO_CLEAR[0]", "LDO_CLEAR[2]"]
+
+
+def test_thermometer_codes():
+    assert ldo.thermometer(50.0, 50.0) == ldo.IN_BAND
+    assert ldo.thermometer(51.5, 50.0) == ldo.ABOVE
+    assert ldo.thermometer(55.0, 50.0) == ldo.FAR_ABOVE
+    assert ldo.thermometer(48.5, 50.0) == ldo.BELOW
+    assert ldo.thermometer(45.0, 50.0) == ldo.FAR_BELOW
+    for code in range(16):
+        assert (code in ldo.THERMOMETER) == (code not in ldo.NON_THERMOMETER)
+    assert ldo.Window.decode(Window(restart=True, transfer=True).encode()) == Window(restart=True, transfer=True)
