@@ -73,6 +73,14 @@ POINTS = {
                                "forget_divider_timeout", "forget_disable", "forget_limit", "forget_reset",
                                "lowered_by_backoff", "lowered_by_emergency", "busy_at_return", "reset_mid_climb",
                                "first_cycle_access", "status_readback", "lowered_counts_steps"],
+    "top.ldo.event":          ["emergency_regulating", "during_ramp", "during_transfer", "during_rail_move"],
+    "top.ldo.fault":          ["bad_in_bypass", "bad_in_regulate", "bad_in_ramp", "cleared"],
+    "top.ldo.limit":          ["enabled", "ramping", "bypass", "locked"],
+    "top.ldo.hold":           ["faster_transition", "rail_timeout", "divider_timeout", "commit"],
+    "top.ldo.reset":          ["mid_regulation", "first_cycle_access"],
+    "top.ldo.transfer":       ["plain", "blocked_masked", "blocked_faulted", "blocked_mask_zero", "blocked_below"],
+    "top.ldo.rail":           ["deep_cut", "lowest_entry"],
+    "top.ldo.disabled":       ["busy_run"],
 }
 
 

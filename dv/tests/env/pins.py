@@ -1,5 +1,5 @@
 # =============================================================================
-# pins.py : monitor-code, issue-hint and regulator alert drivers
+# pins.py : monitor-code, issue-hint, LDO comparator and alert drivers
 # =============================================================================
 
 from __future__ import annotations
@@ -14,6 +14,9 @@ MONITORS = 128
 CODE_BITS = 8
 CORES = 64
 HINT_BITS = 4
+LDO_CMP_BITS = 4
+# comparator code of a core whose supply sits inside the band
+LDO_CMP_IN_BAND = 0b0011
 
 
 class MonitorCodes:
@@ -59,6 +62,29 @@ class IssueHints:
 
     def set_all(self, hint: int) -> None:
         self.hints = [hint] * CORES
+        self.apply()
+
+
+class LdoComparators:
+    """Drives the 64 packed 4-bit LDO comparator codes, core k at [4k+3:4k]."""
+
+    def __init__(self, dut, initial: int = LDO_CMP_IN_BAND) -> None:
+        self.dut = dut
+        self.codes = [initial] * CORES
+        self.apply()
+
+    def apply(self) -> None:
+        value = 0
+        for index, code in enumerate(self.codes):
+            value |= (code & 0xF) << (LDO_CMP_BITS * index)
+        self.dut.ldo_cmp_i.value = value
+
+    def set(self, core: int, code: int) -> None:
+        self.codes[core] = code
+        self.apply()
+
+    def set_all(self, code: int) -> None:
+        self.codes = [code] * CORES
         self.apply()
 
 

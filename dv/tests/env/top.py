@@ -14,7 +14,7 @@ from .apb import ApbPort, as_int
 from .clock_generator import ClockGeneratorModel
 from .clock_reset import ClockReset
 from .coverage import CoverageMonitor
-from .pins import AlertDriver, IssueHints, MonitorCodes
+from .pins import AlertDriver, IssueHints, LdoComparators, MonitorCodes
 from .regulator import RegulatorConfig, RegulatorModel
 from .streams import TelemetrySource, ThermalSource
 from .watchdog import Watchdog
@@ -82,6 +82,8 @@ class TopEnv:
         self.monitors = MonitorCodes(dut, self.config.monitor_code)
         # a netlist or build without the predictor has no hint port
         self.hints = IssueHints(dut) if hasattr(dut, "issue_hint_i") else None
+        # a build without LDO control has no comparator port
+        self.ldo = LdoComparators(dut) if hasattr(dut, "ldo_cmp_i") else None
         self.alert = AlertDriver(dut)
         self.regulator = RegulatorModel(dut, self.clock_reset, self.regulator_config)
         self.clock_generator = ClockGeneratorModel(dut, self.clock_reset, self.config.divider_delay)
