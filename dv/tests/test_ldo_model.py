@@ -425,3 +425,35 @@ def test_thermometer_codes():
     for code in range(16):
         assert (code in ldo.THERMOMETER) == (code not in ldo.NON_THERMOMETER)
     assert ldo.Window.decode(Window(restart=True, transfer=True).encode()) == Window(restart=True, transfer=True)
+
+
+HEADER_NAMES = {
+    "PMC_LDO_LOWERED": ("LDO_LOWERED", ldo.CLUSTERS), "PMC_LDO_RAISED": ("LDO_RAISED", ldo.CLUSTERS),
+    "PMC_LDO_BACKOFFS": ("LDO_BACKOFFS", ldo.CLUSTERS), "PMC_LDO_TRANSFERS": ("LDO_TRANSFERS", ldo.CLUSTERS),
+    "PMC_LDO_DROPOUT": ("LDO_DROPOUT", ldo.CLUSTERS), "PMC_LDO_CORE": ("LDO_CORE", CORES),
+    "PMC_LDO_CTRL": ("LDO_CTRL", ldo.CLUSTERS), "PMC_LDO_LIMIT": ("LDO_LIMIT", ldo.CLUSTERS),
+    "PMC_LDO_TARGET": ("LDO_TARGET", ldo.CLUSTERS), "PMC_LDO_LOOP": ("LDO_LOOP", ldo.CLUSTERS),
+    "PMC_LDO_FAULT": ("LDO_FAULT", ldo.CLUSTERS),
+}
+
+
+@pytest.mark.parametrize("c_name", sorted(HEADER_NAMES))
+def test_header_offsets_match_the_model(c_name):
+    import regmap
+
+    name, count = HEADER_NAMES[c_name]
+    macro = getattr(regmap, c_name, None)
+    assert macro is not None, f"pmc_regs.h has no {c_name}"
+    for index in range(count):
+        assert macro(index) == model.BY_NAME[f"{name}[{index}]"].offset, f"{c_name}({index})"
+
+
+def test_header_constants_match_the_model():
+    import regmap
+
+    assert getattr(regmap, "PMC_LDO_CLEAR", None) == model.BY_NAME["LDO_CLEAR"].offset
+    assert getattr(regmap, "PMC_INT_LDO_FAULT", None) == 1 << 18
+    resets = {"PMC_LDO_CTRL_RESET": ldo.CTRL_RESET, "PMC_LDO_LIMIT_RESET": ldo.LIMIT_RESET,
+              "PMC_LDO_TARGET_RESET": ldo.TARGET_RESET, "PMC_LDO_LOOP_RESET": ldo.LOOP_RESET}
+    for c_name, value in resets.items():
+        assert getattr(regmap, c_name, None) == value, c_name

@@ -22,7 +22,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
-from env import TopEnv, as_int  # noqa: E402
+from env import TopConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
 from env.margin import CODES_PER_STEP, EMERGENCY_CODE, WARNING_CODE, MarginModel, MarginSettings  # noqa: E402
 from env.regulator import RegulatorConfig  # noqa: E402
@@ -200,7 +200,8 @@ class LdoBench(VtrBench):
         for k in range(CORES):
             c = cluster_of(k)
             rail = float(rails[c].vid)
-            legs = field_of(legs_word, k, 8)
+            # an unknown count, before the first reset edge, is taken as bypass
+            legs = field_of(legs_word, k, 8) if legs_word >= 0 else LEGS_MAX
             vref = field_of(vref_word, k, 8)
             drop = FULL_DROP_STEPS * self.loads[k] * (LEGS_MAX / legs - 1) if legs else 4 * FULL_DROP_STEPS
             target = rail - drop
@@ -508,8 +509,6 @@ class LdoBench(VtrBench):
 
 async def ldo_bench(dut, seed: int | None = None, settings: MarginSettings | None = None,
                     regulator: RegulatorConfig | None = None) -> tuple[TopEnv, LdoBench]:
-    from env import TopConfig
-
     config = TopConfig(regulator=regulator or RegulatorConfig(cycles_per_step=1, settle_cycles=4),
                        watchdog_cycles=400_000)
     if seed is not None:
@@ -603,8 +602,13 @@ async def emergency_latency(dut):
     generator = random.Random(4141)
     storms = 0
     hit_cores: set[int] = set()
+    order: list[int] = []
     while len([1 for _, regulating in bench.latencies if regulating]) < 200 or len(hit_cores) < CORES:
-        cores = generator.sample(range(CORES), STORM_CORES)
+        # one cluster per storm, so the windows of the others keep ending and their cores keep regulating
+        if not order:
+            order = generator.sample(range(CLUSTERS), CLUSTERS)
+        c = order.pop()
+        cores = generator.sample(list(members(c)), STORM_CORES)
         length = generator.randint(*STORM_CYCLES)
         for k in cores:
             bench.forced[2 * k + generator.randrange(2)] = EMERGENCY_CODE - 10
@@ -612,10 +616,9 @@ async def emergency_latency(dut):
         await env.cycles(length)
         bench.forced.clear()
         storms += 1
-        # let the cores regulate again before the next storm on them
-        await env.cycles(generator.randint(8, 400))
+        await env.cycles(generator.randint(100, 300))
         env.watchdog.kick()
-        if storms > 3000:
+        if storms > 2000:
             break
     await bench.settle()
     regulating = [latency for latency, flag in bench.latencies if flag]
@@ -901,11 +904,7 @@ async def timeouts_commits_and_reset(dut):
 
     # commit of the same table while cluster 6 regulates
     held_before = bench.ldo.events["zero_hold"]
-    await write(env, "PST_COMMIT", 1 << 6)
-    for _ in range(400):
-        if not (await read(env, "PST_COMMIT")) >> 6 & 1:
-            break
-        await env.cycles(16)
+    await commit_tables(env, bench, [6])
     await bench.settle()
     if bench.ldo.events["zero_hold"] == held_before:
         problems.append("the commit of cluster 6 zeroed no u")
