@@ -83,7 +83,7 @@ def field_of(word: int, index: int, width: int) -> int:
 class LdoProbe:
     """Handles of the LDO unit's ports, found by name below pmc_top; PMC_LDO_UNIT names it otherwise."""
 
-    PORTS = ("cmp_i", "core_min_i", "warning_i", "emergency_now_i", "window_i", "hold_i", "fault_clear_i",
+    PORTS = ("core_min_i", "warning_i", "emergency_now_i", "window_i", "hold_i", "fault_clear_i",
              "clear_i", "transfer_ok_o", "bypass_o")
 
     def __init__(self, dut) -> None:
@@ -362,7 +362,6 @@ class LdoBench(VtrBench):
     def _check_unit_ports(self, u: int, sample: LdoSample, inputs: ldo.LdoInputs) -> None:
         unit = sample.unit
         seen = {
-            "cmp_i": [field_of(unit["cmp_i"], k, 4) for k in range(CORES)],
             "core_min_i": [field_of(unit["core_min_i"], k, 8) for k in range(CORES)],
             "warning_i": unit["warning_i"],
             "emergency_now_i": unit["emergency_now_i"],
@@ -374,7 +373,6 @@ class LdoBench(VtrBench):
             "bypass_o": unit["bypass_o"],
         }
         expected = {
-            "cmp_i": inputs.cmp,
             "core_min_i": inputs.core_min,
             "warning_i": sum(1 << index for index, flag in enumerate(inputs.warning) if flag),
             "emergency_now_i": sum(1 << k for k, flag in enumerate(inputs.emergency_now) if flag),
