@@ -46,6 +46,7 @@ WINDOW_K       = 1
 LDO_LIMIT      = 15
 LDO_LOWER      = 100
 LDO_UPPER      = 118
+DEEP_LOWER     = 100
 LOAD           = 0.5
 INT_LDO_FAULT  = 18
 SEQ_FIELDS     = 28
@@ -562,12 +563,23 @@ async def wait_regulating(env: TopEnv, bench: LdoBench, cores, trim: int = 1, li
 
 
 async def run(env: TopEnv, cycles: int) -> None:
-    for _ in range(0, cycles, 256):
-        await env.cycles(min(256, cycles))
+    for done in range(0, cycles, 256):
+        await env.cycles(min(256, cycles - done))
         env.watchdog.kick()
 
 
-async def finish(env: TopEnv, bench: LdoBench, problems: list[str] | None = None) -> None:
+async def read_status(env: TopEnv, clusters) -> None:
+    """LDO_CORE of every core and the five counts of each cluster; the bench compares every read."""
+    for c in clusters:
+        for k in members(c):
+            await read(env, f"LDO_CORE[{k}]")
+        for name in ldo.COUNT_REGISTERS:
+            await read(env, f"{name}[{c}]")
+        await read(env, f"LDO_FAULT[{c}]")
+
+
+async def finish(env: TopEnv, bench: LdoBench, problems: list[str] | None = None, clusters=()) -> None:
+    await read_status(env, clusters)
     await bench.settle()
     env.finish()
     for problem in problems or []:
@@ -630,7 +642,7 @@ async def emergency_latency(dut):
         problems.append(f"worst emergency latency {worst} edges, bound {LATENCY_BOUND}")
     if regulating:
         hit("top.ldo.event", "emergency_regulating")
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, clusters)
 
 
 # =============================================================================
@@ -734,7 +746,7 @@ async def bad_codes_and_faults(dut):
         hit("top.ldo.fault", f"bad_in_{mode}")
     if not problems:
         hit("top.ldo.fault", "cleared")
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, [c, other])
 
 
 # =============================================================================
@@ -793,7 +805,7 @@ async def limit_writes(dut):
     for name, refused in outcomes.items():
         if name in ("enabled", "ramping", "bypass", "locked") and refused == expected[name]:
             hit("top.ldo.limit", name)
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, [c])
 
 
 # =============================================================================
@@ -840,7 +852,7 @@ async def faster_transition_waits_for_bypass(dut):
     hit("top.ldo.hold", "faster_transition")
     # the cores regulate again at the new entry
     await wait_regulating(env, bench, [k for c in clusters for k in members(c)])
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, clusters)
 
 
 # =============================================================================
@@ -967,7 +979,7 @@ async def blocked(dut, seed: int, label: str, setup, bin_name: str) -> None:
         problems.append(f"{label}: {count} transfers")
     else:
         hit("top.ldo.transfer", bin_name)
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, [0])
 
 
 @cocotb.test()
@@ -1037,7 +1049,11 @@ async def plain_transfer(dut):
         problems.append(f"{bench.vref_falls_with_rail} references fell with the rail")
     if count and kept and not bench.vref_falls_with_rail:
         hit("top.ldo.transfer", "plain")
-    await finish(env, bench, problems)
+
+    # the clear restarts the five counts of the cluster
+    await write(env, "LDO_CLEAR", 1 << c)
+    await read_status(env, [c])
+    await finish(env, bench, problems, [c])
 
 
 # =============================================================================
@@ -1055,7 +1071,7 @@ async def deep_cut(dut):
     or more may fall. Cores with less u follow R_low as the model gives.
     """
     c = 7
-    env, bench = await start(dut, [c], seed=51, lower=40, upper=100)
+    env, bench = await start(dut, [c], seed=51, lower=DEEP_LOWER, upper=DEEP_LOWER)
     problems = []
     await wait_regulating(env, bench, members(c), trim=7, limit=120_000)
     before = list(bench.ldo.vrefs())[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
@@ -1074,7 +1090,25 @@ async def deep_cut(dut):
         problems.append(f"{bench.vref_falls_with_rail} references fell with the rail")
     else:
         hit("top.ldo.rail", "deep_cut")
-    await finish(env, bench, problems)
+
+    # a core whose margin falls below LOWER gives up one step per window end
+    core = members(c)[2]
+    await read_status(env, [c])
+    raised_before = await read(env, f"LDO_RAISED[{c}]")
+    trim_before = bench.ldo.cores[core].trim
+    for monitor in (2 * core, 2 * core + 1):
+        bench.forced[monitor] = DEEP_LOWER - 5
+    await run(env, 3 * (INTERVAL + 16))
+    bench.forced.clear()
+    await bench.settle()
+    raised = await read(env, f"LDO_RAISED[{c}]")
+    figure_line(f"ldo deep cut: core {core} u {trim_before} to {bench.ldo.cores[core].trim} with its minimum "
+                f"below LOWER, LDO_RAISED {raised_before} to {raised}")
+    if trim_before and raised <= raised_before:
+        problems.append(f"core {core} at u {trim_before} below LOWER raised no count")
+    if bench.ldo.cores[core].trim >= trim_before and trim_before:
+        problems.append(f"core {core} kept u {trim_before} with its minimum below LOWER")
+    await finish(env, bench, problems, [c])
 
 
 @cocotb.test()
@@ -1099,7 +1133,7 @@ async def lowest_entry(dut):
         problems.append(f"no core reached u = min(R_low, L_ldo) = {min(rail, LDO_LIMIT)}: {trims}")
     else:
         hit("top.ldo.rail", "lowest_entry")
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, [c])
 
 
 # =============================================================================
@@ -1154,7 +1188,7 @@ async def events_in_motion(dut):
             problems.append(f"no event during a {phase}")
         else:
             hit("top.ldo.event", f"during_{phase}")
-    await finish(env, bench, problems)
+    await finish(env, bench, problems, [c])
 
 
 # =============================================================================
