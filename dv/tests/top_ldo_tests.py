@@ -1051,9 +1051,12 @@ async def plain_transfer(dut):
         hit("top.ldo.transfer", "plain")
 
     # the clear restarts the five counts of the cluster
-    await write(env, "LDO_CLEAR", 1 << c)
-    await read_status(env, [c])
-    await finish(env, bench, problems, [c])
+    await write(env, "LDO_CLEAR", 1 << 0)
+    await read_status(env, [0])
+    transfers = await read(env, "LDO_TRANSFERS[0]")
+    if transfers >= count and count:
+        problems.append(f"LDO_TRANSFERS reads {transfers} after the clear, with {count} transfers before it")
+    await finish(env, bench, problems, [0])
 
 
 # =============================================================================
