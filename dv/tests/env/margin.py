@@ -52,6 +52,20 @@ def spread(monitor: int) -> int:
     return (5 * monitor) % (SPREAD_MAX + 1)
 
 
+def core_offset(core: int) -> int:
+    """Lower monitor spread of a core's two monitors, so the codes above the core's own weakest path."""
+    return min(spread(2 * core), spread(2 * core + 1))
+
+
+def core_spread_steps(cores: int = CORES_PER_CLUSTER, full_range: int = 7) -> list[int]:
+    """Extra margin of each core over the weakest core of its cluster, in VID steps.
+
+    Core 0 of each cluster is the weakest, and the others are spread over the
+    range in a scattered order, so neighbours differ by more than one step.
+    """
+    return [(3 * j) % (full_range + 1) for j in range(cores)]
+
+
 def process_spread(clusters: int = CLUSTERS, full_range: int = 31) -> list[int]:
     """Extra margin of each cluster in VID steps, evenly over the full trim range."""
     return [round(full_range * c / (clusters - 1)) for c in range(clusters)]
@@ -63,6 +77,8 @@ class MarginSettings:
     guard: int = GUARD_STEPS
     temperature: list[float] = field(default_factory=lambda: [HOT_CORNER_C] * CLUSTERS)
     noise: int = NOISE
+    # per core of a cluster, the same in every cluster; zeros leave the cluster model unchanged
+    core_spread: list[int] = field(default_factory=lambda: [0] * CORES_PER_CLUSTER)
 
 
 # =============================================================================
@@ -77,6 +93,9 @@ class MarginModel:
     (less its droop) lies below the cluster's critical VID, and reads
     CODE_AT_CRITICAL plus the monitor's spread at that VID. The critical VID
     sits the cluster's margin below the table VID of the entry in force.
+    Core k carries monitors 2k and 2k+1, and its critical VID sits a further
+    core spread below the cluster's. With LDOs the monitors of each core read
+    that core's own supply (drive_cores).
     """
 
     def __init__(self, tables: dict[int, list], settings: MarginSettings | None = None, seed: int = 1) -> None:
@@ -118,6 +137,7 @@ class MarginModel:
     def code(self, monitor: int, rail_vid: float, entry: int, noise: int = 0) -> int:
         cluster = monitor // MONITORS_PER_CLUSTER
         distance = rail_vid - self.droop_mv[cluster] / STEP_MV - self.critical_vid(cluster, entry)
+        distance += self.settings.core_spread[(monitor % MONITORS_PER_CLUSTER) // 2]
         value = CODE_AT_CRITICAL + CODES_PER_STEP * distance + spread(monitor) + noise
         return min(CODE_MAX, max(0, math.floor(value + 0.5)))
 
@@ -149,7 +169,53 @@ class MarginModel:
                 return trim
         return 0
 
+    # ---- per core ----------------------------------------------------------------
+
+    def core_margin_steps(self, core: int, entry: int, temperature: float | None = None) -> float:
+        cluster = core // CORES_PER_CLUSTER
+        return self.margin_steps(cluster, entry, temperature) + self.settings.core_spread[core % CORES_PER_CLUSTER]
+
+    def core_critical_vid(self, core: int, entry: int, temperature: float | None = None) -> float:
+        cluster = core // CORES_PER_CLUSTER
+        return self.tables[cluster][entry].vid - self.core_margin_steps(core, entry, temperature)
+
+    def core_settled_minimum(self, core: int, entry: int, below: float, temperature: float | None = None) -> int:
+        """Lowest code of a core over a window with its supply settled below steps under the table VID."""
+        value = (CODE_AT_CRITICAL + CODES_PER_STEP * (self.core_margin_steps(core, entry, temperature) - below)
+                 + core_offset(core) - self.settings.noise)
+        return min(CODE_MAX, max(0, math.floor(value + 0.5)))
+
+    def predicted_core_depth(self, core: int, entry: int, deepest: int, below, upper: int = UPPER_TARGET,
+                             temperature: float | None = None) -> int:
+        """Total trim t + u at which a core rests: the first depth whose window minimum is at or below UPPER.
+
+        below(depth) gives the lowest supply over a window, in steps under
+        the table VID, for a core held at that depth, so the bypass drop and
+        the position in the comparator band enter the prediction.
+        """
+        for depth in range(deepest + 1):
+            if self.core_settled_minimum(core, entry, below(depth), temperature) <= upper:
+                return depth
+        return deepest
+
     # ---- per cycle -------------------------------------------------------------
+
+    def drive_cores(self, cycle: int, codes: list[int], supply_vids: list[float], dividers: list[int]) -> None:
+        """Codes of every monitor from its own core's supply, in VID steps.
+
+        The supply already holds the rail and its droop, so droop_mv is not
+        used here.
+        """
+        noise = self.noise[cycle % NOISE_PERIOD]
+        spreads = self.settings.core_spread
+        for cluster in range(CLUSTERS):
+            critical = self.critical_vid(cluster, self.entry_of(cluster, dividers[cluster]))
+            first = CORES_PER_CLUSTER * cluster
+            for core in range(first, first + CORES_PER_CLUSTER):
+                base = CODE_AT_CRITICAL + CODES_PER_STEP * (supply_vids[core] - critical + spreads[core - first])
+                for monitor in (2 * core, 2 * core + 1):
+                    value = math.floor(base + spread(monitor) + noise[monitor] + 0.5)
+                    codes[monitor] = CODE_MAX if value > CODE_MAX else (0 if value < 0 else value)
 
     def drive(self, cycle: int, codes: list[int], rail_vids: list[float], dividers: list[int]) -> None:
         """Codes of every cluster monitor for the rails and dividers of this cycle."""
@@ -161,8 +227,9 @@ class MarginModel:
                 self._keys[cluster] = key
                 distance = rail_vids[cluster] - self.droop_mv[cluster] / STEP_MV - self.critical_vid(cluster, entry)
                 first = MONITORS_PER_CLUSTER * cluster
-                self._base[cluster] = [CODE_AT_CRITICAL + CODES_PER_STEP * distance + spread(monitor)
-                                       for monitor in range(first, first + MONITORS_PER_CLUSTER)]
+                spreads = self.settings.core_spread
+                self._base[cluster] = [CODE_AT_CRITICAL + CODES_PER_STEP * (distance + spreads[(monitor - first) // 2])
+                                       + spread(monitor) for monitor in range(first, first + MONITORS_PER_CLUSTER)]
             first = MONITORS_PER_CLUSTER * cluster
             for index, base in enumerate(self._base[cluster]):
                 value = math.floor(base + noise[first + index] + 0.5)
