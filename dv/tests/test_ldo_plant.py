@@ -161,7 +161,7 @@ def test_core_margin_reads_own_supply():
     assert codes_flat == codes_cores
     spread.drive_cores(3, codes_cores, [100.0] * 64, dividers)
     for core in range(64):
-        extra = core_spread_steps()[core % 8] * 4
+        extra = round(core_spread_steps()[core % 8] * 4)
         for monitor in (2 * core, 2 * core + 1):
             assert codes_cores[monitor] == min(255, codes_flat[monitor] + extra)
     # one core a step lower moves only its own two monitors, by four codes

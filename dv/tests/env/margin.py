@@ -57,13 +57,13 @@ def core_offset(core: int) -> int:
     return min(spread(2 * core), spread(2 * core + 1))
 
 
-def core_spread_steps(cores: int = CORES_PER_CLUSTER, full_range: int = 7) -> list[int]:
+def core_spread_steps(rank_step: float = 1.0, cores: int = CORES_PER_CLUSTER) -> list[float]:
     """Extra margin of each core over the weakest core of its cluster, in VID steps.
 
-    Core 0 of each cluster is the weakest, and the others are spread over the
-    range in a scattered order, so neighbours differ by more than one step.
+    Core 0 of each cluster is the weakest, and the others follow in a
+    scattered order of ranks, rank_step apart, so no two cores tie.
     """
-    return [(3 * j) % (full_range + 1) for j in range(cores)]
+    return [rank_step * ((3 * j) % cores) for j in range(cores)]
 
 
 def process_spread(clusters: int = CLUSTERS, full_range: int = 31) -> list[int]:
@@ -78,7 +78,7 @@ class MarginSettings:
     temperature: list[float] = field(default_factory=lambda: [HOT_CORNER_C] * CLUSTERS)
     noise: int = NOISE
     # per core of a cluster, the same in every cluster; zeros leave the cluster model unchanged
-    core_spread: list[int] = field(default_factory=lambda: [0] * CORES_PER_CLUSTER)
+    core_spread: list[float] = field(default_factory=lambda: [0.0] * CORES_PER_CLUSTER)
 
 
 # =============================================================================
