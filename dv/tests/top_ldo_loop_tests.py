@@ -1,5 +1,5 @@
 # =============================================================================
-# top_ldo_tests.py : closed-loop per-core LDO tests on pmc_top
+# top_ldo_loop_tests.py : per-core LDO plant closed through pmc_top
 # =============================================================================
 
 from __future__ import annotations
@@ -32,7 +32,7 @@ from top_droop_tests import read, write  # noqa: E402
 from top_vtr_tests import (ENTRY, INTERVAL, TABLES, VtrBench, enable_trim, figure_line, prepare,  # noqa: E402
                            read_trims, run_windows)
 
-LOG = logging.getLogger("cocotb.top_ldo")
+LOG = logging.getLogger("cocotb.top_ldo_loop")
 LOG.setLevel(logging.INFO)
 
 CORES = 64
@@ -285,7 +285,12 @@ class LdoBench(VtrBench):
             self.ldo.start(rail_v, slots, dividers)
             self.started = True
         cmp_codes = self.ldo.step(rail_v, legs, vrefs, slots, dividers)
-        dut.ldo_cmp_i.value = self.ldo.packed_codes()
+        comparators = getattr(env, "ldo", None)
+        if comparators is not None:
+            comparators.codes = list(cmp_codes)
+            comparators.apply()
+        else:
+            dut.ldo_cmp_i.value = self.ldo.packed_codes()
         for c in range(CLUSTERS):
             self.rail_droop_mv[c] = self.rails.step(c, self.ldo.cluster_amps[c])
         if env.hints is not None:

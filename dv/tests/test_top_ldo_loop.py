@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_ldo.py : closed-loop per-core LDO tests at the top level
+# test_top_ldo_loop.py : LDO plant closed through pmc_top
 # =============================================================================
 
 from __future__ import annotations
@@ -17,8 +17,8 @@ sys.path.insert(0, str(REPO_ROOT / "dv" / "common"))
 import runner  # noqa: E402
 
 TOP_FILELIST = "rtl/pmc_top.f"
-TEST_MODULE = Path(__file__).with_name("top_ldo_tests.py")
-BUILD_NAME = "top_ldo"
+TEST_MODULE = Path(__file__).with_name("top_ldo_loop_tests.py")
+BUILD_NAME = "top_ldo_loop"
 
 NUMBER = r"[-+]?\d+(?:\.\d+)?"
 LINES = {
@@ -61,7 +61,7 @@ def figures_file(testcase: str) -> Path:
 
 
 @pytest.mark.parametrize("testcase", cocotb_tests())
-def test_top_ldo(testcase):
+def test_top_ldo_loop(testcase):
     path = figures_file(testcase)
     path.parent.mkdir(parents=True, exist_ok=True)
     path.unlink(missing_ok=True)
