@@ -430,9 +430,9 @@ def reference_points() -> tuple[list[float], list[int]]:
             [TABLES[c][ENTRY].divider for c in range(CLUSTERS)])
 
 
-# Cores of a cluster are ranked 5/8 of a step apart, so that the deepest core at
+# Cores of a cluster are ranked 3/4 of a step apart, so that the deepest core at
 # idle stays within the seven steps that an idle core can regulate above FLOOR.
-RANK_STEP = 0.625
+RANK_STEP = 0.75
 
 
 async def bring_up(dut, guard: int = GUARD_STEPS) -> tuple[TopEnv, LdoBench]:
