@@ -118,6 +118,81 @@ def test_model_accuracy_sweep():
     assert worst_code <= 0.5 + 1e-9
 
 
+def regulating_pass(generator: random.Random, vsq: int, length: int, share: float) -> fixed.PassInputs:
+    """A random pass in which each core regulates with the given probability, at a VID anywhere in range."""
+    inputs = random_pass(generator, vsq, length)
+    slot = inputs.slot
+    slot.cores = [fixed.CoreSample(generator.random() < share, generator.randrange(fixed.VID_TOP + 1))
+                  for _ in range(64)]
+    temperatures = [generator.randrange(-2048, 2048) for _ in range(9)]
+    scales = [generator.randrange(1 << 16) for _ in range(9)]
+    slot.core_leak = [fixed.core_leak_total(inputs.table, temperatures[c], inputs.axis, scales[c],
+                                            slot.cores[8 * c:8 * c + 8]) for c in range(8)]
+    slot.core_leak_inputs = (temperatures, inputs.axis, scales, inputs.table)
+    inputs.results = []
+    for domain in range(9):
+        rail_leak = fixed.leakage_power(inputs.table, inputs.temperature[domain], slot.vid[domain], inputs.axis,
+                                        inputs.scale[domain])
+        if domain == 8:
+            inputs.results.append(fixed.domain_result(inputs.uncore_dyn * length, slot.vsq[domain], length,
+                                                      slot.recip, rail_leak))
+            continue
+        energies, cores = inputs.core_energy[8 * domain:8 * domain + 8], slot.cores[8 * domain:8 * domain + 8]
+        scaled = fixed.cluster_dynamic(energies, cores, slot.vsq[domain], slot.vinv[domain])
+        leak = fixed.cluster_leakage(rail_leak, cores, slot.core_leak[domain], slot.vid[domain])
+        inputs.results.append(fixed.domain_result(sum(energies), slot.vsq[domain], length, slot.recip, leak, scaled))
+    return inputs
+
+
+def test_model_bypassed_cores_unchanged():
+    """With every regulating flag low each result equals the estimator's without LDO control."""
+    generator = random.Random(11)
+    for vsq in (6636, 20000, 47186):
+        for length in (256, 4096, 65536):
+            plain = random_pass(random.Random(generator.randrange(1 << 30)), vsq, length)
+            slot = plain.slot
+            for domain in range(8):
+                energies = plain.core_energy[8 * domain:8 * domain + 8]
+                cores = slot.cores[8 * domain:8 * domain + 8]
+                assert not any(core.regulating for core in cores)
+                rail_leak = plain.results[domain].leak_power
+                scaled = fixed.cluster_dynamic(energies, cores, slot.vsq[domain], slot.vinv[domain])
+                leak = fixed.cluster_leakage(rail_leak, cores, 0, slot.vid[domain])
+                again = fixed.domain_result(sum(energies), slot.vsq[domain], length, slot.recip, leak, scaled)
+                assert again == plain.results[domain]
+
+
+def test_model_regulating_cores_sweep():
+    """Regulating cores over the whole VID range, for the core and the rail, stay inside the target."""
+    generator = random.Random(13)
+    worst = 0.0
+    samples = 0
+    regulating = 0
+    core_vids = set()
+    for share in (0.25, 0.75, 1.0):
+        for vsq in (6636, 9000, 15000, 25000, 36000, 47186):
+            for length in (256, 999, 4096, 65536):
+                for _ in range(8):
+                    inputs = regulating_pass(generator, vsq, length, share)
+                    regulating += sum(core.regulating for core in inputs.slot.cores)
+                    core_vids.update(core.vid for core in inputs.slot.cores if core.regulating)
+                    reference = estimator_float.domain_power(inputs)
+                    errors = estimator_float.relative_errors([r.power for r in inputs.results], reference)
+                    power = np.array([r.power for r in inputs.results])
+                    keep = (reference >= 1236 * estimator_float.ENERGY_LSB) & (power < fixed.POWER_MAX)
+                    if keep.any():
+                        worst = max(worst, float(np.nanmax(errors[keep])))
+                        samples += int(keep.sum())
+    # the ends of the VID range meet the table ends of VV and VT
+    assert fixed.volt_code(0) == round(0.45 * 2 ** 15) and fixed.volt_code(150) == round(1.2 * 2 ** 15)
+    assert fixed.volt_code(200) == fixed.volt_code(150) and fixed.vinv_code(0) == 0x8E39
+    print(f"model: regulating cores, worst relative error {100 * worst:.4f} % over {samples} samples, "
+          f"{regulating} regulating cores at {len(core_vids)} VIDs")
+    assert samples > 0 and regulating > 0
+    assert min(core_vids) <= 5 and max(core_vids) >= 145
+    assert worst * 100 < TARGET_PERCENT
+
+
 # =============================================================================
 # Block against model
 # =============================================================================

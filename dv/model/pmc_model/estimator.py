@@ -6,6 +6,7 @@ from __future__ import annotations
 
 import bisect
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 from .evt import NUM_CORES, NUM_EVENTS, Beat, TelemetryModel
 
@@ -33,7 +34,7 @@ INTERVAL_MAX      = 65_536
 DIVIDER_CYCLES    = 40
 ENERGY_DELAY      = 7
 FILL_DELAY        = 9
-PUBLISH_DELAY     = 39
+PUBLISH_DELAY     = 45
 LEAK_SCALE_UNITY  = 0x1000
 LATE_POINT_CYCLES = 2
 
@@ -46,6 +47,7 @@ COPY_NEXT_BOUND   = 209
 COPY_WINDOW       = COPY_FIRST_BOUND + COPY_NEXT_BOUND * (NUM_CLUSTERS - 1)
 
 POWER_MAX         = (1 << 52) - 1
+VID_TOP           = 150
 ENERGY_BITS       = 64
 NUMBER_MODULO     = 256
 
@@ -143,6 +145,54 @@ def leakage_power(table: list[int] | None, temperature: int, vid: int, axis: Lea
     return round_shift(b * scale, 14)
 
 
+# ---- Regulating cores -------------------------------------------------------------
+
+
+def _volts(vid: int) -> Fraction:
+    return Fraction(450 + 5 * min(vid, VID_TOP), 1000)
+
+
+# VV, volts in U1.15, and VT, the sequencer's 1/V in U2.14, over every VID
+VOLT_TABLE = [round(_volts(vid) * 2 ** 15) for vid in range(VID_TOP + 1)]
+VINV_TABLE = [round(Fraction(2 ** 14) / _volts(vid)) for vid in range(VID_TOP + 1)]
+
+
+def volt_code(vid: int) -> int:
+    return VOLT_TABLE[min(vid, VID_TOP)]
+
+
+def vinv_code(vid: int) -> int:
+    return VINV_TABLE[min(vid, VID_TOP)]
+
+
+@dataclass(frozen=True)
+class CoreSample:
+    """ldo_core_i of one core in the boundary cycle of an interval."""
+
+    regulating: bool = False
+    vid: int = 0
+
+
+def core_leak_total(table: list[int] | None, temperature: int, axis: "LeakAxis", scale: int,
+                    cores: list[CoreSample]) -> int:
+    """LR of one cluster, the sum of PK x VT(vk) over its regulating cores, in 2^-54 W/V."""
+    return sum(leakage_power(table, temperature, core.vid, axis, scale) * vinv_code(core.vid)
+               for core in cores if core.regulating)
+
+
+def cluster_dynamic(energies: list[int], cores: list[CoreSample], vsq: int, vinv: int) -> int:
+    """D of a cluster domain: bypassed energy at the rail's V squared, regulating energy at V_rail x V_core."""
+    bypassed = sum(e for e, core in zip(energies, cores) if not core.regulating)
+    regulating = sum(e * volt_code(core.vid) for e, core in zip(energies, cores) if core.regulating)
+    return bypassed * vsq + round_shift(regulating * vsq * vinv, 29)
+
+
+def cluster_leakage(rail_leak: int, cores: list[CoreSample], core_total: int, vid: int) -> int:
+    """PL of a cluster domain: the rail leakage of the bypassed cores plus the regulating cores' total."""
+    bypassed = sum(1 for core in cores if not core.regulating)
+    return round_shift(rail_leak * bypassed, 3) + round_shift(core_total * volt_code(vid), 32)
+
+
 def interval_time(length: int) -> int:
     """TN, the interval length in 2^-40 s."""
     return round_shift(length * PERIOD_CONST, 12)
@@ -159,8 +209,11 @@ class DomainResult:
     energy: int
 
 
-def domain_result(dynamic_sum: int, vsq: int, length: int, recip: int, leak: int) -> DomainResult:
-    scaled = dynamic_sum * vsq
+def domain_result(dynamic_sum: int, vsq: int, length: int, recip: int, leak: int,
+                  scaled: int | None = None) -> DomainResult:
+    """Results of one domain; scaled, when given, is D in place of the sum times V squared."""
+    if scaled is None:
+        scaled = dynamic_sum * vsq
     dynamic_power = round_shift(scaled * recip, 26)
     dynamic_energy = round_shift(scaled, 23)
     leak_energy = round_shift((leak >> 16) * interval_time(length), 32)
@@ -219,6 +272,10 @@ class IntervalSlot:
     vid_sum: list[int] = field(default_factory=list)
     vinv_sum: list[int] = field(default_factory=list)
     end: int = -1
+    # core sample of the interval, and the regulating cores' leakage with what it was taken at
+    cores: list[CoreSample] = field(default_factory=lambda: [CoreSample()] * NUM_CORES)
+    core_leak: list[int] = field(default_factory=lambda: [0] * NUM_CLUSTERS)
+    core_leak_inputs: tuple | None = None
 
     @classmethod
     def from_sums(cls, length: int, recip: int, factor: int, sums: list[list[int]], end: int = -1) -> "IntervalSlot":
@@ -336,6 +393,10 @@ class EstimatorModel:
         self.fresh = [[False, False] for _ in range(NUM_CORES)]
         self.writes: dict[int, list[tuple[int, int, int]]] = {}
         self.ready = True
+
+        # LDO core samples and the core leakage runs
+        self.ldo_cores = [CoreSample()] * NUM_CORES
+        self.core_leak_runs: dict[int, IntervalSlot] = {}
 
         # passes and published values
         self.passes: dict[int, tuple[int, int]] = {}
@@ -486,6 +547,16 @@ class EstimatorModel:
         if boundary:
             self._boundary(t)
 
+        # leakage of the regulating cores of the interval that ended at t - FILL_DELAY
+        run = self.core_leak_runs.pop(t, None)
+        if run is not None:
+            axis = LeakAxis.decode(self.config.leak_axis)
+            table = None if self.leak_table is None else list(self.leak_table)
+            run.core_leak = [core_leak_total(table, temperatures[c], axis, self.config.leak_scale[c],
+                                             run.cores[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)])
+                             for c in range(NUM_CLUSTERS)]
+            run.core_leak_inputs = (list(temperatures), axis, list(self.config.leak_scale), table)
+
         # domain pass
         start = self.passes.pop(t, None)
         if start is not None:
@@ -513,7 +584,9 @@ class EstimatorModel:
         for domain in range(NUM_DOMAINS):
             self._charge(domain, t + 1)
         slot = IntervalSlot.from_sums(self.length, self.recip, self.factor, self.sums, t)
+        slot.cores = list(self.ldo_cores)
         self.slots[n % 2] = self.closed_slot = slot
+        self.core_leak_runs[t + FILL_DELAY] = slot
         self.sums = [[0, 0, 0] for _ in range(NUM_DOMAINS)]
         self.interval_start = t + 1
 
@@ -554,12 +627,18 @@ class EstimatorModel:
         for domain in range(NUM_DOMAINS):
             if domain == UNCORE:
                 dynamic_sum = inputs.uncore_dyn * slot.length
-            else:
-                cores = inputs.core_energy[CORES_PER_CLUSTER * domain:CORES_PER_CLUSTER * (domain + 1)]
-                dynamic_sum = sum(cores)
-            leak = leakage_power(inputs.table, inputs.temperature[domain], slot.vid[domain],
-                                 inputs.axis, inputs.scale[domain])
-            inputs.results.append(domain_result(dynamic_sum, slot.vsq[domain], slot.length, slot.recip, leak))
+                leak = leakage_power(inputs.table, inputs.temperature[domain], slot.vid[domain],
+                                     inputs.axis, inputs.scale[domain])
+                inputs.results.append(domain_result(dynamic_sum, slot.vsq[domain], slot.length, slot.recip, leak))
+                continue
+            members = slice(CORES_PER_CLUSTER * domain, CORES_PER_CLUSTER * (domain + 1))
+            energies, cores = inputs.core_energy[members], slot.cores[members]
+            rail_leak = leakage_power(inputs.table, inputs.temperature[domain], slot.vid[domain],
+                                      inputs.axis, inputs.scale[domain])
+            scaled = cluster_dynamic(energies, cores, slot.vsq[domain], slot.vinv[domain])
+            leak = cluster_leakage(rail_leak, cores, slot.core_leak[domain], slot.vid[domain])
+            inputs.results.append(domain_result(sum(energies), slot.vsq[domain], slot.length, slot.recip, leak,
+                                                scaled))
         inputs.package = sum(r.power for r in inputs.results)
         self.publishes[boundary + PUBLISH_DELAY] = inputs
 

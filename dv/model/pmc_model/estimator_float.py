@@ -6,7 +6,7 @@ from __future__ import annotations
 
 import numpy as np
 
-from .estimator import CORES_PER_CLUSTER, NUM_DOMAINS, UNCORE, LeakAxis, PassInputs, leak_points
+from .estimator import CORES_PER_CLUSTER, NUM_DOMAINS, UNCORE, VID_TOP, LeakAxis, PassInputs, leak_points
 
 CLOCK_HZ = 400e6
 ENERGY_LSB = 2.0 ** -40
@@ -51,33 +51,63 @@ def dynamic_sums(inputs: PassInputs) -> np.ndarray:
     return np.append(sums, float(inputs.uncore_dyn) * float(inputs.slot.length))
 
 
-def domain_power(inputs: PassInputs) -> np.ndarray:
-    """Watts per domain: energy at the mean V squared / (N / 400 MHz) plus leakage.
+def vid_volts(vid: float) -> float:
+    return 0.45 + 0.005 * min(vid, VID_TOP)
 
-    Leakage is taken at the interval's VID code on the hardware's points and
+
+def domain_terms(inputs: PassInputs) -> tuple[np.ndarray, np.ndarray]:
+    """Dynamic energy in joules and leakage in watts per domain over the interval.
+
+    A bypassed core is charged at the rail's mean V squared. A regulating
+    core is charged at V_rail x V_core, the mean V squared times its exact
+    V_core times the mean 1/V, and leaks one eighth of the domain's table at
+    its own VID, drawn from the rail at V_rail / V_core with V_rail at the
+    rail VID of the interval. The regulating cores' leakage uses the inputs
+    that the core leakage run took.
+    """
+    slot = inputs.slot
+    vsq_mean, _, vinv_mean = interval_means(inputs)
+    energy = np.asarray(inputs.core_energy, dtype=np.float64) * ENERGY_LSB
+    dynamic = np.zeros(NUM_DOMAINS)
+    leak = np.zeros(NUM_DOMAINS)
+    for d in range(NUM_DOMAINS):
+        vsq = vsq_mean[d] / VSQ_ONE
+        rail = leakage_watts(inputs.table, inputs.temperature[d], slot.vid[d], inputs.axis, inputs.scale[d])
+        if d == UNCORE:
+            dynamic[d] = float(inputs.uncore_dyn) * float(slot.length) * ENERGY_LSB * vsq
+            leak[d] = rail
+            continue
+        for j in range(CORES_PER_CLUSTER):
+            k = CORES_PER_CLUSTER * d + j
+            core = slot.cores[k]
+            if not core.regulating:
+                dynamic[d] += energy[k] * vsq
+                leak[d] += rail / CORES_PER_CLUSTER
+                continue
+            v_core = vid_volts(core.vid)
+            dynamic[d] += energy[k] * vsq * v_core * vinv_mean[d] / 2.0 ** 14
+            if slot.core_leak_inputs is not None:
+                temperatures, axis, scales, table = slot.core_leak_inputs
+                own = leakage_watts(table, temperatures[d], core.vid, axis, scales[d])
+                leak[d] += own / CORES_PER_CLUSTER * vid_volts(slot.vid[d]) / v_core
+    return dynamic, leak
+
+
+def domain_power(inputs: PassInputs) -> np.ndarray:
+    """Watts per domain: energy at the charged voltages over N / 400 MHz, plus leakage.
+
+    Leakage is taken at whole VID codes on the hardware's points and
     weights, because the table is indexed by a whole code.
     """
-    sums = dynamic_sums(inputs)
-    vsq = interval_means(inputs)[0] / VSQ_ONE
+    dynamic, leak = domain_terms(inputs)
     seconds = inputs.slot.length / CLOCK_HZ
-    dynamic = sums * ENERGY_LSB * vsq / seconds
-    leak = np.array([
-        leakage_watts(inputs.table, inputs.temperature[d], inputs.slot.vid[d], inputs.axis, inputs.scale[d])
-        for d in range(NUM_DOMAINS)
-    ])
-    return dynamic + leak
+    return dynamic / seconds + leak
 
 
 def domain_energy(inputs: PassInputs) -> np.ndarray:
     """Joules per domain over the interval."""
-    sums = dynamic_sums(inputs)
-    vsq = interval_means(inputs)[0] / VSQ_ONE
-    seconds = inputs.slot.length / CLOCK_HZ
-    leak = np.array([
-        leakage_watts(inputs.table, inputs.temperature[d], inputs.slot.vid[d], inputs.axis, inputs.scale[d])
-        for d in range(NUM_DOMAINS)
-    ])
-    return sums * ENERGY_LSB * vsq + leak * seconds
+    dynamic, leak = domain_terms(inputs)
+    return dynamic + leak * inputs.slot.length / CLOCK_HZ
 
 
 def relative_errors(fixed_power: list[int], reference: np.ndarray) -> np.ndarray:
