@@ -18,7 +18,9 @@ for folder in ("dv/common", "dv/model", "dv/tests"):
 
 from pmc_model import estimator as fixed  # noqa: E402
 from pmc_model import estimator_float  # noqa: E402
-from test_top_estimator import cocotb_tests, run  # noqa: E402
+from test_top_estimator import BUILD_NAME, TOP_FILELIST, cocotb_tests, run  # noqa: E402
+
+import runner  # noqa: E402
 
 TARGET_PERCENT = 0.25
 RESULTS_DIR = REPO_ROOT / "build" / "top_estimator"
@@ -203,6 +205,25 @@ def test_target2(testcase):
     result = RESULTS_DIR / f"{testcase}.txt"
     result.unlink(missing_ok=True)
     run(testcase)
+    text = result.read_text()
+    match = LINE.search(text)
+    assert match, f"no target2 line in {result}"
+    print(match.group(0))
+    assert int(match.group(2)) > 0
+    assert float(match.group(1)) < TARGET_PERCENT
+
+
+LDO_MODULE = Path(__file__).with_name("top_estimator_ldo_tests.py")
+
+
+@pytest.mark.parametrize("testcase", ["target2_regulating_sweep"])
+def test_target2_regulating(testcase):
+    """The block with regulating cores over the whole voltage range, against the model."""
+    result = RESULTS_DIR / f"{testcase}.txt"
+    result.unlink(missing_ok=True)
+    ran = runner.run_cocotb(toplevel="pmc_top", filelist=TOP_FILELIST, test_module=LDO_MODULE, testcase=testcase,
+                            build_name=BUILD_NAME)
+    assert ran == 1
     text = result.read_text()
     match = LINE.search(text)
     assert match, f"no target2 line in {result}"

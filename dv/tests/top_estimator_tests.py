@@ -24,7 +24,7 @@ import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int, pack_record  # noqa: E402
 from pmc_model import estimator_float  # noqa: E402
 from pmc_model.estimator import (  # noqa: E402
-    COPY_FIRST_FREE, COPY_WINDOW, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS,
+    COPY_FIRST_FREE, COPY_WINDOW, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, PUBLISH_DELAY,
     VINV_UNKNOWN, VSQ_UNKNOWN, CappingInputModel, OperatingPoint, PassInputs, clamp, copy_done_window)
 from pmc_model.evt import NUM_CORES, NUM_EVENTS, Beat  # noqa: E402
 from pmc_model.sequencer import RailRange, Row  # noqa: E402
@@ -1028,7 +1028,7 @@ class AccuracyMeter:
     def pass_at(self, cycle: int):
         found = None
         for inputs in self.harness.model.estimator.history:
-            if inputs.boundary + 39 <= cycle:
+            if inputs.boundary + PUBLISH_DELAY <= cycle:
                 found = inputs
         return found
 
