@@ -34,6 +34,10 @@ LINES = {
     "converge_and_transfer": re.compile(
         r"^ldo transfer: cluster \d (t \d+ predicted \d+, LDO counts .+, VTR counts .+"
         r"|core \d+ u \d+ predicted \d+ \(depth \d+\) mode \w+ count \d+)$"),
+    "power_ldo_off_and_on": re.compile(
+        rf"^ldo (convergence: power cluster \d core \d+ u \d+ predicted \d+ mode \w+ count \d+"
+        rf"|power: cluster \d entry \d+ VID \d+ LDO off {NUMBER} W \(model {NUMBER} W\), on with u \[[\d, ]+\] "
+        rf"{NUMBER} W \(model {NUMBER} W\), ratio {NUMBER})$"),
 }
 # each test reports at least these kinds of line
 REQUIRED = {
@@ -41,6 +45,7 @@ REQUIRED = {
                            "ldo step:"),
     "rail_droop_within_headroom": ("ldo convergence:", "ldo droop:"),
     "converge_and_transfer": ("ldo transfer: cluster 0 t", "ldo transfer: cluster 0 core"),
+    "power_ldo_off_and_on": ("ldo convergence: power", "ldo power:"),
 }
 
 

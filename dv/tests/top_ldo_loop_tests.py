@@ -29,8 +29,9 @@ from env.margin import (CORES_PER_CLUSTER, GUARD_STEPS, LOWER_TARGET, UPPER_TARG
 from pmc_model import vtr  # noqa: E402
 from pmc_model.droop import CLUSTERS  # noqa: E402
 from top_droop_tests import read, write  # noqa: E402
-from top_vtr_tests import (ENTRY, INTERVAL, TABLES, VtrBench, enable_trim, figure_line, prepare,  # noqa: E402
-                           read_trims, run_windows)
+from pmc_model.estimator import CoreSample, cluster_dynamic, domain_result, reciprocal  # noqa: E402
+from top_vtr_tests import (COEFFICIENT, DELTA, ENTRY, INTERVAL, TABLES, VtrBench, enable_trim,  # noqa: E402
+                           expected_power, feed_records, figure_line, prepare, read_power, read_trims, run_windows)
 
 LOG = logging.getLogger("cocotb.top_ldo_loop")
 LOG.setLevel(logging.INFO)
@@ -537,9 +538,10 @@ STEP_WATCH = 600
 
 
 async def converge_idle(env: TopEnv, bench: LdoBench, cluster: int, mask: int = 0xFF,
-                        label: str = "idle") -> tuple[list[dict[str, int]], list[str]]:
+                        label: str = "idle", prepared: bool = False) -> tuple[list[dict[str, int]], list[str]]:
     """Trimming at VTR_LIMIT 0 and LDO control at LIMIT 7 on an idle cluster, until every u rests."""
-    await prepare(env, bench, [cluster])
+    if not prepared:
+        await prepare(env, bench, [cluster])
     await enable_trim(env, [cluster], limit=0, window=WINDOW)
     await enable_ldo(env, bench, [cluster], IDLE_LIMIT, mask=mask)
     depths = predicted_depths(bench, cluster, IDLE_LIMIT)
@@ -786,4 +788,74 @@ async def converge_and_transfer(dut):
                         f"per transfer ({counts['TRANSFERS']})")
     if not bench.ldo_events.get("rail_falls_seen"):
         problems.append("no fall of R_low under a regulating core was seen")
+    await finish(env, bench, problems)
+
+
+# =============================================================================
+# 4. Estimated power with LDO control off and on
+# =============================================================================
+
+POWER_CLUSTER = 0
+
+
+def ldo_power(cores: list[CoreSample]) -> int:
+    """PWE_POWER of the cluster at the table point, with every core's energy of the records and no leakage."""
+    row = TABLES[POWER_CLUSTER][ENTRY]
+    energies = [COEFFICIENT * DELTA * 16] * CORES_PER_CLUSTER
+    scaled = cluster_dynamic(energies, cores, row.vsq, row.vinv)
+    return domain_result(sum(energies), row.vsq, INTERVAL, reciprocal(INTERVAL), 0, scaled).power
+
+
+@cocotb.test()
+async def power_ldo_off_and_on(dut):
+    """Estimated power of cluster 0 at entry 20 and one activity, all cores bypassed and then regulating.
+
+    The cores send the same records in every interval. With LDO control off
+    PWE_POWER must equal the model's estimate at the rail's V squared. After
+    the cores have converged at idle, with the targets then held open, it
+    must equal the model's estimate with each core charged at the rail times
+    its own reference, taken from LDO_CORE and the rail VID. Both figures
+    and their ratio are reported.
+    """
+    cluster = POWER_CLUSTER
+    env, bench = await bring_up(dut, IDLE_GUARD)
+    await prepare(env, bench, [cluster])
+    for core in range(CORES_PER_CLUSTER * cluster, CORES_PER_CLUSTER * (cluster + 1)):
+        for event in range(16):
+            await write(env, regmap.PMC_COEF(core, event), COEFFICIENT)
+    await write(env, "COEF_COMMIT", 1 << cluster)
+    stop = [False]
+    feeder = cocotb.start_soon(feed_records(env, cluster, stop))
+    await env.cycles(8 * INTERVAL)
+    problems = []
+    row = TABLES[cluster][ENTRY]
+
+    async def measure(label: str, expected: int) -> int:
+        seen = []
+        for _ in range(3):
+            await env.cycles(INTERVAL)
+            seen.append(await read_power(env, cluster))
+        if any(value != expected for value in seen):
+            problems.append(f"LDO {label}: PWE_POWER[{cluster}] {seen}, expected {expected}")
+        return seen[-1]
+
+    off = await measure("off", expected_power(row.vsq))
+    states, converge_problems = await converge_idle(env, bench, cluster, label="power", prepared=True)
+    problems += converge_problems
+    await ldo_write(env, "TARGET", cluster, 0 | 255 << 8)
+    await run_windows(env, 2, WINDOW)
+    states = await read_cores(env, cluster)
+    cores = [CoreSample(state["mode"] == MODE_REGULATE, max(0, row.vid - state["u"])) for state in states]
+    expected = ldo_power(cores)
+    on = await measure("on", expected)
+    after = await read_cores(env, cluster)
+    if after != states:
+        problems.append(f"a core moved while the power was measured: {states} to {after}")
+    stop[0] = True
+    await feeder
+    figure_line(f"ldo power: cluster {cluster} entry {ENTRY} VID {row.vid} LDO off {off / 2 ** 40:.4f} W "
+                f"(model {expected_power(row.vsq) / 2 ** 40:.4f} W), on with u {[s['u'] for s in states]} "
+                f"{on / 2 ** 40:.4f} W (model {expected / 2 ** 40:.4f} W), ratio {on / off if off else math.nan:.4f}")
+    if not any(core.regulating for core in cores):
+        problems.append("no core regulated while the power was measured")
     await finish(env, bench, problems)
