@@ -157,6 +157,138 @@ The check fails if the run at the reset value exceeds the bound. It also
 fails if the run with DRP_THROTTLE_STEP at 0 stays within it, because the
 bench would then not see the known limit cycle of the old release.
 
+LDO plant
+---------
+
+The LDO bench (``dv/tests/env/ldo.py``) feeds each of the 64 cores from its
+cluster rail through its own digital LDO and closes ``pmc_top`` on it through
+``ldo_legs_o``, ``ldo_vref_o`` and ``ldo_cmp_i``. The rail of a cluster is the
+regulator's VID less the droop of the cluster stage of the rail plant above,
+and the rail plant draws the sum of the eight core currents. The legs are
+conductances from the rail into the core capacitance, and the core load is a
+conductance that draws the core's current at its own supply and clock. With
+both as conductances one cycle at a held rail and leg count is an exact
+exponential step. The parameters are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Leg conductance
+     - 1/255 of the full conductance, which passes the full-load current at
+       20 mV drop (0.735 S)
+   * - Core capacitance
+     - 20 nF
+   * - Core load at the reference point
+     - 0.75 A idle and 0.2 A per issue slot, 3.75 A at 15 slots
+   * - Load scaling
+     - in proportion to the core supply and the applied divider
+   * - Comparators
+     - reference less 20 mV and 5 mV, plus 5 mV and 20 mV
+
+The reference point of a cluster is the table VID and divider of the entry
+that the tests run at, so the full conductance drops 20 mV at full load
+there. The comparators are sampled at the end of every cycle and driven on
+``ldo_cmp_i`` for the edge that ends it, and bit i is 1 when the supply is
+above comparator i. The monitors of core k (2k and 2k+1) read that core's own
+supply in the margin model, with a critical VID a per-core spread below the
+cluster's. The tests rank the cores of a cluster 3/4 of a step apart, core 0
+the weakest.
+
+The time constant of a core, C over the sum of the leg and load
+conductances, is below 1 ns for every count above FLOOR, so the supply is
+close to its static value within each cycle. The loop therefore walks the
+count down from 255 and stops at the first code in the band, and the supply
+of a regulating core rests near the top of the near band. An idle core
+regulates above FLOOR (32) up to u = 7, and a core at full load needs u of at
+least 4 to stay out of dropout.
+
+Load step bound
+~~~~~~~~~~~~~~~
+
+An idle-to-full step of a regulating core meets the idle count n0 in the
+cycle of the step and the next, because a comparator code takes two edges
+from the pin to the legs. With the supply settled within the cycle the
+deepest point is the static supply at n0 legs and full load on the lowest
+rail of those cycles, and the undershoot bound is
+
+.. code-block:: text
+
+   U = V_ref - V_rail,min x n0 g / (n0 g + G_full)
+
+with g the leg conductance and G_full the full-load conductance. From there
+the count rises by COARSE per cycle while the supply is more than 20 mV
+below the reference and by one per cycle between 20 and 5 mV below, which
+bounds the cycles until the core is back in the band. An emergency of the
+core's monitors puts it at 255 legs sooner. The bound at 0.95 V and the
+reset COARSE of 4 is given below, with the plant run on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - u
+     - Idle count
+     - Bound
+     - Undershoot
+     - Cycles to the band, bound
+   * - 5
+     - 48
+     - 70.6 mV
+     - 70.6 mV
+     - 70, 74
+   * - 7
+     - 32
+     - 101.5 mV
+     - 101.4 mV
+     - 47, 51
+   * - 9
+     - 32
+     - 91.5 mV
+     - 91.4 mV
+     - 30, 34
+
+The fast loop can add only one leg per cycle inside the far threshold, so
+it follows a rail droop of tens of cycles poorly. A 15 mV raised-cosine droop
+of the rail lowers a core at u = 5 by 13.3 mV over 40 cycles and by 9.8 mV
+over 200 cycles, against 14.9 mV for a bypassed core.
+
+LDO loop tests
+~~~~~~~~~~~~~~
+
+``dv/tests/test_top_ldo_loop.py`` runs the tests below on ``pmc_top`` with
+the LDO plant, and checks in every cycle the rules of pmc_ldo that its ports
+show (count steps against the codes driven two edges before, the emergency to
+255 legs, bypass at 255, the floor, the ramp, the reference against R_low and
+u, and the transfer flag) as well as every check of the trimming bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``band_and_load_step``
+     - cluster 0 idle at VTR_LIMIT 0, LDO LIMIT 7, then one core from idle
+       to full issue
+     - every u within one step of the margin model, every regulating core in
+       the near band for 2,048 cycles, no dropout, the undershoot within U
+       and the core back in the band or at 255 legs within the bound
+   * - ``rail_droop_within_headroom``
+     - as above with core 1 masked, then a 200-cycle rail droop 5 mV less
+       than the smallest headroom
+     - every regulating core falls less than the bypassed core
+   * - ``converge_and_transfer``
+     - cluster 0 idle at VTR_LIMIT 31 with the reset VTR targets, LDO LIMIT
+       15
+     - t and every u within one step of the margin model, core 0 in bypass,
+       LDO_TRANSFERS and VTR_LOWERED equal to t, and LDO_LOWERED less
+       LDO_RAISED equal to the sum of the u plus eight per transfer
+   * - ``power_ldo_off_and_on``
+     - cluster 0 with the same records in every interval, LDO control off
+       and then converged
+     - PWE_POWER equal to the estimator model's value both times
+
 Figures
 -------
 
