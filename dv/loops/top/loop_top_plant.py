@@ -174,6 +174,33 @@ TRIM_WINDOW = 4
 TRIM_BACKOFF = 2
 TRIM_HOLDOFF = 4
 
+# ---- LDO control ------------------------------------------------------------------------------
+# With LDO control each core sits on its own regulator. The full conductance of
+# 255 legs passes the full-load current of the top entry (activity FULL) at a
+# 20 mV drop. The cores of a cluster are ranked 3/4 of a step of margin apart,
+# so the weakest sets the rail's trim and the others regulate below it. The
+# floor is lowered to 8 legs so that a core at idle activity still regulates
+# at the limit of 6 steps. The core band is the trim band.
+
+LDO_FULL_DROP_V = 0.020
+LDO_LIMIT = 6
+LDO_LOWER = TRIM_LOWER
+LDO_UPPER = TRIM_UPPER
+LDO_COARSE = 4
+LDO_RAMP = 8
+LDO_FLOOR = 8
+LDO_HOLDOFF = 4
+CORE_SPREAD_QUARTERS = tuple(3 * ((3 * j) % CORES_PER_CLUSTER) for j in range(CORES_PER_CLUSTER))
+
+
+def ldo_leg_code() -> int:
+    """Leg conductance in 2^-16 S."""
+    top = plant.build_tables()[0]
+    volts_top = volts(int(top.vid[-1]))
+    amps = FULL * CORE_ENERGY_J * int(top.divider[-1]) * 25e6 * volts_top
+    return round(amps / LDO_FULL_DROP_V / 255 * 65536)
+
+
 # ---- P-state tables ---------------------------------------------------------------------------
 # The VID and divider columns of the unit-level loop, with the nominal power
 # of each entry from this plant's law at activity one and 70 degC.

@@ -16,8 +16,9 @@ import loop_top_build  # noqa: E402
 import loop_top_plant  # noqa: E402
 
 BUILD = "loop_top"
-# LOOP_TOP_TRIM picks the modes: off, on or both (the full set)
-MODES = {"off": [""], "on": ["trim_"], "both": ["", "trim_"]}[os.environ.get("LOOP_TOP_TRIM", "both")]
+# LOOP_TOP_TRIM picks the modes: off, on, ldo (trimming with LDO control), both (off and on) or all
+MODES = {"off": [""], "on": ["trim_"], "ldo": ["ldo_"], "both": ["", "trim_"],
+         "all": ["", "trim_", "ldo_"]}[os.environ.get("LOOP_TOP_TRIM", "all")]
 # the longest runs first, so they overlap the others
 RUNS = ([f"{mode}tenfold" for mode in MODES]
         + [f"{mode}held_{p}" for p in loop_top_plant.POINTS_PERCENT for mode in MODES])

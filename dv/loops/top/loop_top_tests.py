@@ -26,7 +26,8 @@ from loop_top_plant import BUDGET_LSB_W, DOMAINS, Span  # noqa: E402
 from pmc_model.limiter import ewma_step, sat16  # noqa: E402
 
 RUN = os.environ.get("LOOP_TOP_RUN", "held_25")
-TRIMMED = RUN.startswith("trim_")
+LDO = RUN.startswith("ldo_")
+TRIMMED = RUN.startswith("trim_") or LDO
 RESULTS = Path(os.environ.get("LOOP_TOP_RESULTS", "loop_top_results.json"))
 SEED = int(os.environ.get("PMC_SEED", "1"))
 PERIOD_PS = 2500
@@ -42,6 +43,21 @@ SAMPLES = (regmap.PMC_PWE_PACKAGE_LO, regmap.PMC_PWE_PACKAGE_HI, regmap.PMC_PWE_
 GRANT_WORD = 8
 STATE_WORD = GRANT_WORD + DOMAINS
 ENTRY_MASK = 0x1F
+
+
+# LDO registers at the offsets of the register specification
+LDO_BASES = {"LOWERED": 0xD40, "RAISED": 0xD60, "BACKOFFS": 0xD80, "TRANSFERS": 0xDA0, "DROPOUT": 0xDC0,
+             "CORE": 0xE00, "CTRL": 0xF00, "LIMIT": 0xF20, "TARGET": 0xF40, "LOOP": 0xF60, "FAULT": 0xF80}
+LDO_COUNTS = ("LOWERED", "RAISED", "BACKOFFS", "TRANSFERS", "DROPOUT")
+
+
+def ldo_address(name: str, index: int) -> int:
+    address = LDO_BASES[name] + 4 * index
+    header = getattr(regmap, f"PMC_LDO_{name}", None)
+    if header is not None and header(index) != address:
+        raise AssertionError(f"pmc_regs.h gives LDO_{name}[{index}] at 0x{header(index):03X}, the "
+                             f"specification at 0x{address:03X}")
+    return address
 
 
 def pack(values, bits: int) -> int:
@@ -149,6 +165,9 @@ class Bench:
         dut.margin_base_i.value = lp.MARGIN_BASE
         dut.margin_slope_i.value = lp.MARGIN_SLOPE
         dut.margin_noise_i.value = lp.MARGIN_NOISE
+        dut.ldo_plant_i.value = int(LDO)
+        dut.ldo_leg_i.value = lp.ldo_leg_code()
+        dut.core_spread_i.value = pack(lp.CORE_SPREAD_QUARTERS if LDO else [0] * lp.CORES_PER_CLUSTER, 8)
 
     def set_level(self, level: float) -> None:
         self.dut.level_i.value = pack([round(level * 16384)] * lp.CLUSTERS, 16)
@@ -211,6 +230,8 @@ class Bench:
             await self.write(regmap.PMC_CPM_THRESHOLD(cluster), lp.WARNING_CODE | lp.EMERGENCY_CODE << 8)
         if TRIMMED:
             await self.program_trim()
+        if LDO:
+            await self.program_ldo()
 
         # limiter
         await self.set_limits(pl1_w, pl2_w)
@@ -245,6 +266,16 @@ class Bench:
             await self.write(regmap.PMC_VTR_CTRL(cluster), regmap.PMC_VTR_CTRL_ENABLE)
             limit = await self.read(regmap.PMC_VTR_LIMIT(cluster))
             assert limit == lp.TRIM_LIMIT, f"VTR_LIMIT[{cluster}] reads {limit}"
+
+    async def program_ldo(self) -> None:
+        loop = lp.LDO_COARSE | lp.LDO_RAMP << 8 | lp.LDO_FLOOR << 16 | lp.LDO_HOLDOFF << 24
+        for cluster in range(lp.CLUSTERS):
+            await self.write(ldo_address("LIMIT", cluster), lp.LDO_LIMIT)
+            await self.write(ldo_address("TARGET", cluster), lp.LDO_LOWER | lp.LDO_UPPER << 8)
+            await self.write(ldo_address("LOOP", cluster), loop)
+            await self.write(ldo_address("CTRL", cluster), 1 | 0xFF << 8)
+            limit = await self.read(ldo_address("LIMIT", cluster))
+            assert limit == lp.LDO_LIMIT, f"LDO_LIMIT[{cluster}] reads {limit}"
 
     async def set_limits(self, pl1_w: float, pl2_w: float) -> None:
         """Both limits between two samples, so the same estimate sees both."""
@@ -341,6 +372,8 @@ class Bench:
         droop = await self.read(regmap.PMC_ACC_RESIDENCY_LO(regmap.PMC_RESIDENCY_DROOP))
         droop |= await self.read(regmap.PMC_ACC_RESIDENCY_HI(regmap.PMC_RESIDENCY_DROOP)) << 32
         trim["droop_cycles"] = droop
+        if LDO:
+            await self.finish_ldo(trim)
         self.trim = trim
         if TRIMMED:
             if not all(trim["lowered"]):
@@ -355,6 +388,20 @@ class Bench:
                 self.failures.append(f"VTR {key} {trim[key]} with trimming disabled")
         if min(trim["lowest_code"]) <= lp.WARNING_CODE:
             self.failures.append(f"lowest monitor codes {trim['lowest_code']} reach the warning {lp.WARNING_CODE}")
+
+
+    async def finish_ldo(self, trim: dict) -> None:
+        """Core trims, modes, faults and the five counts of every cluster."""
+        cores = [await self.read(ldo_address("CORE", k)) for k in range(lp.CLUSTERS * lp.CORES_PER_CLUSTER)]
+        trim["ldo_u"] = [word & 0xF for word in cores]
+        trim["ldo_mode"] = [(word >> 16) & 0x3 for word in cores]
+        for name in LDO_COUNTS:
+            trim[f"ldo_{name.lower()}"] = [await self.read(ldo_address(name, c)) for c in range(lp.CLUSTERS)]
+        faults = [await self.read(ldo_address("FAULT", c)) for c in range(lp.CLUSTERS)]
+        if any(faults) or any(word >> 24 & 1 for word in cores):
+            self.failures.append(f"LDO faults {faults}")
+        if not all(trim["ldo_lowered"]):
+            self.failures.append(f"LDO lowered {trim['ldo_lowered']}: a cluster never lowered a core")
 
 
 # ---- Figures ---------------------------------------------------------------------------------
@@ -389,13 +436,18 @@ def trim_line(log: Log, spans: list[Span], trim: dict) -> tuple[str, dict]:
     stretch = log.records[span.settled_from:span.end] if span else []
     depth = [float(np.mean([tables[c][r.applied[c]].vid - r.rails[c] for r in stretch])) if stretch else math.nan
              for c in range(DOMAINS)]
-    mode = "trimmed" if TRIMMED else "untrimmed"
+    mode = "LDO control and trimmed" if LDO else "trimmed" if TRIMMED else "untrimmed"
     text = (f"; {mode}: steps below table when settled [{' '.join(f'{d:.1f}' for d in depth)}] (uncore last)")
     if trim:
         text += (f", VTR_STATUS trim [{' '.join(map(str, trim['trim']))}] implied "
                  f"[{' '.join(map(str, trim['implied']))}], lowered [{' '.join(map(str, trim['lowered']))}], "
                  f"raised [{' '.join(map(str, trim['raised']))}], back-offs [{' '.join(map(str, trim['backoffs']))}], "
                  f"lowest codes [{' '.join(map(str, trim['lowest_code']))}], droop cycles {trim['droop_cycles']}")
+    if trim and LDO:
+        u = trim["ldo_u"]
+        text += (f"; LDO u by cluster [{' '.join(''.join(str(x) for x in u[8 * c:8 * c + 8]) for c in range(lp.CLUSTERS))}]"
+                 + "".join(f", {name.lower()} [{' '.join(map(str, trim[f'ldo_{name.lower()}']))}]"
+                           for name in LDO_COUNTS))
     return text, {"mode": mode, "depth": depth, **trim}
 
 
@@ -516,8 +568,9 @@ async def tenfold(dut) -> None:
 
 @cocotb.test()
 async def loop_top_run(dut):
-    """One run, chosen by LOOP_TOP_RUN: held_<percent>, short_<percent> or tenfold, trim_ before any for trimming."""
-    kind, _, value = RUN.removeprefix("trim_").partition("_")
+    """One run, chosen by LOOP_TOP_RUN: held_<percent>, short_<percent> or tenfold, trim_ before any for
+    trimming and ldo_ for trimming with LDO control."""
+    kind, _, value = RUN.removeprefix("ldo_").removeprefix("trim_").partition("_")
     if kind == "held":
         await held_point(dut, float(value), full=True)
     elif kind == "short":

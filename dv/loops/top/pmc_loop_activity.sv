@@ -19,6 +19,10 @@ module pmc_loop_activity
   input  logic [NumCores-1:0][ThrottleW-1:0]    throttle_i,
   input  logic [NumDomains-1:0][31:0]           temp_i,
 
+  // cores on their LDOs, and every core's supply in 1/16 VID
+  input  logic                                  ldo_i,
+  input  logic [NumCores-1:0][15:0]             supply_i,
+
   // workload, activity U2.14 per cluster, noise sigmas U0.16
   input  logic [NumClusters-1:0][15:0]          level_i,
   input  logic [15:0]                           cluster_noise_i,
@@ -46,7 +50,10 @@ module pmc_loop_activity
   output logic [NumDomains-1:0][63:0]           power_o,
   output logic [IntervalNumW-1:0]               power_number_o,
   output logic [31:0]                           interval_count_o,
-  output logic [31:0]                           overruns_o
+  output logic [31:0]                           overruns_o,
+
+  // activity of every core in force, U16.16
+  output logic [NumCores-1:0][31:0]             activity_o
 );
 
   `include "pmc_assert.svh"
@@ -63,6 +70,7 @@ module pmc_loop_activity
   logic [NumCores-1:0][63:0]        weighted_q;
   logic [63:0]                      uncore_weighted_q;
   logic [NumRails-1:0][31:0]        vid_sum_q;
+  logic [NumCores-1:0][31:0]        supply_sum_q;
   logic [31:0]                      length_q;
   real                              activity_q [NumCores];
   real                              carry_q    [NumCores][NumEvents];
@@ -128,13 +136,19 @@ module pmc_loop_activity
     return a0 * (1.0 - wt) + a1 * wt;
   endfunction
 
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) activity_o[k] = 32'($rtoi(activity_q[k] * 65536.0));
+  end
+
   // ---- Plant -----------------------------------------------------------------------
   // Every cycle each core runs divider/16 x (16 - skip)/16 x (8 - throttle)/8
   // core cycles, counted in 1/2048 of a core cycle and weighted with the
-  // square of the rail voltage in 5 mV steps. At the broadcast the events of
-  // the interval are drawn from the activity, and the interval's power is the
-  // energy of exactly those events at the weighted voltage, plus the leakage
-  // surface at the true temperature and mean VID.
+  // rail voltage times the core supply, in 5 mV and 5/16 mV steps. At the
+  // broadcast the events of the interval are drawn from the activity, and the
+  // interval's power is the energy of exactly those events at the weighted
+  // voltage, plus the leakage surface at the true temperature and mean VID.
+  // A core on its LDO draws its current from the rail, so its leakage is
+  // taken at its own mean supply and scaled by the rail over the core voltage.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +156,7 @@ module pmc_loop_activity
       weighted_q        <= '0;
       uncore_weighted_q <= '0;
       vid_sum_q         <= '0;
+      supply_sum_q      <= '0;
       length_q          <= '0;
       random_q          <= seed_i | 64'd1;
       for (int k = 0; k < NumCores; k++) begin
@@ -163,6 +178,7 @@ module pmc_loop_activity
       logic [NumCores-1:0][63:0] weighted;
       logic [63:0]               uncore_weighted;
       logic [NumRails-1:0][31:0] vid_sum;
+      logic [NumCores-1:0][31:0] supply_sum;
       logic [31:0]               length;
       logic [63:0]               random;
 
@@ -170,9 +186,10 @@ module pmc_loop_activity
         int unsigned c, increment, square;
         c         = k / CoresPerCluster;
         increment = int'(divider_i[c]) * (16 - int'(skip_i[c])) * (8 - int'(throttle_i[k]));
-        square    = (int'(vid_i[c]) + VidOffset) * (int'(vid_i[c]) + VidOffset);
-        cycles[k]   = cycles_q[k] + increment;
-        weighted[k] = weighted_q[k] + 64'(increment) * 64'(square);
+        square    = (int'(vid_i[c]) + VidOffset) * (int'(supply_i[k]) + 16 * VidOffset);
+        cycles[k]     = cycles_q[k] + increment;
+        weighted[k]   = weighted_q[k] + 64'(increment) * 64'(square);
+        supply_sum[k] = supply_sum_q[k] + 32'(supply_i[k]);
       end
       uncore_weighted = uncore_weighted_q
                         + 64'((int'(vid_i[UncoreDomain]) + VidOffset) * (int'(vid_i[UncoreDomain]) + VidOffset));
@@ -210,7 +227,7 @@ module pmc_loop_activity
             energy += real'(delta) * real'(coef_i[e]);
           end
           square_mean = cycles[k] == 0 ? 0.0
-                        : real'(weighted[k]) / real'(cycles[k]) * VoltStep * VoltStep;
+                        : real'(weighted[k]) / real'(cycles[k]) * VoltStep * VoltStep / 16.0;
           power[k / CoresPerCluster] += energy * square_mean / 1099511627776.0 / seconds;
         end
         power[UncoreDomain] = real'(uncore_dyn_i) / 1099511627776.0
@@ -218,9 +235,20 @@ module pmc_loop_activity
 
         // leakage at the true temperature and the mean VID
         for (int d = 0; d < NumDomains; d++) begin
-          celsius = real'($signed(temp_i[d])) / 65536.0;
-          power[d] += leakage(celsius, real'(vid_sum[d]) / real'(length))
-                      * real'(leak_scale_i[d]) / 4096.0;
+          real rail_vid;
+          celsius  = real'($signed(temp_i[d])) / 65536.0;
+          rail_vid = real'(vid_sum[d]) / real'(length);
+          if (ldo_i && d != UncoreDomain) begin
+            for (int k = d * CoresPerCluster; k < (d + 1) * CoresPerCluster; k++) begin
+              real core_vid;
+              core_vid = real'(supply_sum[k]) / real'(length) / 16.0;
+              power[d] += leakage(celsius, core_vid) / real'(CoresPerCluster)
+                          * (real'(VidOffset) + rail_vid) / (real'(VidOffset) + core_vid)
+                          * real'(leak_scale_i[d]) / 4096.0;
+            end
+          end else begin
+            power[d] += leakage(celsius, rail_vid) * real'(leak_scale_i[d]) / 4096.0;
+          end
           power_o[d] <= 64'($rtoi(power[d] * 65536.0)) << 16;
         end
         power_valid_o    <= 1'b1;
@@ -252,12 +280,14 @@ module pmc_loop_activity
         weighted_q        <= '0;
         uncore_weighted_q <= '0;
         vid_sum_q         <= '0;
+        supply_sum_q      <= '0;
         length_q          <= '0;
       end else begin
         cycles_q          <= cycles;
         weighted_q        <= weighted;
         uncore_weighted_q <= uncore_weighted;
         vid_sum_q         <= vid_sum;
+        supply_sum_q      <= supply_sum;
         length_q          <= length;
 
         if (sending_q && tlm_tready_i) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// pmc_loop_margin.sv : timing-margin monitor codes from rail and divider
+// pmc_loop_margin.sv : timing-margin monitor codes from core supply and divider
 // =============================================================================
 
 module pmc_loop_margin
@@ -8,9 +8,12 @@ module pmc_loop_margin
   input  logic                                               clk_i,
   input  logic                                               rst_ni,
 
-  // rail and clock now
-  input  logic [NumRails-1:0][VidW-1:0]                      vid_i,
+  // clock now
   input  logic [NumDomains-1:0][DivW-1:0]                    divider_i,
+
+  // supply of every core in 1/16 VID, and each core's extra margin in quarter steps
+  input  logic [NumCores-1:0][15:0]                          supply_i,
+  input  logic [CoresPerCluster-1:0][7:0]                    spread_i,
 
   // cluster tables and margin law
   input  logic [NumClusters-1:0][PstateEntries-1:0][VidW-1:0] table_vid_i,
@@ -48,16 +51,20 @@ module pmc_loop_margin
 
   // ---- Codes -----------------------------------------------------------------
   // Monitor m sits m mod 4 codes above the law, so a quarter of each cluster
-  // reads the cluster minimum.
+  // reads the cluster minimum. Monitors 2k and 2k+1 read the supply of core k,
+  // in sixteenths of a step, so the law is formed in sixteenths and floored.
 
   always_comb begin
     for (int m = 0; m < NumMonitors; m++) begin
       int c;
+      int k;
       int distance;
       int value;
       c        = m / PerCluster;
-      distance = int'(vid_i[c]) - (int'(safe_vid[c]) - int'(margin_i[c]));
-      value    = int'(base_i) + int'(slope_i) * distance + (m % 4)
+      k        = m / 2;
+      distance = int'(supply_i[k]) - 16 * (int'(safe_vid[c]) - int'(margin_i[c]))
+               + 4 * int'(spread_i[k % CoresPerCluster]);
+      value    = int'(base_i) + ((int'(slope_i) * distance) >>> 4) + (m % 4)
                + int'(8'(noise_q >> (m % 32)) & noise_mask_i);
       code_d[m] = value < 0 ? '0 : value > 255 ? 8'hFF : MonCodeW'(value);
     end

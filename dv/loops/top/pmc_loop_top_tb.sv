@@ -61,6 +61,11 @@ module pmc_loop_top_tb
   input  logic [7:0]                            margin_slope_i,
   input  logic [7:0]                            margin_noise_i,
 
+  // cores on their LDOs, leg conductance 2^-16 S, extra margin per core in quarter steps
+  input  logic                                  ldo_plant_i,
+  input  logic [31:0]                           ldo_leg_i,
+  input  logic [CoresPerCluster-1:0][7:0]       core_spread_i,
+
   // plant state
   output logic                                  power_valid_o,
   output logic [NumDomains-1:0][63:0]           power_o,
@@ -114,6 +119,12 @@ module pmc_loop_top_tb
   logic [TagW-1:0]                     vr_req_tag, vr_ack_tag;
   logic [15:0]                         sample_timer_q;
   logic                                sample;
+  logic [NumCores-1:0][LdoCmpW-1:0]    ldo_cmp;
+  logic [NumCores-1:0][LegW-1:0]       ldo_legs;
+  logic [NumCores-1:0][VidW-1:0]       ldo_vref;
+  logic [NumCores-1:0][15:0]           core_supply;
+  logic [NumCores-1:0][31:0]           activity;
+  logic [47:0]                         core_energy;
 
   // ---- Controller ------------------------------------------------------------------
 
@@ -159,7 +170,10 @@ module pmc_loop_top_tb
     .vr_ack_rail_i     (vr_ack_rail),
     .vr_ack_tag_i      (vr_ack_tag),
     .vr_alert_i        (1'b0),
-    .crit_trip_o       (crit_trip_o)
+    .crit_trip_o       (crit_trip_o),
+    .ldo_cmp_i         (ldo_cmp),
+    .ldo_legs_o        (ldo_legs),
+    .ldo_vref_o        (ldo_vref)
   );
 
   // ---- Register access -------------------------------------------------------------
@@ -216,6 +230,8 @@ module pmc_loop_top_tb
     .skip_i           (skip_ratio),
     .throttle_i       (throttle),
     .temp_i           (temp_o),
+    .ldo_i            (ldo_plant_i),
+    .supply_i         (core_supply),
     .level_i          (level_i),
     .cluster_noise_i  (cluster_noise_i),
     .core_noise_i     (core_noise_i),
@@ -236,7 +252,31 @@ module pmc_loop_top_tb
     .power_o          (power_o),
     .power_number_o   (power_number_o),
     .interval_count_o (interval_count_o),
-    .overruns_o       (overruns_o)
+    .overruns_o       (overruns_o),
+    .activity_o       (activity)
+  );
+
+  // energy per core cycle at one volt squared, U32.16 in 2^-40 J
+  always_comb begin
+    core_energy = '0;
+    for (int e = 0; e < NumEvents; e++) core_energy += 48'(rate_i[e]) * 48'(coef_i[e]) * 48'd2;
+  end
+
+  pmc_loop_ldo u_ldo (
+    .clk_i      (clk),
+    .rst_ni     (plant_rst_ni),
+    .enable_i   (ldo_plant_i),
+    .vid_i      (vid_o),
+    .legs_i     (ldo_legs),
+    .vref_i     (ldo_vref),
+    .divider_i  (divider_o),
+    .skip_i     (skip_ratio),
+    .throttle_i (throttle),
+    .activity_i (activity),
+    .energy_i   (core_energy),
+    .leg_i      (ldo_leg_i),
+    .cmp_o      (ldo_cmp),
+    .supply_o   (core_supply)
   );
 
   pmc_loop_thermal u_thermal (
@@ -276,8 +316,9 @@ module pmc_loop_top_tb
   pmc_loop_margin u_margin (
     .clk_i           (clk),
     .rst_ni          (plant_rst_ni),
-    .vid_i           (vid_o),
     .divider_i       (divider_o),
+    .supply_i        (core_supply),
+    .spread_i        (core_spread_i),
     .table_vid_i     (table_vid_i),
     .table_divider_i (table_divider_i),
     .margin_i        (margin_i),
