@@ -289,6 +289,24 @@ u, and the transfer flag) as well as every check of the trimming bench.
        and then converged
      - PWE_POWER equal to the estimator model's value both times
 
+Target 3 with LDO control
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target 3 bench through ``pmc_top`` (``dv/loops/top``) carries the same
+regulator in SystemVerilog (``pmc_loop_ldo.sv``) for its LDO run set (runs
+``ldo_held_<percent>`` and ``ldo_tenfold``). There the load conductance of a
+core is its activity times the energy per core cycle at one volt squared
+times the core clock let through, the full conductance passes the top
+entry's full-load current at 20 mV, and the rail is the regulator model's
+VID without droop. Each monitor reads its own core's supply, the true power
+charges each core at the rail times its own supply, and a core's leakage is
+taken at its own mean supply and scaled by the rail over the core voltage.
+The runs add, on every cluster, LDO control with LIMIT 6, the trim band of
+68 to 76, COARSE 4, RAMP 8, FLOOR 8 and HOLDOFF 4 to the trimmed set, and the
+cores of a cluster are ranked 3/4 of a step of margin apart. The other run
+sets keep the cores on the rail, with the monitor codes and true power of
+before.
+
 Figures
 -------
 
