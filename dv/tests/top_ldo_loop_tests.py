@@ -250,8 +250,6 @@ class LdoBench(VtrBench):
         self.ldo_checks = 0
         self.ldo_mismatches = 0
         self.ldo_events: dict[str, int] = defaultdict(int)
-        self.dropout_cycles = [0] * CLUSTERS
-        self.vref_falls_with_rail: list[str] = []
         self.started = False
         super().__init__(env, margin, None)
         self.trim = TransferDecisionModel()
