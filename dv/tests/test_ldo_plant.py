@@ -15,8 +15,8 @@ for folder in ("dv", "dv/common", "dv/model", "dv/tests"):
     if str(REPO_ROOT / folder) not in sys.path:
         sys.path.insert(0, str(REPO_ROOT / folder))
 
-from env import ldo  # noqa: E402
-from env.ldo import (ABOVE, BELOW, FAR_ABOVE, FAR_BELOW, IN_BAND, LEGS, CoreRegulator, FastLoop,  # noqa: E402
+from env import ldo_plant as ldo  # noqa: E402
+from env.ldo_plant import (ABOVE, BELOW, FAR_ABOVE, FAR_BELOW, IN_BAND, LEGS, CoreRegulator, FastLoop,  # noqa: E402
                      comparator_code, settle, step_undershoot_bound, vid_volts)
 from env.margin import MarginModel, MarginSettings, RailPlant, core_spread_steps  # noqa: E402
 

@@ -22,8 +22,8 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
-from env import ldo as plant_ldo  # noqa: E402
-from env.ldo import LEGS, LdoPlant, comparator_code, count_step, settle, step_undershoot_bound, vid_volts  # noqa: E402
+from env import ldo_plant as plant_ldo  # noqa: E402
+from env.ldo_plant import LEGS, LdoPlant, comparator_code, count_step, settle, step_undershoot_bound, vid_volts  # noqa: E402
 from env.margin import (CORES_PER_CLUSTER, GUARD_STEPS, LOWER_TARGET, UPPER_TARGET,  # noqa: E402
                         MarginModel, MarginSettings, RailPlant, core_spread_steps, let_through)
 from pmc_model import vtr  # noqa: E402
