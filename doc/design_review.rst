@@ -11,6 +11,8 @@ selection, and the di/dt predictor was reviewed in the same way and added
 cases R17 to R21. Case R22 is a defect of the released droop response found
 on the di/dt rail plant. Closed-loop voltage trimming was reviewed in the same
 way and added cases R23 to R27, and case R28 was found while it was built.
+The trim memory and per-core LDO control were reviewed together and added
+cases R29 to R33.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -447,3 +449,39 @@ known-issues list of the README says otherwise.
      - Trimming top test ``vtr_memory_stale_hot_busy_channel`` (no
        emergency), ``dv/formal/vtr`` task ``trim`` (t rises only at a window
        end or as a memory step under its conditions).
+   * - R31
+     - Core 7 is masked, in bypass and has the least margin (minimum 46 in a
+       band of 40 to 48), and cores 0 to 6 regulate at u = 4. If "every
+       enabled core regulates" allowed a transfer, each window would lower
+       the rail, and core 7 would fall to 38 and on toward warning while
+       pmc_vtr wants a raise. With mask 0 every window would lower the rail.
+     - medium
+     - A transfer needs all eight cores regulating (u of one or more), so a
+       masked or faulted core blocks it, and any core minimum below the LDO
+       LOWER or a cluster minimum below the trimming LOWER cancels it.
+     - LDO top tests ``transfer_blocked_by_masked_core``,
+       ``transfer_blocked_by_faulted_core``,
+       ``transfer_blocked_by_mask_zero``,
+       ``transfer_blocked_by_low_minimum`` and ``plain_transfer``; trimming
+       unit tests of the transfer rule.
+   * - R32
+     - Cores at u = 15 at entry 20 (VID 110) follow an alert to entry 2 (VID
+       20). If u stayed, they would end at VID 5, 75 mV below the table,
+       where delay grows far faster per millivolt than at 1.0 V.
+     - medium
+     - A fall of R_low by d steps, whatever its cause, lowers every u of the
+       cluster by d (to no less than zero) in the cycle pmc_ldo sees it, and
+       the reference output is registered from the same R_low and u, so no
+       reference ever falls with the rail.
+     - LDO top test ``deep_cut`` (every reference checked never to fall),
+       LDO unit tests of rail falls of one and many steps, assertion
+       ``NoFallWithRail`` in every simulation.
+   * - R33
+     - At entry 0 (VID 40) with t = 31 (rail 9) and L_ldo = 15, u rises to
+       10 and the reference R_low - u wraps to 255.
+     - high
+     - u rises only while R_low - (u + 1) is at least VID 0, and the
+       reference output is clamped at VID 0 with an assertion that the clamp
+       never acts.
+     - LDO top test ``lowest_entry``, ``dv/formal/ldo`` task ``prove``
+       (reference never below VID 0).
