@@ -1237,8 +1237,49 @@ every queued and accepted request by the table minimum less the trim it
 carries, so that the induction closes. They are assertions, proved together
 with the property, not assumptions. The task ``prove_l0`` holds L at 0 for
 both domains and proves the property of release 1.0 in its original form,
-with no trim allowance. The results are listed below, with the elapsed time
-of each task on a shared machine.
+with no trim allowance.
+
+The tasks ``ldo``, ``ldo_l0`` and ``ldo_reach`` add pmc_ldo with two cores per
+domain (``NumClusters`` = 2, ``CoresPerCluster`` = 2). It takes ``oppoint_o``
+and ``ldo_hold_o`` of the sequencer and drives its ``ldo_bypass_i``. Its
+comparator codes, core minima, flags, clears and settings are free within the
+ranges that the register block lets through, with L_ldo changed only after a
+cycle in which ENABLE was 0 and every core of the cluster was in bypass. Its
+window flags are free, except that a window ends (``last``) only with
+``restart`` and the domain settled, as pmc_vtr guarantees
+(``WindowLastSettled``). For every core of a domain whose point is known the
+tasks prove the properties below, together with every assertion of the
+sequencer proof and the single-expression assertions of pmc_ldo.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``ldo_trim_limit``
+     - u is at most L_ldo of the cycle before
+   * - ``ldo_reference_tracked``, ``ldo_reference_above_zero``
+     - the reference is R_low of the cycle before less u, and a regulating
+       core's reference is never clamped at VID 0
+   * - ``ldo_reference_safe``
+     - a regulating core's reference is at or above the table minimum for
+       the highest divider that may be applied, less the domain's trim in
+       force of the cycle before, less u
+   * - ``ldo_raise_at_rail``
+     - at every divider raise every core of the domain is in bypass with
+       u = 0
+   * - ``ldo_untrimmed_outside``
+     - a core outside Regulate has u = 0
+
+The reference is registered from R_low of the cycle before, so it is held
+against the trim in force of that cycle. ``ldo_l0`` holds L and L_ldo at 0.
+No core then regulates and the property of release 1.0 holds as stated.
+``ldo_reach`` covers two regulating cores at a known point and a divider raise
+after a core of the domain has regulated.
+
+The results are listed below, with the elapsed time of each task on a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -1260,6 +1301,17 @@ of each task on a shared machine.
        step 23, rail decrease in flight while known and trim memory deeper
        at step 24, settled trimmed point and acknowledged back-off raise at
        step 27, commit while known at step 30, 290 s
+   * - ldo
+     - k-induction, smtbmc with Bitwuzla, depth 8, with pmc_ldo
+     - pass, unbounded, every assertion, 176 s
+   * - ldo_l0
+     - k-induction, smtbmc with Bitwuzla, depth 8, with pmc_ldo, L = 0
+       and L_ldo = 0
+     - pass, unbounded, every assertion, 83 s
+   * - ldo_reach
+     - cover, smtbmc with Yices, depth 30, with pmc_ldo
+     - two regulating cores at a known point at step 24, divider raise after
+       a core regulated at step 28, 74 s
 
 Reset
 -----

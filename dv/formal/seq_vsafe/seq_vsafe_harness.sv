@@ -28,6 +28,16 @@ module seq_vsafe_harness
     input trim_t      [1:0] trim_limit_i,
     input trim_t      [1:0] trim_backoff_i,
     input logic       [1:0] ldo_bypass_i,
+`ifdef LDO_PROOF
+    input ldo_cluster_t [1:0]              ldo_cfg_i,
+    input logic         [3:0][LdoCmpW-1:0] ldo_cmp_i,
+    input mon_code_t    [3:0]              ldo_core_min_i,
+    input logic         [7:0]              ldo_warning_i,
+    input logic         [3:0]              ldo_emergency_i,
+    input vtr_window_t  [1:0]              ldo_window_i,
+    input logic         [3:0]              ldo_fault_clear_i,
+    input logic         [1:0]              ldo_clear_i,
+`endif
 
     // regulator and clock generator choices
     input logic        vr_req_ready_i,
@@ -69,6 +79,7 @@ module seq_vsafe_harness
   logic                             div_timeout_event;
   seq_trim_t          [Domains-1:0] seq_trim;
   logic               [Domains-1:0] ldo_hold;
+  logic               [Domains-1:0] ldo_bypass;
 
   pmc_seq #(
       .NumDomains(Domains),
@@ -91,7 +102,7 @@ module seq_vsafe_harness
       .trim_limit_i       (trim_limit_i),
       .trim_backoff_i     (trim_backoff_i),
       .trim_o             (seq_trim),
-      .ldo_bypass_i       (ldo_bypass_i),
+      .ldo_bypass_i       (ldo_bypass),
       .ldo_hold_o         (ldo_hold),
       .table_i            (table_i),
       .table_o            (table_rsp),
@@ -566,6 +577,144 @@ module seq_vsafe_harness
   end
 
   // ===========================================================================
+  // LDO control of two cores per domain
+  // ===========================================================================
+
+`ifdef LDO_PROOF
+  localparam int unsigned Cores = 2;
+  localparam int unsigned LdoW  = $bits(ldo_core_status_t) * Domains * Cores + 5 * Domains * 32 + 1;
+
+  logic             [Domains*Cores-1:0][LegW-1:0] ldo_legs;
+  logic             [Domains*Cores-1:0][VidW-1:0] ldo_vref;
+  logic             [      Domains-1:0]           ldo_transfer_ok;
+  ldo_core_t        [Domains*Cores-1:0]           ldo_core;
+  logic             [         LdoW-1:0]           ldo_status;
+  ldo_core_status_t [Domains*Cores-1:0]           ldo_core_status;
+
+  pmc_ldo #(
+      .NumClusters    (Domains),
+      .CoresPerCluster(Cores)
+  ) u_ldo (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (ldo_cfg_i),
+      .cmp_i          (ldo_cmp_i),
+      .core_min_i     (ldo_core_min_i),
+      .warning_i      (ldo_warning_i),
+      .emergency_now_i(ldo_emergency_i),
+      .window_i       (ldo_window_i),
+      .oppoint_i      (oppoint),
+      .hold_i         (ldo_hold),
+      .fault_clear_i  (ldo_fault_clear_i),
+      .clear_i        (ldo_clear_i),
+      .legs_o         (ldo_legs),
+      .vref_o         (ldo_vref),
+      .transfer_ok_o  (ldo_transfer_ok),
+      .bypass_o       (ldo_bypass),
+      .core_o         (ldo_core),
+      .status_o       (ldo_status)
+  );
+
+  assign ldo_core_status = ldo_status[LdoW-1-:$bits(ldo_core_status_t)*Domains*Cores];
+
+  // settings as the register block lets them through
+  ldo_trim_t [Domains-1:0] ldo_limit_q;
+  logic      [Domains-1:0] ldo_enable_q;
+  logic      [Domains-1:0] ldo_bypass_q;
+  vid_t      [Domains-1:0] vid_low_q;
+  trim_t     [Domains-1:0] force_q;
+  logic      [Domains-1:0] known_q;
+
+  for (genvar d = 0; d < Domains; d++) begin : gen_ldo_history
+    always @(posedge clk_i) begin
+      ldo_limit_q[d]  <= ldo_cfg_i[d].limit;
+      ldo_enable_q[d] <= ldo_cfg_i[d].enable;
+      ldo_bypass_q[d] <= ldo_bypass[d];
+      vid_low_q[d]    <= oppoint[d].vid_low;
+      force_q[d]      <= u_seq.gen_domain[d].u_domain.u_rail.force_q;
+      known_q[d]      <= rst_ni && oppoint[d].known;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (int d = 0; d < Domains; d++) begin
+      assume (ldo_cfg_i[d].lower <= ldo_cfg_i[d].upper && ldo_cfg_i[d].coarse != '0 &&
+              ldo_cfg_i[d].ramp != '0);
+      if (initialized_q && ldo_cfg_i[d].limit != ldo_limit_q[d]) begin
+        assume (reset_q || (!ldo_enable_q[d] && ldo_bypass_q[d]));
+      end
+
+      // pmc_vtr ends a window only while the domain is settled
+      if (ldo_window_i[d].last) begin
+        assume (seq_trim[d].settled && ldo_window_i[d].restart);
+      end
+    end
+  end
+
+  // Each core's reference is registered from R_low of the cycle before, so
+  // it is held against the domain's trim in force of that cycle.
+  for (genvar k = 0; k < Domains * Cores; k++) begin : gen_ldo_core
+    localparam int unsigned D = k / Cores;
+
+    ldo_trim_t trim;
+    ldo_mode_e mode;
+
+    assign trim = ldo_core_status[k].trim;
+    assign mode = ldo_core_status[k].mode;
+
+    always @(posedge clk_i) begin
+      if (initialized_q && rst_ni && !reset_q) begin
+        ldo_trim_limit : assert (trim <= ldo_limit_q[D]);
+        ldo_reference_above_zero : assert (!ldo_core[k].regulating || vid_low_q[D] >= vid_t'(trim));
+        ldo_reference_safe : assert (
+            !ldo_core[k].regulating || !known_q[D] || !oppoint[D].known ||
+            !u_seq.u_vsafe.active_valid_q[D] ||
+            {1'b0, ldo_vref[k]} + 9'(trim) + 9'(force_q[D]) >=
+            table_minimum(u_seq.u_vsafe.active_vid_q[D], u_seq.u_vsafe.active_div_q[D],
+                          u_seq.u_vsafe.div_high_q[D]));
+        ldo_reference_tracked : assert (ldo_vref[k] == vid_low_q[D] - vid_t'(trim) ||
+                                        vid_low_q[D] < vid_t'(trim));
+        ldo_untrimmed_outside : assert (mode == LdoRegulate || trim == '0);
+        ldo_raise_at_rail : assert (!oppoint[D].known || !u_seq.u_vsafe.gen_domain[D].raise ||
+                                    (mode == LdoBypass && trim == '0));
+`ifdef LDO_LIMIT_ZERO
+        ldo_never_regulates : assert (!ldo_core[k].regulating && trim == '0);
+`endif
+      end
+    end
+  end
+
+`ifdef LDO_LIMIT_ZERO
+  always @(posedge clk_i) begin
+    for (int d = 0; d < Domains; d++) begin
+      assume (ldo_cfg_i[d].limit == '0);
+    end
+  end
+`endif
+
+  // a core of domain 0 has regulated since reset
+  logic ldo_regulated_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ldo_regulated_q <= 1'b0;
+    end else if (oppoint[0].known && ldo_core[0].regulating) begin
+      ldo_regulated_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (initialized_q && rst_ni) begin
+      ldo_regulating : cover (oppoint[0].known && ldo_core[0].regulating && ldo_core[1].regulating);
+      ldo_raise_after_regulation : cover (oppoint[0].known && u_seq.u_vsafe.gen_domain[0].raise &&
+                                          ldo_regulated_q);
+    end
+  end
+`else
+  assign ldo_bypass = ldo_bypass_i;
+`endif
+
+  // ===========================================================================
   // Trim limit held at zero
   // ===========================================================================
 
@@ -590,6 +739,7 @@ module seq_vsafe_harness
   // Reachability
   // ===========================================================================
 
+`ifndef LDO_PROOF
   always @(posedge clk_i) begin
     if (initialized_q && rst_ni) begin
       known_reached : cover (oppoint[0].known && domain_status[0].applied != '0);
@@ -604,5 +754,6 @@ module seq_vsafe_harness
                                 u_seq.u_store.table_wait_q == 5'(2 * (Entries + 3) + 3));
     end
   end
+`endif
 
 endmodule
