@@ -1290,17 +1290,17 @@ machine.
      - Result
    * - prove
      - k-induction, smtbmc with Bitwuzla, depth 8
-     - pass, unbounded, every assertion, 286 s
+     - pass, unbounded, every assertion, 201 s
    * - prove_l0
      - k-induction, smtbmc with Bitwuzla, depth 8, L = 0
-     - pass, unbounded, every assertion, 180 s
+     - pass, unbounded, every assertion, 118 s
    * - reach
      - cover, smtbmc with Yices, depth 31
      - table access answered at the bound at step 20, known point at step
        22, timeout while known and LDO hold released at a known point at
        step 23, rail decrease in flight while known and trim memory deeper
        at step 24, settled trimmed point and acknowledged back-off raise at
-       step 27, commit while known at step 30, 290 s
+       step 27, commit while known at step 30, 325 s
    * - ldo
      - k-induction, smtbmc with Bitwuzla, depth 8, with pmc_ldo
      - pass, unbounded, every assertion, 176 s
