@@ -126,10 +126,6 @@ class Checker:
 
 async def bring_up(dut, config: TopConfig | None = None) -> tuple[TopEnv, Checker, int]:
     env = TopEnv(dut, config)
-    # The comparators are read only while an LDO_CTRL ENABLE is set, but a
-    # random code would set faults in the tests that write ENABLE at random.
-    if hasattr(dut, "ldo_cmp_i"):
-        LdoComparators(dut)
     registers = model.RegisterModel()
     cycle0 = await env.start()
     return env, Checker(env, registers), cycle0
@@ -1018,30 +1014,10 @@ async def access_phase_in_cycle_zero(dut):
 
 LDO_IN_BAND = 0b0011
 LDO_NOT_THERMOMETER = 0b0101
-LDO_CMP_BITS = 4
 LDO_LEG_BITS = 8
 LDO_LEGS_ALL_ON = 255
 LDO_FAULT_INT = 1 << model.INT["LDO_FAULT"]
 CORES_PER_CLUSTER = regmap.NUM_CORES // regmap.NUM_CLUSTERS
-
-
-class LdoComparators:
-    """Drives ldo_cmp_i, core k at [4k+3:4k], every core in band unless set."""
-
-    def __init__(self, dut) -> None:
-        self.dut = dut
-        self.codes = [LDO_IN_BAND] * regmap.NUM_CORES
-        self.apply()
-
-    def apply(self) -> None:
-        value = 0
-        for core, code in enumerate(self.codes):
-            value |= (code & 0xF) << (LDO_CMP_BITS * core)
-        self.dut.ldo_cmp_i.value = value
-
-    def set(self, core: int, code: int) -> None:
-        self.codes[core] = code
-        self.apply()
 
 
 def ldo_ctrl(enable: int, mask: int) -> int:
@@ -1070,7 +1046,7 @@ def ldo_field(vector: int, index: int, bits: int) -> int:
 async def ldo_settings_access(dut):
     env, check, _ = await bring_up(dut)
     cluster, other = 3, 6
-    if not hasattr(dut, "ldo_cmp_i"):
+    if env.ldo is None:
         check.fail("pmc_top has no ldo_cmp_i port")
         check.finish()
 
@@ -1153,10 +1129,10 @@ async def ldo_settings_access(dut):
 @cocotb.test()
 async def ldo_fault_clear(dut):
     env, check, _ = await bring_up(dut)
-    if not hasattr(dut, "ldo_cmp_i"):
+    if env.ldo is None:
         check.fail("pmc_top has no ldo_cmp_i port")
         check.finish()
-    comparators = LdoComparators(dut)
+    comparators = env.ldo
     irq = env.trace("irq_o")
     cluster, other = 2, 5
     first, second = cluster * CORES_PER_CLUSTER + 1, cluster * CORES_PER_CLUSTER + 6
@@ -1238,7 +1214,7 @@ async def ldo_fault_clear(dut):
 @cocotb.test()
 async def ldo_counts_clear(dut):
     env, check, _ = await bring_up(dut)
-    if not hasattr(dut, "ldo_cmp_i"):
+    if env.ldo is None:
         check.fail("pmc_top has no ldo_cmp_i port")
         check.finish()
     warning_code, low_code = 100, 50
@@ -1337,10 +1313,10 @@ async def wait_seq_idle(env: TopEnv, check: Checker, domain: int, limit: int) ->
 @cocotb.test()
 async def ldo_limit_refused_out_of_bypass(dut):
     env, check, _ = await bring_up(dut)
-    if not hasattr(dut, "ldo_cmp_i"):
+    if env.ldo is None:
         check.fail("pmc_top has no ldo_cmp_i port")
         check.finish()
-    comparators = LdoComparators(dut)
+    comparators = env.ldo
     cluster = 2
     core = cluster * CORES_PER_CLUSTER + 3
     floor, ramp = 32, 1
