@@ -600,7 +600,7 @@ module pmc_top
   pmc_ldo u_ldo (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
-    .cfg_i               (cfg_ldo),
+    .cfg_i               (cfg_ldo.cluster),
     .cmp_i               (ldo_cmp_i),
     .core_min_i          (cpm_status.core_live),
     .warning_i           (mon_warning),
