@@ -49,20 +49,21 @@ module pmc_pwe_pass
 
   localparam int unsigned DomainW = DomainIdxW;
   localparam int unsigned PhaseW = 5;
-  localparam int unsigned IssueFirst = 7;
-  localparam int unsigned PipeLen = 17;
+  localparam int unsigned IssueFirst = 2;
+  localparam int unsigned PipeLen = 16;
+  localparam int unsigned MergeStage = 5;
   localparam int unsigned PowerStage = 11;
   localparam int unsigned PackageStage = 12;
-  localparam int unsigned EnergyStage = 16;
+  localparam int unsigned EnergyStage = 15;
   localparam int unsigned CoreLeakStage = 5;
   localparam int unsigned BypassedStage = 9;
   localparam int unsigned DynProductW = ScaledEnergyW + RecipW;
   localparam int unsigned DynPowerW = DynProductW - 26;
   localparam int unsigned DynEnergyOutW = ScaledEnergyW - 23;
   localparam int unsigned LeakProductW = (TotalLeakW - 16) + PeriodW;
-  localparam int unsigned EdynDelay = 13;
-  localparam int unsigned PdynDelay = 3;
-  localparam int unsigned RatioPhase = 4;
+  localparam int unsigned EdynDelay = 9;
+  localparam int unsigned ScaledDelay = 3;
+  localparam int unsigned RatioPhase = 3;
   localparam int unsigned RegDynProductW = RegEnergyW + 2 * VsqW;
   localparam int unsigned CoreLeakProductW = CoreLeakW + VoltW;
   localparam int unsigned BypassedW = $clog2(CoresPerCluster + 1);
@@ -245,7 +246,6 @@ module pmc_pwe_pass
   core_energy_t [CoresPerCluster-1:0]                        lane_energy_q;
   volt_t        [CoresPerCluster-1:0]                        lane_volt_q;
   logic         [CoresPerCluster-1:0][CoreEnergyW+VoltW-1:0] lane_product;
-  logic         [                3:0][  CoreEnergyW+VoltW:0] lane_pair_q;
   logic         [                1:0][CoreEnergyW+VoltW+1:0] lane_quad_q;
   logic         [     RegEnergyW-1:0]                        lane_sum_q;
   logic         [        DomainW-1:0]                        ratio_domain;
@@ -253,7 +253,6 @@ module pmc_pwe_pass
   vinv_t                                                     ratio_vinv_q;
   logic         [         2*VsqW-1:0]                        ratio;
   logic         [ RegDynProductW-1:0]                        reg_product;
-  logic         [  ScaledEnergyW-1:0]                        reg_scaled_q;
 
   assign lane_select  = running_q && phase_q < PhaseW'(NumClusters);
   assign lane_cluster = ClusterIdxW'(phase_q);
@@ -279,13 +278,11 @@ module pmc_pwe_pass
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < 4; i++) begin
-      lane_pair_q[i] <= (CoreEnergyW + VoltW + 1)'(lane_product[2*i]) +
-          (CoreEnergyW + VoltW + 1)'(lane_product[2*i+1]);
-    end
     for (int i = 0; i < 2; i++) begin
-      lane_quad_q[i] <= (CoreEnergyW + VoltW + 2)'(lane_pair_q[2*i]) +
-          (CoreEnergyW + VoltW + 2)'(lane_pair_q[2*i+1]);
+      lane_quad_q[i] <= (CoreEnergyW + VoltW + 2)'(lane_product[4*i]) +
+          (CoreEnergyW + VoltW + 2)'(lane_product[4*i+1]) +
+          (CoreEnergyW + VoltW + 2)'(lane_product[4*i+2]) +
+          (CoreEnergyW + VoltW + 2)'(lane_product[4*i+3]);
     end
     lane_sum_q <= RegEnergyW'(lane_quad_q[0]) + RegEnergyW'(lane_quad_q[1]);
   end
@@ -317,10 +314,6 @@ module pmc_pwe_pass
       .b_i  (ratio),
       .p_o  (reg_product)
   );
-
-  always_ff @(posedge clk_i) begin
-    reg_scaled_q <= ScaledEnergyW'((reg_product + RegDynProductW'(1 << 28)) >> 29);
-  end
 
   // ===========================================================================
   // Stage 0: one domain per cycle
@@ -363,12 +356,13 @@ module pmc_pwe_pass
   // Dynamic power and energy
   // ===========================================================================
 
-  logic [ScaledEnergyW-1:0]                    scaled_energy;
-  logic [ScaledEnergyW-1:0]                    dyn_scaled_q;
-  logic [  DynProductW-1:0]                    dyn_product;
-  logic [    DynPowerW-1:0]                    dyn_power_q;
-  logic [    PdynDelay-1:0][    DynPowerW-1:0] dyn_power_delay_q;
-  logic [    EdynDelay-1:0][DynEnergyOutW-1:0] dyn_energy_q;
+  logic [ScaledEnergyW-1:0]                      scaled_energy;
+  logic [  ScaledDelay-1:0][  ScaledEnergyW-1:0] scaled_delay_q;
+  logic [ScaledEnergyW-1:0]                      reg_scaled;
+  logic [ScaledEnergyW-1:0]                      dyn_scaled_q;
+  logic [  DynProductW-1:0]                      dyn_product;
+  logic [    DynPowerW-1:0]                      dyn_power_q;
+  logic [    EdynDelay-1:0][  DynEnergyOutW-1:0] dyn_energy_q;
 
   pmc_pwe_mul #(
       .AW(DynEnergyW),
@@ -380,8 +374,15 @@ module pmc_pwe_pass
       .p_o  (scaled_energy)
   );
 
+  // The regulating term arrives three cycles after the bypassed product, which
+  // waits in the slack of the dynamic power path. The rounding of the term is
+  // the carry into the sum, so D[d] takes no stage of its own.
+  assign reg_scaled = ScaledEnergyW'(reg_product >> 29);
+
   always_ff @(posedge clk_i) begin
-    dyn_scaled_q <= scaled_energy + reg_scaled_q;
+    scaled_delay_q <= {scaled_delay_q[ScaledDelay-2:0], scaled_energy};
+    dyn_scaled_q   <= scaled_delay_q[ScaledDelay-1] + reg_scaled +
+        ScaledEnergyW'(reg_product[28]);
   end
 
   pmc_pwe_mul #(
@@ -399,7 +400,6 @@ module pmc_pwe_pass
       dyn_energy_q[EdynDelay-2:0], DynEnergyOutW'((dyn_scaled_q + ScaledEnergyW'(1 << 22)) >> 23)
     };
     dyn_power_q <= DynPowerW'((dyn_product + DynProductW'(1 << 25)) >> 26);
-    dyn_power_delay_q <= {dyn_power_delay_q[PdynDelay-2:0], dyn_power_q};
   end
 
   // ===========================================================================
@@ -409,7 +409,6 @@ module pmc_pwe_pass
   logic  [          TotalLeakW-1:0] total_leak_q;
   logic  [        LeakProductW-1:0] leak_product;
   logic  [        LeakProductW-1:0] leak_rounded;
-  logic  [             EnergyW-1:0] leak_energy_q;
   logic  [           CoreLeakW-1:0] core_leak_sel_q;
   volt_t                            rail_volt_q;
   logic  [    CoreLeakProductW-1:0] core_leak_product;
@@ -438,8 +437,8 @@ module pmc_pwe_pass
     rail_volt_q <= vid_volt(point_q[pipe_domain_q[CoreLeakStage]].vid);
   end
 
-  // The run and the pass take this multiplier in turn, the pass from P+16 to
-  // P+23 and the run from P+30, so the core 1/V products need no multiplier of
+  // The run and the pass take this multiplier in turn, the pass from P+11 to
+  // P+18 and the run from P+25, so the core 1/V products need no multiplier of
   // their own.
   pmc_pwe_mul #(
       .AW(CoreLeakW),
@@ -487,10 +486,6 @@ module pmc_pwe_pass
 
   assign leak_rounded = (leak_product + LeakProductW'(1 << 31)) >> 32;
 
-  always_ff @(posedge clk_i) begin
-    leak_energy_q <= EnergyW'(leak_rounded);
-  end
-
   // ===========================================================================
   // Results
   // ===========================================================================
@@ -512,23 +507,23 @@ module pmc_pwe_pass
     end
   end
 
-  assign power_sum = (PowerW + 2)'(dyn_power_delay_q[PdynDelay-1]) + (PowerW + 2)'(total_leak_q);
+  assign power_sum = (PowerW + 2)'(dyn_power_q) + (PowerW + 2)'(total_leak_q);
 
   always_ff @(posedge clk_i) begin
     pipe_domain_q <= {pipe_domain_q[PipeLen-2:0], stage_domain_q};
     if (pipe_valid_q[PowerStage]) begin
-      power_q <= (dyn_power_delay_q[PdynDelay-1] > DynPowerW'(PowerMax) ||
+      power_q <= (dyn_power_q > DynPowerW'(PowerMax) || power_sum > (PowerW + 2)'(PowerMax)) ?
+          PowerMax[PowerW-1:0] : power_sum[PowerW-1:0];
+      power_stage_q[pipe_domain_q[PowerStage]] <= (dyn_power_q > DynPowerW'(PowerMax) ||
           power_sum > (PowerW + 2)'(PowerMax)) ? PowerMax[PowerW-1:0] : power_sum[PowerW-1:0];
-      power_stage_q[pipe_domain_q[PowerStage]] <= (dyn_power_delay_q[PdynDelay-1] >
-          DynPowerW'(PowerMax) || power_sum > (PowerW + 2)'(PowerMax)) ? PowerMax[PowerW-1:0] :
-          power_sum[PowerW-1:0];
     end
     if (pipe_valid_q[PackageStage]) begin
       package_q <= (pipe_domain_q[PackageStage] == '0 ? '0 : package_q) + PackagePowerW'(power_q);
     end
+    // leakage energy rounded by the carry into the sum
     if (pipe_valid_q[EnergyStage]) begin
       energy_stage_q[pipe_domain_q[EnergyStage]] <= EnergyW'(dyn_energy_q[EdynDelay-1]) +
-          leak_energy_q;
+          EnergyW'(leak_product[LeakProductW-1:32]) + EnergyW'(leak_product[31]);
     end
   end
 
@@ -570,12 +565,12 @@ module pmc_pwe_pass
   `PMC_ASSERT(SharedMultiplierFree, !(run_window_q && pipe_valid_q[CoreLeakStage+1]))
   `PMC_ASSERT(
       ScaledEnergyFits,
-      !pipe_valid_q[2] || {1'b0, scaled_energy} + {1'b0, reg_scaled_q} < {1'b1, {ScaledEnergyW{1'b0}}})
+      !pipe_valid_q[MergeStage] || {1'b0, scaled_delay_q[ScaledDelay-1]} + {1'b0, reg_scaled} + (ScaledEnergyW + 1)'(reg_product[28]) < {1'b1, {ScaledEnergyW{1'b0}}})
   `PMC_ASSERT(LeakEnergyFits,
-              !pipe_valid_q[EnergyStage-1] || leak_rounded[LeakProductW-1:EnergyW] == '0)
+              !pipe_valid_q[EnergyStage] || leak_rounded[LeakProductW-1:EnergyW] == '0)
   `PMC_ASSERT(
       EnergyNoOverflow,
-      !pipe_valid_q[EnergyStage] || {1'b0, EnergyW'(dyn_energy_q[EdynDelay-1])} + {1'b0, leak_energy_q} < {1'b1, {EnergyW{1'b0}}})
+      !pipe_valid_q[EnergyStage] || {1'b0, EnergyW'(dyn_energy_q[EdynDelay-1])} + {1'b0, EnergyW'(leak_rounded)} < {1'b1, {EnergyW{1'b0}}})
   `PMC_ASSERT(
       UncoreFits,
       !issue || issue_domain != LastDomain || uncore_energy[UncoreDynW+IntervalLenW-1:DynEnergyW] == '0)
