@@ -414,9 +414,9 @@ cores only, and the terms of regulating cores are added as section
 `Regulating cores`_ gives. The power and energy of domain d are then formed
 from D[d] and PL[d] of that section in place of the D[d] and Pleak above.
 
-Results are published together in cycle b+45, so the pass ends 45 cycles
+Results are published together in cycle b+39, so the pass ends 39 cycles
 after its boundary, inside the 48 allowed. In that cycle ``estimate_o.valid``
-is high for one cycle if ``enable_i`` was high in cycle b+44, and
+is high for one cycle if ``enable_i`` was high in cycle b+38, and
 ``estimate_o.tick`` is the tick flag of boundary b, ``estimate_o.number`` is
 m, and every other field takes its new value. All fields hold until the next
 pass. ``status_o.number`` takes m in the same cycle. Reset clears every
@@ -525,14 +525,18 @@ pmc_lim's current, the power times ``estimate_o.vinv``, is unchanged.
 Pass timing
 ~~~~~~~~~~~
 
-The products E[k] * VV(vk) are formed for one cluster per cycle on eight
-lanes, from cycle P+1 for cluster 0. Each domain enters the pass five cycles
-later than in the released estimator, and one more stage adds the two terms
-of D[d], so every result is published in cycle b+45, six cycles later than
-before, and ``status_o.number`` changes in the same cycle. The core leakage
-run uses the interpolator from cycle P+19, after the last domain, and its
-totals LR are complete by cycle b+120, long before the pass that uses them.
-Interval lengths of 256 cycles and more keep every run and pass apart.
+Regulating cores add no cycle to the pass. The products E[k] * VV(vk) are
+formed for one cluster per cycle on eight lanes from cycle P+1, cluster 0
+first, while the released datapath forms SB[d] * VSQ[d]. The regulating term
+is added in the stage that registers D[d], four cycles after the product
+SB[d] * VSQ[d] and inside the slack of the dynamic power ahead of the power
+sum. PB[d] and PC[d] are added in one stage before the power sum, and the
+rounding of Eleak[d] is the carry into the energy sum. Every result is
+therefore published in cycle b+39, as without LDO control, and
+``status_o.number`` changes in the same cycle. The core leakage
+run uses the interpolator from cycle P+14, after the last domain, and its
+totals LR are complete from cycle b+102, long before the pass that uses
+them. Interval lengths of 256 cycles and more keep every run and pass apart.
 
 Accuracy
 --------
