@@ -374,9 +374,9 @@ module pmc_pwe_pass
       .p_o  (scaled_energy)
   );
 
-  // The regulating term arrives three cycles after the bypassed product, which
-  // waits in the slack of the dynamic power path. The rounding of the term is
-  // the carry into the sum, so D[d] takes no stage of its own.
+  // The bypassed product waits three cycles for the regulating term, in the
+  // slack that the dynamic power has ahead of the leakage. The rounding of the
+  // term is taken as the carry into the sum.
   assign reg_scaled = ScaledEnergyW'(reg_product >> 29);
 
   always_ff @(posedge clk_i) begin
