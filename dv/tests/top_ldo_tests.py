@@ -85,7 +85,7 @@ class LdoProbe:
     """Handles of the LDO unit's ports, found by name below pmc_top; PMC_LDO_UNIT names it otherwise."""
 
     PORTS = ("core_min_i", "warning_i", "emergency_now_i", "window_i", "hold_i", "fault_clear_i",
-             "clear_i", "transfer_ok_o", "bypass_o")
+             "clear_i", "transfer_ok_o", "bypass_o", "core_o")
 
     def __init__(self, dut) -> None:
         self.unit = self._find(dut)
@@ -181,6 +181,7 @@ class LdoBench(VtrBench):
         self.open_emergencies: list[tuple[int, int, bool]] = []
         self.latencies: list[tuple[int, bool]] = []
         self.divider_raises: list[tuple[int, int, int, bool]] = []
+        self.previous_bypass: list[bool] | None = None
         self.rail_falls: list[tuple[int, int, int, int]] = []
         self.vref_falls_with_rail = 0
         self.history: dict[str, list] = defaultdict(list)
@@ -292,6 +293,7 @@ class LdoBench(VtrBench):
         self.int_bit = False
         self.previous_domains = None
         self.previous_emergency = [False] * CORES
+        self.previous_bypass = None
         self.open_emergencies.clear()
         for name, *_ in self.ldo_reads.pop(u, []):
             self.fail(f"cycle {u}: read {name} set up in reset")
@@ -372,6 +374,8 @@ class LdoBench(VtrBench):
             "clear_i": unit["clear_i"],
             "transfer_ok_o": unit["transfer_ok_o"],
             "bypass_o": unit["bypass_o"],
+            "core_o": [(field_of(unit["core_o"], k, 9) >> 8, field_of(unit["core_o"], k, 9) & 0xFF)
+                       for k in range(CORES)],
         }
         expected = {
             "core_min_i": inputs.core_min,
@@ -383,6 +387,7 @@ class LdoBench(VtrBench):
             "clear_i": inputs.clear,
             "transfer_ok_o": sum(1 << c for c, flag in enumerate(self.ldo.transfer_ok()) if flag),
             "bypass_o": sum(1 << c for c, flag in enumerate(self.ldo.bypass()) if flag),
+            "core_o": [(int(state.mode == REGULATE), state.vref) for state in self.ldo.cores],
         }
         for name in seen:
             if seen[name] != expected[name]:
@@ -411,23 +416,29 @@ class LdoBench(VtrBench):
         self.previous_settled = settled
 
     def _check_divider_gate(self, u: int, sample: LdoSample) -> None:
-        """A divider raise of a cluster goes out only with every core of the cluster in bypass."""
+        """A divider raise of a cluster is decided only with every core of the cluster in bypass.
+
+        The raise is decided in the cycle before div_req_o rises, so the model's
+        bypass and the counts of that cycle are checked.
+        """
         previous = self.ldo_samples.get(u - 1)
-        bypass = self.ldo.bypass()
+        bypass = self.previous_bypass
+        self.previous_bypass = self.ldo.bypass()
+        if previous is None or bypass is None:
+            return
         for c in range(CLUSTERS):
             if not field_of(sample.div_req, c, 1):
                 continue
             value = field_of(sample.div_value, c, 8)
-            applied = sample.applied[c]
-            new = previous is None or not field_of(previous.div_req, c, 1) \
-                or field_of(previous.div_value, c, 8) != value
+            applied = previous.applied[c]
+            new = not field_of(previous.div_req, c, 1) or field_of(previous.div_value, c, 8) != value
             if not new or value <= applied:
                 continue
-            legs = sample.legs[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
+            legs = previous.legs[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
             self.divider_raises.append((u, c, value, bypass[c]))
             if not divider_raise_allowed(bypass[c]) or any(count != LEGS_MAX for count in legs):
-                self._mismatch(f"cycle {u}: cluster {c} divider raise to {value} from {applied} with counts "
-                               f"{legs} and modes {[ldo.MODE_NAMES[m] for m in self.ldo.modes()[8 * c:8 * c + 8]]}")
+                self._mismatch(f"cycle {u}: cluster {c} divider raise to {value} from {applied} decided with counts "
+                               f"{legs} and bypass {int(bypass[c])} in cycle {u - 1}")
 
     def _check_reads(self, u: int) -> None:
         for name, rdata, error, predicted in self.ldo_reads.pop(u, []):
@@ -480,7 +491,9 @@ class LdoBench(VtrBench):
                 self.rail_falls.append((u, c, falls[0], min(trims)))
         for k, (state, s) in enumerate(zip(self.ldo.cores, steps)):
             if s.fall_seen and state.trim >= s.fall_seen and state.mode == REGULATE:
-                if s.vref < state.vref:
+                # a rise at a window end of the same cycle lowers the reference by its one step
+                risen = s.rise and not s.zero and not s.fall
+                if s.vref < state.vref - int(risen):
                     self.vref_falls_with_rail += 1
                 self.history["rail_fall_kept"].append((u, k))
             if s.bad:

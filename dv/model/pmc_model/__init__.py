@@ -238,7 +238,7 @@ def _build_map() -> list[Register]:
         for c in range(NUM_CLUSTERS):
             add(f"LDO_{name}[{c}]", base + 4 * c, RO, False, 0, MASK32, live=True)
     for k in range(regmap.NUM_CORES):
-        add(f"LDO_CORE[{k}]", ldo.CORE_BASE + 4 * k, RO, False, ldo.CORE_RESET, _bits(3) | _bits(17, 8) | _bits(24),
+        add(f"LDO_CORE[{k}]", ldo.CORE_BASE + 4 * k, RO, False, ldo.CORE_RESET, _bits(3) | _bits(17, 8) | _bits(24, 24),
             live=True)
     for c in range(NUM_CLUSTERS):
         add(f"LDO_CTRL[{c}]",   ldo.CTRL_BASE + 4 * c,   RW, True, ldo.CTRL_RESET, _bits(0) | _bits(15, 8))

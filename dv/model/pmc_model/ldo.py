@@ -463,7 +463,8 @@ class LdoModel:
                 events["bad"] += 1
             if s.clamped:
                 events["clamp"] += 1
-            fault_set = fault_set or (s.fault and not state.fault)
+            # a set that meets a clear in the same cycle raises the event again
+            fault_set = fault_set or (s.bad and (not state.fault or bool(inputs.fault_clear >> k & 1)))
 
             state.trim = s.trim
             state.count = s.count
