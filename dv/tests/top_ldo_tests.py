@@ -174,12 +174,12 @@ class LdoBench(VtrBench):
         self.int_bit = False
         self.ldo_mismatches = 0
         self.ldo_checks = 0
-        self.hold_checks = [0, 0]
+        self.ldo_hold_checks = [0, 0]
         self.previous_domains: list[dict] | None = None
         self.previous_settled = [False] * CLUSTERS
         self.previous_emergency = [False] * CORES
         self.open_emergencies: list[tuple[int, int, bool]] = []
-        self.latencies: list[tuple[int, bool]] = []
+        self.ldo_latencies: list[tuple[int, bool]] = []
         self.divider_raises: list[tuple[int, int, int, bool]] = []
         self.previous_bypass: list[bool] | None = None
         self.rail_falls: list[tuple[int, int, int, int]] = []
@@ -334,9 +334,9 @@ class LdoBench(VtrBench):
 
         self._check_outputs(u, sample)
         self._check_unit_ports(u, sample, inputs)
-        self._check_hold(u, sample, trim_sample)
+        self._check_ldo_hold(u, sample, trim_sample)
         self._check_divider_gate(u, sample)
-        self._check_reads(u)
+        self._check_ldo_reads(u)
         self._track(u, inputs, sample)
 
         steps = self.ldo.evaluate(inputs)
@@ -393,7 +393,7 @@ class LdoBench(VtrBench):
             if seen[name] != expected[name]:
                 self._mismatch(f"cycle {u}: pmc_ldo {name} {seen[name]}, the model gives {expected[name]}")
 
-    def _check_hold(self, u: int, sample: LdoSample, trim_sample) -> None:
+    def _check_ldo_hold(self, u: int, sample: LdoSample, trim_sample) -> None:
         """ldo_hold_o against the causes seen at the sequencer's ports in the cycle before."""
         domains = [sample.domain(c) for c in range(CLUSTERS)]
         previous = self.previous_domains
@@ -406,9 +406,9 @@ class LdoBench(VtrBench):
                         or before["goal"] > before["applied"])
                 if must and not held:
                     self._mismatch(f"cycle {u}: cluster {c} ldo_hold_o low after a cycle with {before}")
-                self.hold_checks[0] += int(must)
+                self.ldo_hold_checks[0] += int(must)
                 if self.previous_settled[c] and not must:
-                    self.hold_checks[1] += 1
+                    self.ldo_hold_checks[1] += 1
                     if held:
                         self._mismatch(f"cycle {u}: cluster {c} ldo_hold_o high after a settled cycle ({before})")
         self.previous_domains = [dict(domains[c], commit=trim_sample.commits[c],
@@ -440,7 +440,7 @@ class LdoBench(VtrBench):
                 self._mismatch(f"cycle {u}: cluster {c} divider raise to {value} from {applied} decided with counts "
                                f"{legs} and bypass {int(bypass[c])} in cycle {u - 1}")
 
-    def _check_reads(self, u: int) -> None:
+    def _check_ldo_reads(self, u: int) -> None:
         for name, rdata, error, predicted in self.ldo_reads.pop(u, []):
             if name == "INT_STATUS":
                 if error or (rdata >> INT_LDO_FAULT & 1) != int(self.int_bit):
@@ -465,12 +465,12 @@ class LdoBench(VtrBench):
         still = []
         for onset, k, regulating in self.open_emergencies:
             if sample.legs[k] == LEGS_MAX:
-                self.latencies.append((u - onset + 1, regulating))
+                self.ldo_latencies.append((u - onset + 1, regulating))
                 if u - onset + 1 > LATENCY_BOUND:
                     self._mismatch(f"cycle {u}: core {k} emergency in cycle {onset} reached 255 legs after "
                                    f"{u - onset + 1} edges")
             elif u - onset > 8:
-                self.latencies.append((u - onset + 1, regulating))
+                self.ldo_latencies.append((u - onset + 1, regulating))
                 self._mismatch(f"cycle {u}: core {k} emergency in cycle {onset} has not reached 255 legs")
             else:
                 still.append((onset, k, regulating))
@@ -503,12 +503,12 @@ class LdoBench(VtrBench):
 
     # ---- results ------------------------------------------------------------
 
-    def trims(self, cores) -> list[int]:
+    def core_trims(self, cores) -> list[int]:
         return [self.ldo.cores[k].trim for k in cores]
 
     def finish(self) -> None:
         LOG.info("ldo checks: %d cycles, %d mismatches, hold checks %s, divider raises %d, model events %s",
-                 self.ldo_checks, self.ldo_mismatches, self.hold_checks, len(self.divider_raises), self.ldo.events)
+                 self.ldo_checks, self.ldo_mismatches, self.ldo_hold_checks, len(self.divider_raises), self.ldo.events)
         if self.ldo_checks == 0:
             self.fail("the LDO checker saw no cycle")
         super().finish()
@@ -626,7 +626,7 @@ async def emergency_latency(dut):
     storms = 0
     hit_cores: set[int] = set()
     order: list[int] = []
-    while len([1 for _, regulating in bench.latencies if regulating]) < 200 or len(hit_cores) < CORES:
+    while len([1 for _, regulating in bench.ldo_latencies if regulating]) < 200 or len(hit_cores) < CORES:
         # one cluster per storm, so the windows of the others keep ending and their cores keep regulating
         if not order:
             order = generator.sample(range(CLUSTERS), CLUSTERS)
@@ -644,10 +644,10 @@ async def emergency_latency(dut):
         if storms > 2000:
             break
     await bench.settle()
-    regulating = [latency for latency, flag in bench.latencies if flag]
+    regulating = [latency for latency, flag in bench.ldo_latencies if flag]
     worst = max(regulating) if regulating else -1
     figure_line(f"ldo emergency latency: worst {worst} edges over {len(regulating)} emergencies on regulating "
-                f"cores, {len(bench.latencies)} in total, {storms} storms on {len(hit_cores)} cores")
+                f"cores, {len(bench.ldo_latencies)} in total, {storms} storms on {len(hit_cores)} cores")
     problems = []
     if len(regulating) < 200:
         problems.append(f"only {len(regulating)} emergencies met a regulating core")
@@ -782,6 +782,12 @@ async def limit_writes(dut):
     problems = []
     offset = model.BY_NAME[f"LDO_LIMIT[{c}]"].offset
     await wait_regulating(env, bench, members(c))
+    # the counts walk down from 255 before the control is switched off
+    await run(env, 400)
+    await bench.settle()
+    lowest = min(bench.ldo.legs()[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)])
+    if lowest > 200:
+        problems.append(f"the counts of cluster {c} stayed at {lowest} legs or more")
     outcomes = {}
 
     done = await env.apb.write(offset, 9)
@@ -898,8 +904,8 @@ async def timeouts_commits_and_reset(dut):
                      and any(bench.last_sample.timeouts[0]), 4000, "the rail timeout of cluster 0")
     await run(env, 300)
     await bench.settle()
-    if any(bench.trims(members(0))):
-        problems.append(f"u of cluster 0 {bench.trims(members(0))} under a rail timeout")
+    if any(bench.core_trims(members(0))):
+        problems.append(f"u of cluster 0 {bench.core_trims(members(0))} under a rail timeout")
     else:
         hit("top.ldo.hold", "rail_timeout")
     env.regulator.withhold_ack.discard(0)
@@ -915,8 +921,8 @@ async def timeouts_commits_and_reset(dut):
                      "the divider timeout of cluster 6")
     await run(env, 300)
     await bench.settle()
-    if any(bench.trims(members(6))):
-        problems.append(f"u of cluster 6 {bench.trims(members(6))} under a divider timeout")
+    if any(bench.core_trims(members(6))):
+        problems.append(f"u of cluster 6 {bench.core_trims(members(6))} under a divider timeout")
     else:
         hit("top.ldo.hold", "divider_timeout")
     env.clock_generator.withhold.discard(6)
@@ -982,7 +988,7 @@ async def transfer_case(dut, seed: int, label: str, setup) -> tuple[TopEnv, LdoB
     counted = await read(env, f"LDO_TRANSFERS[{c}]")
     lowered = await read(env, f"VTR_LOWERED[{c}]")
     figure_line(f"ldo transfer {label}: {len(transfers)} transfers, LDO_TRANSFERS {counted}, VTR_LOWERED "
-                f"{lowered}, u {bench.trims(members(c))}")
+                f"{lowered}, u {bench.core_trims(members(c))}")
     return env, bench, problems, len(transfers)
 
 
@@ -1091,7 +1097,7 @@ async def deep_cut(dut):
     problems = []
     await wait_regulating(env, bench, members(c), trim=7, limit=120_000)
     before = list(bench.ldo.vrefs())[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
-    trims = bench.trims(members(c))
+    trims = bench.core_trims(members(c))
     falls = len(bench.rail_falls)
     await write(env, f"SEQ_REQUEST[{c}]", ENTRY - 2)
     await settle_entries(env, {c: ENTRY - 2})
@@ -1138,7 +1144,7 @@ async def lowest_entry(dut):
     await run(env, 30 * (INTERVAL + 16))
     await bench.settle()
     rail = bench.last_sample.vid_low[c]
-    trims = bench.trims(members(c))
+    trims = bench.core_trims(members(c))
     vrefs = bench.ldo.vrefs()[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
     figure_line(f"ldo lowest entry: R_low {rail}, u {trims}, references {vrefs}, clamps {bench.ldo.events['clamp']}")
     if bench.ldo.events["clamp"]:
