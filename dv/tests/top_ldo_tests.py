@@ -185,6 +185,8 @@ class LdoBench(VtrBench):
         self.rail_falls: list[tuple[int, int, int, int]] = []
         self.vref_falls_with_rail = 0
         self.history: dict[str, list] = defaultdict(list)
+        self.event_contexts: dict[str, int] = defaultdict(int)
+        self.non_thermometer_driven = 0
         self.refusals: list[tuple[int, str, bool]] = []
         super().__init__(env, margin)
         if env.ldo is None:
@@ -224,6 +226,7 @@ class LdoBench(VtrBench):
             else:
                 code = ldo.thermometer(supply, vref)
             driven.append(code)
+            self.non_thermometer_driven += int(code not in ldo.THERMOMETER)
         for monitor, code in self.forced.items():
             codes[monitor] = code
         env.ldo.codes = driven
@@ -340,7 +343,7 @@ class LdoBench(VtrBench):
         self._track(u, inputs, sample)
 
         steps = self.ldo.evaluate(inputs)
-        self._record_steps(u, inputs, steps)
+        self._record_steps(u, inputs, steps, trim_sample)
         event = self.ldo.fault_event
         self.ldo.step(inputs)
         clear = self.int_clears.pop(u, 0)
@@ -480,7 +483,7 @@ class LdoBench(VtrBench):
                 self.open_emergencies.append((u, k, self.ldo.cores[k].mode != BYPASS))
         self.previous_emergency = list(inputs.emergency_now)
 
-    def _record_steps(self, u: int, inputs: ldo.LdoInputs, steps: list[ldo.CoreStep]) -> None:
+    def _record_steps(self, u: int, inputs: ldo.LdoInputs, steps: list[ldo.CoreStep], trim_sample) -> None:
         for c in range(CLUSTERS):
             window = inputs.windows[c]
             if window.transfer:
@@ -498,8 +501,15 @@ class LdoBench(VtrBench):
                 self.history["rail_fall_kept"].append((u, k))
             if s.bad:
                 self.history["bad"].append((u, k, ldo.MODE_NAMES[state.mode]))
-            if (s.emergency or s.edge) and state.mode == RAMP:
-                self.history["event_in_ramp"].append((u, k))
+            c = cluster_of(k)
+            if (s.emergency or s.edge) and self.ldo.settings[c].enable:
+                transfers = [cycle for cycle, cluster in self.history["transfers"][-4:] if cluster == c]
+                if state.mode == RAMP:
+                    self.event_contexts["ramp"] += 1
+                if trim_sample.ramping[c]:
+                    self.event_contexts["rail_move"] += 1
+                if transfers and u - transfers[-1] <= 16:
+                    self.event_contexts["transfer"] += 1
 
     # ---- results ------------------------------------------------------------
 
@@ -507,8 +517,9 @@ class LdoBench(VtrBench):
         return [self.ldo.cores[k].trim for k in cores]
 
     def finish(self) -> None:
-        LOG.info("ldo checks: %d cycles, %d mismatches, hold checks %s, divider raises %d, model events %s",
-                 self.ldo_checks, self.ldo_mismatches, self.ldo_hold_checks, len(self.divider_raises), self.ldo.events)
+        figure_line(f"ldo checks: {self.ldo_checks} cycles, {self.reads_checked} reads, hold checks "
+                    f"{self.ldo_hold_checks[0]} high and {self.ldo_hold_checks[1]} low, {len(self.divider_raises)} "
+                    f"divider raises, {self.ldo_mismatches} mismatches, model events {dict(self.ldo.events)}")
         if self.ldo_checks == 0:
             self.fail("the LDO checker saw no cycle")
         super().finish()
@@ -1165,51 +1176,59 @@ async def lowest_entry(dut):
 
 @cocotb.test()
 async def events_in_motion(dut):
-    """Warnings and emergencies during a ramp, a transfer and a rail move."""
+    """Warnings and emergencies that meet a ramping core, a transfer and a rail move.
+
+    Cluster 1 regulates with transfers into the rail, on a regulator that
+    takes 40 cycles per VID step, and RAMP 1 keeps every ramp to bypass long.
+    Warning and emergency codes are put on cores in each of the three
+    situations, which the bench classifies from the model in the cycle in
+    which the core sees the event, and every cycle is checked against the
+    model.
+    """
     c = 1
     env, bench = await start(dut, [c], seed=53, vtr_limit=31, lower=LDO_LOWER, upper=LDO_UPPER,
                              regulator=RegulatorConfig(cycles_per_step=40, settle_cycles=4),
-                             loop=ldo.loop_word(coarse=4, ramp=2, floor=32, holdoff=1))
+                             loop=ldo.loop_word(coarse=4, ramp=1, floor=32, holdoff=1))
     problems = []
     generator = random.Random(53)
     await wait_regulating(env, bench, members(c))
-    seen = {"ramp": 0, "transfer": 0, "rail_move": 0}
+    wanted = ("ramp", "transfer", "rail_move")
     start_cycle = env.cycle
-    while min(seen.values()) < 3 and env.cycle - start_cycle < 150_000:
+    while min(bench.event_contexts[name] for name in wanted) < 3 and env.cycle - start_cycle < 150_000:
         await env.cycles(1)
         sample = bench.vtr_samples.get(env.cycle - 1) or bench.last_sample
-        modes = [bench.ldo.cores[k].mode for k in members(c)]
+        ramping = [k for k in members(c) if bench.ldo.cores[k].mode == RAMP]
         transfers = [t for t, cl in bench.history["transfers"] if cl == c]
-        phase = None
-        if sample is not None and sample.ramping[c] and seen["rail_move"] < 3:
-            phase = "rail_move"
-        elif transfers and env.cycle - transfers[-1] < 12 and seen["transfer"] < 3:
-            phase = "transfer"
-        elif RAMP in modes and seen["ramp"] < 3:
-            phase = "ramp"
-        if phase is None:
+        cores = None
+        if sample is not None and sample.ramping[c] and bench.event_contexts["rail_move"] < 3:
+            cores = list(members(c))
+        elif transfers and bench.last_sample is not None and env.cycle - transfers[-1] < 12 \
+                and bench.event_contexts["transfer"] < 3:
+            cores = list(members(c))
+        elif len(ramping) >= 2 and bench.event_contexts["ramp"] < 3:
+            cores = ramping
+        if cores is None:
             if generator.random() < 0.002:
-                # a warning pulse starts ramps out of regulation
+                # a warning pulse sends a core out of regulation by the ramp
                 bench.forced[2 * generator.choice(members(c))] = WARNING_CODE - 3
                 await env.cycles(2)
                 bench.forced.clear()
             continue
-        k = generator.choice(members(c))
+        k = generator.choice(cores)
         code = EMERGENCY_CODE - 5 if generator.random() < 0.5 else WARNING_CODE - 3
         bench.forced[2 * k + 1] = code
         await env.cycles(generator.randint(1, 3))
         bench.forced.clear()
-        seen[phase] += 1
         await env.cycles(generator.randint(50, 300))
         env.watchdog.kick()
     await bench.settle()
-    figure_line(f"ldo events in motion: {seen}, {len(bench.history['event_in_ramp'])} events met a ramping core, "
+    figure_line(f"ldo events in motion: events met {dict(bench.event_contexts)}, "
                 f"{len(bench.history['transfers'])} transfers")
-    for phase, count in seen.items():
-        if count == 0:
-            problems.append(f"no event during a {phase}")
+    for name in wanted:
+        if bench.event_contexts[name] == 0:
+            problems.append(f"no warning or emergency met a core during a {name}")
         else:
-            hit("top.ldo.event", f"during_{phase}")
+            hit("top.ldo.event", f"during_{name}")
     await finish(env, bench, problems, [c])
 
 
@@ -1258,7 +1277,7 @@ async def disabled_busy_run(dut):
         await read(env, f"LDO_CORE[{k}]")
     faults = [k for k in range(CORES) if bench.ldo.cores[k].fault]
     figure_line(f"ldo disabled: {bench.ldo_checks} cycles checked, leg words seen {len(legs_seen)}, faults {faults}, "
-                f"bad codes driven in {bench.ldo.events['bad']} core cycles")
+                f"{bench.non_thermometer_driven} non-thermometer codes driven")
     if faults:
         problems.append(f"faults set with LDO control off: {faults}")
     if legs_seen != {(1 << 512) - 1}:
