@@ -457,3 +457,19 @@ def test_header_constants_match_the_model():
               "PMC_LDO_TARGET_RESET": ldo.TARGET_RESET, "PMC_LDO_LOOP_RESET": ldo.LOOP_RESET}
     for c_name, value in resets.items():
         assert getattr(regmap, c_name, None) == value, c_name
+
+
+def test_fault_event_once_per_set_and_again_on_a_clear():
+    unit = Unit()
+    codes = [ldo.IN_BAND] * CORES
+    codes[1] = 0b0100
+    unit.cycle(RUN, cmp=codes)
+    steps = unit.cycle(RUN)
+    assert steps[1].bad and unit.model.fault_event
+    unit.cycle(RUN)
+    assert not unit.model.fault_event, "a fault already set raises no second event"
+    unit.cycle(RUN, fault_clear=1 << 1)
+    assert unit.model.fault_event and unit.core(1).fault, "a set that meets a clear raises the event again"
+    unit.cycle(RUN, cmp=[ldo.IN_BAND] * CORES)
+    unit.cycle(RUN, fault_clear=1 << 1)
+    assert not unit.core(1).fault and not unit.model.fault_event
