@@ -996,10 +996,14 @@ async def transfer_case(dut, seed: int, label: str, setup) -> tuple[TopEnv, LdoB
     await run(env, 20 * (INTERVAL + 16))
     await bench.settle()
     transfers = [entry for entry in bench.history["transfers"] if entry[0] >= since and entry[1] == c]
+    ends = [end for end in bench.window_ends[c] if end[0] >= since]
     counted = await read(env, f"LDO_TRANSFERS[{c}]")
     lowered = await read(env, f"VTR_LOWERED[{c}]")
-    figure_line(f"ldo transfer {label}: {len(transfers)} transfers, LDO_TRANSFERS {counted}, VTR_LOWERED "
-                f"{lowered}, u {bench.core_trims(members(c))}")
+    figure_line(f"ldo transfer {label}: {len(transfers)} transfers at {len(ends)} window ends, LDO_TRANSFERS "
+                f"{counted}, VTR_LOWERED {lowered}, u {bench.core_trims(members(c))}")
+    # every case needs window ends at which a transfer could have been issued
+    if len(ends) < 10:
+        problems.append(f"{label}: only {len(ends)} window ends")
     return env, bench, problems, len(transfers)
 
 
