@@ -1289,3 +1289,111 @@ async def disabled_busy_run(dut):
     else:
         hit("top.ldo.disabled", "busy_run")
     await finish(env, bench, problems)
+
+
+# =============================================================================
+# 10. Random run
+# =============================================================================
+
+
+@cocotb.test()
+async def random_soak(dut):
+    """Every cluster under random LDO settings, writes, clears, faults, events, loads and transitions.
+
+    Each cluster regulates with its own random limit, targets and loop
+    settings, half of them with transfers into the rail. Random actions then
+    rewrite the settings (valid and refused values), clear counts and faults,
+    put bad codes, warnings and emergencies on cores, change the core loads,
+    switch clusters off and on, and move the entries. Every cycle is checked
+    against the models, and every register read against the register model
+    and the LDO model.
+    """
+    clusters = list(range(CLUSTERS))
+    generator = random.Random(55)
+    env, bench = await ldo_bench(dut, seed=55)
+    await prepare(env, bench, clusters)
+    for c in clusters:
+        await enable_trim(env, [c], limit=generator.choice((0, 31)), lower=0, upper=255, window=WINDOW_K,
+                          holdoff=generator.randint(0, 2))
+
+    def loop_setting() -> int:
+        return ldo.loop_word(coarse=generator.randint(1, 15), ramp=generator.choice((1, 2, 8, 64, 255)),
+                             floor=generator.choice((0, 16, 32, 100, 200)), holdoff=generator.randint(0, 3))
+
+    def target_setting() -> int:
+        lower = generator.randint(92, 125)
+        return ldo.target_word(lower, generator.randint(lower, 135))
+
+    for c in clusters:
+        await write(env, f"LDO_LIMIT[{c}]", generator.randint(1, 15))
+        await write(env, f"LDO_TARGET[{c}]", target_setting())
+        await write(env, f"LDO_LOOP[{c}]", loop_setting())
+        await write(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(True, 0xFF if generator.random() < 0.7 else
+                                                          generator.randrange(256)))
+    bench.loads = [generator.uniform(0.1, 1.0) for _ in range(CORES)]
+    actions: dict[str, int] = defaultdict(int)
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < 40_000:
+        action = generator.choice(("event", "loop", "target", "refused", "clear", "bad", "fault_clear", "entry",
+                                   "toggle", "limit", "read", "load", "low"))
+        c = generator.randrange(CLUSTERS)
+        k = generator.choice(members(c))
+        offset = None
+        if action == "event":
+            bench.forced[2 * k + generator.randrange(2)] = generator.choice((EMERGENCY_CODE - 5, WARNING_CODE - 2))
+            await env.cycles(generator.randint(1, 3))
+            bench.forced.clear()
+        elif action == "loop":
+            await write(env, f"LDO_LOOP[{c}]", loop_setting())
+        elif action == "target":
+            await write(env, f"LDO_TARGET[{c}]", target_setting())
+        elif action == "refused":
+            offset, data = generator.choice(((model.BY_NAME[f"LDO_LOOP[{c}]"].offset, ldo.loop_word(coarse=0)),
+                                             (model.BY_NAME[f"LDO_LOOP[{c}]"].offset, ldo.loop_word(ramp=0)),
+                                             (model.BY_NAME[f"LDO_TARGET[{c}]"].offset, ldo.target_word(130, 120))))
+            done = await env.apb.write(offset, data)
+            if not done.error:
+                bench.fail(f"cycle {done.cycle}: out-of-range write 0x{data:08X} to 0x{offset:03X} accepted")
+        elif action == "clear":
+            await write(env, "LDO_CLEAR", generator.randrange(1, 256))
+        elif action == "bad":
+            bench.forced_cmp[k] = generator.choice(ldo.NON_THERMOMETER)
+            await env.cycles(generator.randint(1, 2))
+            del bench.forced_cmp[k]
+        elif action == "fault_clear":
+            await write(env, f"LDO_FAULT[{c}]", generator.randrange(256))
+        elif action == "entry":
+            await write(env, f"SEQ_REQUEST[{c}]", generator.choice((17, 18, 20, 21)))
+        elif action == "toggle":
+            enable = generator.random() < 0.6
+            await write(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(enable, 0xFF if generator.random() < 0.7 else
+                                                              generator.randrange(256)))
+        elif action == "limit":
+            # accepted only with the cluster off and every core in bypass; the bench checks the outcome
+            await env.apb.write(model.BY_NAME[f"LDO_LIMIT[{c}]"].offset, generator.randint(0, 15))
+        elif action == "read":
+            await read(env, generator.choice((f"LDO_CORE[{k}]", f"LDO_FAULT[{c}]", "INT_STATUS") +
+                                             tuple(f"{name}[{c}]" for name in ldo.COUNT_REGISTERS)))
+        elif action == "load":
+            bench.loads[k] = generator.uniform(0.05, 1.0)
+        elif action == "low":
+            # a core's margin falls just above the warning threshold for a window or two
+            for monitor in (2 * k, 2 * k + 1):
+                bench.forced[monitor] = WARNING_CODE + 1
+            await env.cycles(generator.randint(300, 700))
+            bench.forced.clear()
+        actions[action] += 1
+        await env.cycles(generator.randint(20, 400))
+        env.watchdog.kick()
+    await bench.settle()
+    events = bench.ldo.events
+    outcomes: dict[str, int] = defaultdict(int)
+    for _, reason, _ in bench.refusals:
+        outcomes[reason] += 1
+    figure_line(f"ldo random soak: {sum(actions.values())} actions {dict(sorted(actions.items()))}, "
+                f"limit writes {dict(outcomes)}, model events {dict(events)}")
+    problems = []
+    for name in ("rise", "fall", "enter", "ramp_start", "ramp_end", "bad", "zero_emergency", "zero_edge"):
+        if events[name] == 0:
+            problems.append(f"no {name} event in the random run")
+    await finish(env, bench, problems, clusters)
