@@ -1296,8 +1296,8 @@ async def disabled_busy_run(dut):
 # =============================================================================
 
 
-@cocotb.test()
-async def random_soak(dut):
+async def soak(dut, seed: int, label: str, waits: tuple[int, int], ramps: tuple[int, ...], floors: tuple[int, ...],
+               coarse: tuple[int, int]) -> None:
     """Every cluster under random LDO settings, writes, clears, faults, events, loads and transitions.
 
     Each cluster regulates with its own random limit, targets and loop
@@ -1309,16 +1309,16 @@ async def random_soak(dut):
     and the LDO model.
     """
     clusters = list(range(CLUSTERS))
-    generator = random.Random(55)
-    env, bench = await ldo_bench(dut, seed=55)
+    generator = random.Random(seed)
+    env, bench = await ldo_bench(dut, seed=seed)
     await prepare(env, bench, clusters)
     for c in clusters:
         await enable_trim(env, [c], limit=generator.choice((0, 31)), lower=0, upper=255, window=WINDOW_K,
                           holdoff=generator.randint(0, 2))
 
     def loop_setting() -> int:
-        return ldo.loop_word(coarse=generator.randint(1, 15), ramp=generator.choice((1, 2, 8, 64, 255)),
-                             floor=generator.choice((0, 16, 32, 100, 200)), holdoff=generator.randint(0, 3))
+        return ldo.loop_word(coarse=generator.randint(*coarse), ramp=generator.choice(ramps),
+                             floor=generator.choice(floors), holdoff=generator.randint(0, 3))
 
     def target_setting() -> int:
         lower = generator.randint(92, 125)
@@ -1383,17 +1383,29 @@ async def random_soak(dut):
             await env.cycles(generator.randint(300, 700))
             bench.forced.clear()
         actions[action] += 1
-        await env.cycles(generator.randint(20, 400))
+        await env.cycles(generator.randint(*waits))
         env.watchdog.kick()
     await bench.settle()
     events = bench.ldo.events
     outcomes: dict[str, int] = defaultdict(int)
     for _, reason, _ in bench.refusals:
         outcomes[reason] += 1
-    figure_line(f"ldo random soak: {sum(actions.values())} actions {dict(sorted(actions.items()))}, "
+    figure_line(f"ldo random {label}: {sum(actions.values())} actions {dict(sorted(actions.items()))}, "
                 f"limit writes {dict(outcomes)}, model events {dict(events)}")
     problems = []
     for name in ("rise", "fall", "enter", "ramp_start", "ramp_end", "bad", "zero_emergency", "zero_edge"):
         if events[name] == 0:
             problems.append(f"no {name} event in the random run")
     await finish(env, bench, problems, clusters)
+
+
+@cocotb.test()
+async def random_soak(dut):
+    """Random run with moderate settings and actions 20 to 400 cycles apart."""
+    await soak(dut, 55, "soak", (20, 400), (1, 2, 8, 64, 255), (0, 16, 32, 100, 200), (1, 15))
+
+
+@cocotb.test()
+async def random_extremes(dut):
+    """Random run with the loop settings at their ends and actions 2 to 120 cycles apart."""
+    await soak(dut, 56, "extremes", (2, 120), (1, 255), (0, 254, 255), (1, 15))
