@@ -85,7 +85,7 @@ class LdoProbe:
     """Handles of the LDO unit's ports, found by name below pmc_top; PMC_LDO_UNIT names it otherwise."""
 
     PORTS = ("core_min_i", "warning_i", "emergency_now_i", "window_i", "hold_i", "fault_clear_i",
-             "clear_i", "transfer_ok_o", "bypass_o")
+             "clear_i", "transfer_ok_o", "bypass_o", "core_o")
 
     def __init__(self, dut) -> None:
         self.unit = self._find(dut)
@@ -174,16 +174,19 @@ class LdoBench(VtrBench):
         self.int_bit = False
         self.ldo_mismatches = 0
         self.ldo_checks = 0
-        self.hold_checks = [0, 0]
+        self.ldo_hold_checks = [0, 0]
         self.previous_domains: list[dict] | None = None
         self.previous_settled = [False] * CLUSTERS
         self.previous_emergency = [False] * CORES
         self.open_emergencies: list[tuple[int, int, bool]] = []
-        self.latencies: list[tuple[int, bool]] = []
+        self.ldo_latencies: list[tuple[int, bool]] = []
         self.divider_raises: list[tuple[int, int, int, bool]] = []
+        self.previous_bypass: list[bool] | None = None
         self.rail_falls: list[tuple[int, int, int, int]] = []
         self.vref_falls_with_rail = 0
         self.history: dict[str, list] = defaultdict(list)
+        self.event_contexts: dict[str, int] = defaultdict(int)
+        self.non_thermometer_driven = 0
         self.refusals: list[tuple[int, str, bool]] = []
         super().__init__(env, margin)
         if env.ldo is None:
@@ -223,6 +226,7 @@ class LdoBench(VtrBench):
             else:
                 code = ldo.thermometer(supply, vref)
             driven.append(code)
+            self.non_thermometer_driven += int(code not in ldo.THERMOMETER)
         for monitor, code in self.forced.items():
             codes[monitor] = code
         env.ldo.codes = driven
@@ -292,6 +296,7 @@ class LdoBench(VtrBench):
         self.int_bit = False
         self.previous_domains = None
         self.previous_emergency = [False] * CORES
+        self.previous_bypass = None
         self.open_emergencies.clear()
         for name, *_ in self.ldo_reads.pop(u, []):
             self.fail(f"cycle {u}: read {name} set up in reset")
@@ -332,13 +337,13 @@ class LdoBench(VtrBench):
 
         self._check_outputs(u, sample)
         self._check_unit_ports(u, sample, inputs)
-        self._check_hold(u, sample, trim_sample)
+        self._check_ldo_hold(u, sample, trim_sample)
         self._check_divider_gate(u, sample)
-        self._check_reads(u)
+        self._check_ldo_reads(u)
         self._track(u, inputs, sample)
 
         steps = self.ldo.evaluate(inputs)
-        self._record_steps(u, inputs, steps)
+        self._record_steps(u, inputs, steps, trim_sample)
         event = self.ldo.fault_event
         self.ldo.step(inputs)
         clear = self.int_clears.pop(u, 0)
@@ -372,6 +377,8 @@ class LdoBench(VtrBench):
             "clear_i": unit["clear_i"],
             "transfer_ok_o": unit["transfer_ok_o"],
             "bypass_o": unit["bypass_o"],
+            "core_o": [(field_of(unit["core_o"], k, 9) >> 8, field_of(unit["core_o"], k, 9) & 0xFF)
+                       for k in range(CORES)],
         }
         expected = {
             "core_min_i": inputs.core_min,
@@ -383,12 +390,13 @@ class LdoBench(VtrBench):
             "clear_i": inputs.clear,
             "transfer_ok_o": sum(1 << c for c, flag in enumerate(self.ldo.transfer_ok()) if flag),
             "bypass_o": sum(1 << c for c, flag in enumerate(self.ldo.bypass()) if flag),
+            "core_o": [(int(state.mode == REGULATE), state.vref) for state in self.ldo.cores],
         }
         for name in seen:
             if seen[name] != expected[name]:
                 self._mismatch(f"cycle {u}: pmc_ldo {name} {seen[name]}, the model gives {expected[name]}")
 
-    def _check_hold(self, u: int, sample: LdoSample, trim_sample) -> None:
+    def _check_ldo_hold(self, u: int, sample: LdoSample, trim_sample) -> None:
         """ldo_hold_o against the causes seen at the sequencer's ports in the cycle before."""
         domains = [sample.domain(c) for c in range(CLUSTERS)]
         previous = self.previous_domains
@@ -401,9 +409,9 @@ class LdoBench(VtrBench):
                         or before["goal"] > before["applied"])
                 if must and not held:
                     self._mismatch(f"cycle {u}: cluster {c} ldo_hold_o low after a cycle with {before}")
-                self.hold_checks[0] += int(must)
+                self.ldo_hold_checks[0] += int(must)
                 if self.previous_settled[c] and not must:
-                    self.hold_checks[1] += 1
+                    self.ldo_hold_checks[1] += 1
                     if held:
                         self._mismatch(f"cycle {u}: cluster {c} ldo_hold_o high after a settled cycle ({before})")
         self.previous_domains = [dict(domains[c], commit=trim_sample.commits[c],
@@ -411,25 +419,31 @@ class LdoBench(VtrBench):
         self.previous_settled = settled
 
     def _check_divider_gate(self, u: int, sample: LdoSample) -> None:
-        """A divider raise of a cluster goes out only with every core of the cluster in bypass."""
+        """A divider raise of a cluster is decided only with every core of the cluster in bypass.
+
+        The raise is decided in the cycle before div_req_o rises, so the model's
+        bypass and the counts of that cycle are checked.
+        """
         previous = self.ldo_samples.get(u - 1)
-        bypass = self.ldo.bypass()
+        bypass = self.previous_bypass
+        self.previous_bypass = self.ldo.bypass()
+        if previous is None or bypass is None:
+            return
         for c in range(CLUSTERS):
             if not field_of(sample.div_req, c, 1):
                 continue
             value = field_of(sample.div_value, c, 8)
-            applied = sample.applied[c]
-            new = previous is None or not field_of(previous.div_req, c, 1) \
-                or field_of(previous.div_value, c, 8) != value
+            applied = previous.applied[c]
+            new = not field_of(previous.div_req, c, 1) or field_of(previous.div_value, c, 8) != value
             if not new or value <= applied:
                 continue
-            legs = sample.legs[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
+            legs = previous.legs[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
             self.divider_raises.append((u, c, value, bypass[c]))
             if not divider_raise_allowed(bypass[c]) or any(count != LEGS_MAX for count in legs):
-                self._mismatch(f"cycle {u}: cluster {c} divider raise to {value} from {applied} with counts "
-                               f"{legs} and modes {[ldo.MODE_NAMES[m] for m in self.ldo.modes()[8 * c:8 * c + 8]]}")
+                self._mismatch(f"cycle {u}: cluster {c} divider raise to {value} from {applied} decided with counts "
+                               f"{legs} and bypass {int(bypass[c])} in cycle {u - 1}")
 
-    def _check_reads(self, u: int) -> None:
+    def _check_ldo_reads(self, u: int) -> None:
         for name, rdata, error, predicted in self.ldo_reads.pop(u, []):
             if name == "INT_STATUS":
                 if error or (rdata >> INT_LDO_FAULT & 1) != int(self.int_bit):
@@ -454,12 +468,12 @@ class LdoBench(VtrBench):
         still = []
         for onset, k, regulating in self.open_emergencies:
             if sample.legs[k] == LEGS_MAX:
-                self.latencies.append((u - onset + 1, regulating))
+                self.ldo_latencies.append((u - onset + 1, regulating))
                 if u - onset + 1 > LATENCY_BOUND:
                     self._mismatch(f"cycle {u}: core {k} emergency in cycle {onset} reached 255 legs after "
                                    f"{u - onset + 1} edges")
             elif u - onset > 8:
-                self.latencies.append((u - onset + 1, regulating))
+                self.ldo_latencies.append((u - onset + 1, regulating))
                 self._mismatch(f"cycle {u}: core {k} emergency in cycle {onset} has not reached 255 legs")
             else:
                 still.append((onset, k, regulating))
@@ -469,7 +483,7 @@ class LdoBench(VtrBench):
                 self.open_emergencies.append((u, k, self.ldo.cores[k].mode != BYPASS))
         self.previous_emergency = list(inputs.emergency_now)
 
-    def _record_steps(self, u: int, inputs: ldo.LdoInputs, steps: list[ldo.CoreStep]) -> None:
+    def _record_steps(self, u: int, inputs: ldo.LdoInputs, steps: list[ldo.CoreStep], trim_sample) -> None:
         for c in range(CLUSTERS):
             window = inputs.windows[c]
             if window.transfer:
@@ -480,22 +494,32 @@ class LdoBench(VtrBench):
                 self.rail_falls.append((u, c, falls[0], min(trims)))
         for k, (state, s) in enumerate(zip(self.ldo.cores, steps)):
             if s.fall_seen and state.trim >= s.fall_seen and state.mode == REGULATE:
-                if s.vref < state.vref:
+                # a rise at a window end of the same cycle lowers the reference by its one step
+                risen = s.rise and not s.zero and not s.fall
+                if s.vref < state.vref - int(risen):
                     self.vref_falls_with_rail += 1
                 self.history["rail_fall_kept"].append((u, k))
             if s.bad:
                 self.history["bad"].append((u, k, ldo.MODE_NAMES[state.mode]))
-            if (s.emergency or s.edge) and state.mode == RAMP:
-                self.history["event_in_ramp"].append((u, k))
+            c = cluster_of(k)
+            if (s.emergency or s.edge) and self.ldo.settings[c].enable:
+                transfers = [cycle for cycle, cluster in self.history["transfers"][-4:] if cluster == c]
+                if state.mode == RAMP:
+                    self.event_contexts["ramp"] += 1
+                if trim_sample.ramping[c]:
+                    self.event_contexts["rail_move"] += 1
+                if transfers and u - transfers[-1] <= 16:
+                    self.event_contexts["transfer"] += 1
 
     # ---- results ------------------------------------------------------------
 
-    def trims(self, cores) -> list[int]:
+    def core_trims(self, cores) -> list[int]:
         return [self.ldo.cores[k].trim for k in cores]
 
     def finish(self) -> None:
-        LOG.info("ldo checks: %d cycles, %d mismatches, hold checks %s, divider raises %d, model events %s",
-                 self.ldo_checks, self.ldo_mismatches, self.hold_checks, len(self.divider_raises), self.ldo.events)
+        figure_line(f"ldo checks: {self.ldo_checks} cycles, {self.reads_checked} reads, hold checks "
+                    f"{self.ldo_hold_checks[0]} high and {self.ldo_hold_checks[1]} low, {len(self.divider_raises)} "
+                    f"divider raises, {self.ldo_mismatches} mismatches, model events {dict(self.ldo.events)}")
         if self.ldo_checks == 0:
             self.fail("the LDO checker saw no cycle")
         super().finish()
@@ -613,7 +637,7 @@ async def emergency_latency(dut):
     storms = 0
     hit_cores: set[int] = set()
     order: list[int] = []
-    while len([1 for _, regulating in bench.latencies if regulating]) < 200 or len(hit_cores) < CORES:
+    while len([1 for _, regulating in bench.ldo_latencies if regulating]) < 200 or len(hit_cores) < CORES:
         # one cluster per storm, so the windows of the others keep ending and their cores keep regulating
         if not order:
             order = generator.sample(range(CLUSTERS), CLUSTERS)
@@ -631,10 +655,10 @@ async def emergency_latency(dut):
         if storms > 2000:
             break
     await bench.settle()
-    regulating = [latency for latency, flag in bench.latencies if flag]
+    regulating = [latency for latency, flag in bench.ldo_latencies if flag]
     worst = max(regulating) if regulating else -1
     figure_line(f"ldo emergency latency: worst {worst} edges over {len(regulating)} emergencies on regulating "
-                f"cores, {len(bench.latencies)} in total, {storms} storms on {len(hit_cores)} cores")
+                f"cores, {len(bench.ldo_latencies)} in total, {storms} storms on {len(hit_cores)} cores")
     problems = []
     if len(regulating) < 200:
         problems.append(f"only {len(regulating)} emergencies met a regulating core")
@@ -769,6 +793,12 @@ async def limit_writes(dut):
     problems = []
     offset = model.BY_NAME[f"LDO_LIMIT[{c}]"].offset
     await wait_regulating(env, bench, members(c))
+    # the counts walk down from 255 before the control is switched off
+    await run(env, 400)
+    await bench.settle()
+    lowest = min(bench.ldo.legs()[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)])
+    if lowest > 200:
+        problems.append(f"the counts of cluster {c} stayed at {lowest} legs or more")
     outcomes = {}
 
     done = await env.apb.write(offset, 9)
@@ -885,8 +915,8 @@ async def timeouts_commits_and_reset(dut):
                      and any(bench.last_sample.timeouts[0]), 4000, "the rail timeout of cluster 0")
     await run(env, 300)
     await bench.settle()
-    if any(bench.trims(members(0))):
-        problems.append(f"u of cluster 0 {bench.trims(members(0))} under a rail timeout")
+    if any(bench.core_trims(members(0))):
+        problems.append(f"u of cluster 0 {bench.core_trims(members(0))} under a rail timeout")
     else:
         hit("top.ldo.hold", "rail_timeout")
     env.regulator.withhold_ack.discard(0)
@@ -902,8 +932,8 @@ async def timeouts_commits_and_reset(dut):
                      "the divider timeout of cluster 6")
     await run(env, 300)
     await bench.settle()
-    if any(bench.trims(members(6))):
-        problems.append(f"u of cluster 6 {bench.trims(members(6))} under a divider timeout")
+    if any(bench.core_trims(members(6))):
+        problems.append(f"u of cluster 6 {bench.core_trims(members(6))} under a divider timeout")
     else:
         hit("top.ldo.hold", "divider_timeout")
     env.clock_generator.withhold.discard(6)
@@ -966,10 +996,14 @@ async def transfer_case(dut, seed: int, label: str, setup) -> tuple[TopEnv, LdoB
     await run(env, 20 * (INTERVAL + 16))
     await bench.settle()
     transfers = [entry for entry in bench.history["transfers"] if entry[0] >= since and entry[1] == c]
+    ends = [end for end in bench.window_ends[c] if end[0] >= since]
     counted = await read(env, f"LDO_TRANSFERS[{c}]")
     lowered = await read(env, f"VTR_LOWERED[{c}]")
-    figure_line(f"ldo transfer {label}: {len(transfers)} transfers, LDO_TRANSFERS {counted}, VTR_LOWERED "
-                f"{lowered}, u {bench.trims(members(c))}")
+    figure_line(f"ldo transfer {label}: {len(transfers)} transfers at {len(ends)} window ends, LDO_TRANSFERS "
+                f"{counted}, VTR_LOWERED {lowered}, u {bench.core_trims(members(c))}")
+    # every case needs window ends at which a transfer could have been issued
+    if len(ends) < 10:
+        problems.append(f"{label}: only {len(ends)} window ends")
     return env, bench, problems, len(transfers)
 
 
@@ -1078,7 +1112,7 @@ async def deep_cut(dut):
     problems = []
     await wait_regulating(env, bench, members(c), trim=7, limit=120_000)
     before = list(bench.ldo.vrefs())[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
-    trims = bench.trims(members(c))
+    trims = bench.core_trims(members(c))
     falls = len(bench.rail_falls)
     await write(env, f"SEQ_REQUEST[{c}]", ENTRY - 2)
     await settle_entries(env, {c: ENTRY - 2})
@@ -1125,7 +1159,7 @@ async def lowest_entry(dut):
     await run(env, 30 * (INTERVAL + 16))
     await bench.settle()
     rail = bench.last_sample.vid_low[c]
-    trims = bench.trims(members(c))
+    trims = bench.core_trims(members(c))
     vrefs = bench.ldo.vrefs()[CORES_PER_CLUSTER * c:CORES_PER_CLUSTER * (c + 1)]
     figure_line(f"ldo lowest entry: R_low {rail}, u {trims}, references {vrefs}, clamps {bench.ldo.events['clamp']}")
     if bench.ldo.events["clamp"]:
@@ -1146,51 +1180,59 @@ async def lowest_entry(dut):
 
 @cocotb.test()
 async def events_in_motion(dut):
-    """Warnings and emergencies during a ramp, a transfer and a rail move."""
+    """Warnings and emergencies that meet a ramping core, a transfer and a rail move.
+
+    Cluster 1 regulates with transfers into the rail, on a regulator that
+    takes 40 cycles per VID step, and RAMP 1 keeps every ramp to bypass long.
+    Warning and emergency codes are put on cores in each of the three
+    situations, which the bench classifies from the model in the cycle in
+    which the core sees the event, and every cycle is checked against the
+    model.
+    """
     c = 1
     env, bench = await start(dut, [c], seed=53, vtr_limit=31, lower=LDO_LOWER, upper=LDO_UPPER,
                              regulator=RegulatorConfig(cycles_per_step=40, settle_cycles=4),
-                             loop=ldo.loop_word(coarse=4, ramp=2, floor=32, holdoff=1))
+                             loop=ldo.loop_word(coarse=4, ramp=1, floor=32, holdoff=1))
     problems = []
     generator = random.Random(53)
     await wait_regulating(env, bench, members(c))
-    seen = {"ramp": 0, "transfer": 0, "rail_move": 0}
+    wanted = ("ramp", "transfer", "rail_move")
     start_cycle = env.cycle
-    while min(seen.values()) < 3 and env.cycle - start_cycle < 150_000:
+    while min(bench.event_contexts[name] for name in wanted) < 3 and env.cycle - start_cycle < 150_000:
         await env.cycles(1)
         sample = bench.vtr_samples.get(env.cycle - 1) or bench.last_sample
-        modes = [bench.ldo.cores[k].mode for k in members(c)]
+        ramping = [k for k in members(c) if bench.ldo.cores[k].mode == RAMP]
         transfers = [t for t, cl in bench.history["transfers"] if cl == c]
-        phase = None
-        if sample is not None and sample.ramping[c] and seen["rail_move"] < 3:
-            phase = "rail_move"
-        elif transfers and env.cycle - transfers[-1] < 12 and seen["transfer"] < 3:
-            phase = "transfer"
-        elif RAMP in modes and seen["ramp"] < 3:
-            phase = "ramp"
-        if phase is None:
+        cores = None
+        if sample is not None and sample.ramping[c] and bench.event_contexts["rail_move"] < 3:
+            cores = list(members(c))
+        elif transfers and bench.last_sample is not None and env.cycle - transfers[-1] < 12 \
+                and bench.event_contexts["transfer"] < 3:
+            cores = list(members(c))
+        elif len(ramping) >= 2 and bench.event_contexts["ramp"] < 3:
+            cores = ramping
+        if cores is None:
             if generator.random() < 0.002:
-                # a warning pulse starts ramps out of regulation
+                # a warning pulse sends a core out of regulation by the ramp
                 bench.forced[2 * generator.choice(members(c))] = WARNING_CODE - 3
                 await env.cycles(2)
                 bench.forced.clear()
             continue
-        k = generator.choice(members(c))
+        k = generator.choice(cores)
         code = EMERGENCY_CODE - 5 if generator.random() < 0.5 else WARNING_CODE - 3
         bench.forced[2 * k + 1] = code
         await env.cycles(generator.randint(1, 3))
         bench.forced.clear()
-        seen[phase] += 1
         await env.cycles(generator.randint(50, 300))
         env.watchdog.kick()
     await bench.settle()
-    figure_line(f"ldo events in motion: {seen}, {len(bench.history['event_in_ramp'])} events met a ramping core, "
+    figure_line(f"ldo events in motion: events met {dict(bench.event_contexts)}, "
                 f"{len(bench.history['transfers'])} transfers")
-    for phase, count in seen.items():
-        if count == 0:
-            problems.append(f"no event during a {phase}")
+    for name in wanted:
+        if bench.event_contexts[name] == 0:
+            problems.append(f"no warning or emergency met a core during a {name}")
         else:
-            hit("top.ldo.event", f"during_{phase}")
+            hit("top.ldo.event", f"during_{name}")
     await finish(env, bench, problems, [c])
 
 
@@ -1239,7 +1281,7 @@ async def disabled_busy_run(dut):
         await read(env, f"LDO_CORE[{k}]")
     faults = [k for k in range(CORES) if bench.ldo.cores[k].fault]
     figure_line(f"ldo disabled: {bench.ldo_checks} cycles checked, leg words seen {len(legs_seen)}, faults {faults}, "
-                f"bad codes driven in {bench.ldo.events['bad']} core cycles")
+                f"{bench.non_thermometer_driven} non-thermometer codes driven")
     if faults:
         problems.append(f"faults set with LDO control off: {faults}")
     if legs_seen != {(1 << 512) - 1}:
@@ -1247,3 +1289,123 @@ async def disabled_busy_run(dut):
     else:
         hit("top.ldo.disabled", "busy_run")
     await finish(env, bench, problems)
+
+
+# =============================================================================
+# 10. Random run
+# =============================================================================
+
+
+async def soak(dut, seed: int, label: str, waits: tuple[int, int], ramps: tuple[int, ...], floors: tuple[int, ...],
+               coarse: tuple[int, int]) -> None:
+    """Every cluster under random LDO settings, writes, clears, faults, events, loads and transitions.
+
+    Each cluster regulates with its own random limit, targets and loop
+    settings, half of them with transfers into the rail. Random actions then
+    rewrite the settings (valid and refused values), clear counts and faults,
+    put bad codes, warnings and emergencies on cores, change the core loads,
+    switch clusters off and on, and move the entries. Every cycle is checked
+    against the models, and every register read against the register model
+    and the LDO model.
+    """
+    clusters = list(range(CLUSTERS))
+    generator = random.Random(seed)
+    env, bench = await ldo_bench(dut, seed=seed)
+    await prepare(env, bench, clusters)
+    for c in clusters:
+        await enable_trim(env, [c], limit=generator.choice((0, 31)), lower=0, upper=255, window=WINDOW_K,
+                          holdoff=generator.randint(0, 2))
+
+    def loop_setting() -> int:
+        return ldo.loop_word(coarse=generator.randint(*coarse), ramp=generator.choice(ramps),
+                             floor=generator.choice(floors), holdoff=generator.randint(0, 3))
+
+    def target_setting() -> int:
+        lower = generator.randint(92, 125)
+        return ldo.target_word(lower, generator.randint(lower, 135))
+
+    for c in clusters:
+        await write(env, f"LDO_LIMIT[{c}]", generator.randint(1, 15))
+        await write(env, f"LDO_TARGET[{c}]", target_setting())
+        await write(env, f"LDO_LOOP[{c}]", loop_setting())
+        await write(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(True, 0xFF if generator.random() < 0.7 else
+                                                          generator.randrange(256)))
+    bench.loads = [generator.uniform(0.1, 1.0) for _ in range(CORES)]
+    actions: dict[str, int] = defaultdict(int)
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < 40_000:
+        action = generator.choice(("event", "loop", "target", "refused", "clear", "bad", "fault_clear", "entry",
+                                   "toggle", "limit", "read", "load", "low"))
+        c = generator.randrange(CLUSTERS)
+        k = generator.choice(members(c))
+        offset = None
+        if action == "event":
+            bench.forced[2 * k + generator.randrange(2)] = generator.choice((EMERGENCY_CODE - 5, WARNING_CODE - 2))
+            await env.cycles(generator.randint(1, 3))
+            bench.forced.clear()
+        elif action == "loop":
+            await write(env, f"LDO_LOOP[{c}]", loop_setting())
+        elif action == "target":
+            await write(env, f"LDO_TARGET[{c}]", target_setting())
+        elif action == "refused":
+            offset, data = generator.choice(((model.BY_NAME[f"LDO_LOOP[{c}]"].offset, ldo.loop_word(coarse=0)),
+                                             (model.BY_NAME[f"LDO_LOOP[{c}]"].offset, ldo.loop_word(ramp=0)),
+                                             (model.BY_NAME[f"LDO_TARGET[{c}]"].offset, ldo.target_word(130, 120))))
+            done = await env.apb.write(offset, data)
+            if not done.error:
+                bench.fail(f"cycle {done.cycle}: out-of-range write 0x{data:08X} to 0x{offset:03X} accepted")
+        elif action == "clear":
+            await write(env, "LDO_CLEAR", generator.randrange(1, 256))
+        elif action == "bad":
+            bench.forced_cmp[k] = generator.choice(ldo.NON_THERMOMETER)
+            await env.cycles(generator.randint(1, 2))
+            del bench.forced_cmp[k]
+        elif action == "fault_clear":
+            await write(env, f"LDO_FAULT[{c}]", generator.randrange(256))
+        elif action == "entry":
+            await write(env, f"SEQ_REQUEST[{c}]", generator.choice((17, 18, 20, 21)))
+        elif action == "toggle":
+            enable = generator.random() < 0.6
+            await write(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(enable, 0xFF if generator.random() < 0.7 else
+                                                              generator.randrange(256)))
+        elif action == "limit":
+            # accepted only with the cluster off and every core in bypass; the bench checks the outcome
+            await env.apb.write(model.BY_NAME[f"LDO_LIMIT[{c}]"].offset, generator.randint(0, 15))
+        elif action == "read":
+            await read(env, generator.choice((f"LDO_CORE[{k}]", f"LDO_FAULT[{c}]", "INT_STATUS") +
+                                             tuple(f"{name}[{c}]" for name in ldo.COUNT_REGISTERS)))
+        elif action == "load":
+            bench.loads[k] = generator.uniform(0.05, 1.0)
+        elif action == "low":
+            # a core's margin falls just above the warning threshold for a window or two
+            for monitor in (2 * k, 2 * k + 1):
+                bench.forced[monitor] = WARNING_CODE + 1
+            await env.cycles(generator.randint(300, 700))
+            bench.forced.clear()
+        actions[action] += 1
+        await env.cycles(generator.randint(*waits))
+        env.watchdog.kick()
+    await bench.settle()
+    events = bench.ldo.events
+    outcomes: dict[str, int] = defaultdict(int)
+    for _, reason, _ in bench.refusals:
+        outcomes[reason] += 1
+    figure_line(f"ldo random {label}: {sum(actions.values())} actions {dict(sorted(actions.items()))}, "
+                f"limit writes {dict(outcomes)}, model events {dict(events)}")
+    problems = []
+    for name in ("rise", "fall", "enter", "ramp_start", "ramp_end", "bad", "zero_emergency", "zero_edge"):
+        if events[name] == 0:
+            problems.append(f"no {name} event in the random run")
+    await finish(env, bench, problems, clusters)
+
+
+@cocotb.test()
+async def random_soak(dut):
+    """Random run with moderate settings and actions 20 to 400 cycles apart."""
+    await soak(dut, 55, "soak", (20, 400), (1, 2, 8, 64, 255), (0, 16, 32, 100, 200), (1, 15))
+
+
+@cocotb.test()
+async def random_extremes(dut):
+    """Random run with the loop settings at their ends and actions 2 to 120 cycles apart."""
+    await soak(dut, 56, "extremes", (2, 120), (1, 255), (0, 254, 255), (1, 15))
