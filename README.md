@@ -8,11 +8,13 @@ ASAP7 reference flow. The specification is `doc/interface.rst`.
 
 Version 1.1 is release 1.0 with predictive di/dt throttling from per-core
 issue-rate hints. Since then the droop response eases its throttle down the
-release staircase instead of dropping it in one cycle, and closed-loop
-voltage trimming from monitor headroom (`pmc_vtr`) has been added, with a
-trim memory per P-state entry that brings a domain back to the trim it had at
-an entry. Trimming is off after reset. With trimming on every cluster, target
-3 is met at all six points and after both tenfold steps.
+release staircase instead of dropping it in one cycle, closed-loop voltage
+trimming from monitor headroom (`pmc_vtr`) has been added, with a trim memory
+per P-state entry that brings a domain back to the trim it had at an entry,
+and per-core digital LDO control (`pmc_ldo`) runs each core's regulator below
+its cluster's rail and moves the steps that all eight cores share into the
+rail. Trimming and LDO control are off after reset. With trimming on every
+cluster, target 3 is met at all six points and after both tenfold steps.
 
 ## Block diagram
 
@@ -25,22 +27,22 @@ an entry. Trimming is off after reset. With trimming on every cluster, target
                |         |         |         |         |         |
 telemetry  +---v---+ +---v---+ +---v---+ +---v---+ +---v---+
 AXI-S ---->|pmc_evt|>|pmc_pwe|>|pmc_lim|>|pmc_bud|>|pmc_seq|---> regulator, dividers
-           +-------+ +-+---^-+ +-^---^-+ +---^---+ +-^-+---+
-          interval <---+   |     |   +- alert  |     | v
-          broadcast        |     |             |     | +-------+
-thermal    +-------+       |     |   hot set   |     | |pmc_acc|
-AXI-S ---->|pmc_tsn|-------+-----+-------------+     | +-------+
-           +---+---+ temperatures                    | trim commands
-               +--> critical trip                +---+---+
-monitor    +-------+ flags, minima               |pmc_vtr|
-codes ---->|pmc_cpm|-----+---------------------->+---^---+
-           +-------+     |  flags  +-------+         | droop busy
-                         +-------->|pmc_drp|---------+--> skip ratios, throttles
-issue-rate +-------+  pre-skip,    +---^---+
-hints ---->|pmc_ddt|---------------+
+           +-------+ +-+-^---+ +-^---^-+ +---^---+ +-^-+-^-+
+          interval <---+ |       |   +- alert  |     | v  \  hold, rail range,
+          broadcast      |       |             |     | +-------+  bypass
+thermal    +-------+     |       |   hot set   |     | |pmc_acc|    \
+AXI-S ---->|pmc_tsn|-----+-------+-------------+     | +-------+     \
+           +---+---+ temperatures                    | trim           |
+               +--> critical trip                +---+---+ windows, +-v-----+
+monitor    +-------+ flags, minima               |pmc_vtr|<-------->|pmc_ldo|--> leg counts, references,
+codes ---->|pmc_cpm|-----+---------------------->+---^---+ transfer +-^-----+    core supply to pmc_pwe
+           +-------+     |  flags  +-------+         | droop busy     |
+                         +-------->|pmc_drp|---------+                |
+                         |         +---^---+--> skip ratios, throttles|
+issue-rate +-------+  pre-skip,        |                              |
+hints ---->|pmc_ddt|-------------------+   LDO comparators, core minima, emergencies
            +-------+  pre-throttle
 ```
-
 ## Features
 
 - Droop path: 128 monitor codes captured every cycle, a signed calibration
@@ -111,6 +113,25 @@ hints ---->|pmc_ddt|---------------+
   from a constant table generated from the VID map
   (`scripts/gen_vid_table.py`). With trimming disabled (the reset state) every
   released behaviour is unchanged.
+- Per-core LDO control: per core, a fast loop that moves the leg count every
+  cycle from four comparators (up or down by one or by COARSE, between FLOOR
+  and 255, two edges from the comparator input flop to the leg count flop),
+  bypass at 255, a ramp of RAMP legs per cycle out of regulation, 255 at once
+  on an emergency of the core with the droop path's two edges, a sticky
+  fault with an interrupt for a comparator code that is not a thermometer
+  code, and a dropout count. A core trim u (0 to L_ldo) sets the reference
+  at the rail range's low end less u and moves one step per counted window
+  of `pmc_vtr` from the core's own monitor minimum, after the rail has moved
+  and never below VID 0. Every fall of the rail's low end lowers u by the
+  same steps, so no reference falls with the rail. When all eight cores
+  regulate, `pmc_vtr` issues a trim decrease as a transfer, and the steps
+  the cores share end up in the rail. A faster transition, a commit, a
+  timeout or the first transition zeroes every u, and the divider is raised
+  only once every count of the cluster is at 255. The estimator charges a
+  regulating core's dynamic energy at V_rail x V_core and its leakage at its
+  own VID, drawn from the rail, with results still published 39 cycles after
+  the boundary. With LDO control disabled (the reset state) every count is
+  255 and every released behaviour is unchanged.
 - Accounting: 64-bit energy per domain and nine residency counters (the
   ninth counts cycles with any cluster in pre-throttle) with a one-cycle
   snapshot.
