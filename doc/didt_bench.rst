@@ -289,6 +289,38 @@ u, and the transfer flag) as well as every check of the trimming bench.
        and then converged
      - PWE_POWER equal to the estimator model's value both times
 
+The figures of these tests on the merged design are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+   * - ``band_and_load_step``
+     - u of 3, 5, 7, 3, 6, 7, 5 and 6 on cores 0 to 7, each as predicted;
+       every core in the band in 2,047 of 2,047 cycles, 4.0 to 4.9 mV above
+       its reference; no dropout. Core 5 (u 7, idle count 32) falls 102.6 mV
+       below its reference against a bound of 107.0 mV on a lowest rail of
+       0.9435 V, and its emergency puts it at 255 legs 2 cycles after the
+       step
+   * - ``rail_droop_within_headroom``
+     - a 10.0 mV droop (the smallest headroom is 15 mV) lowers the
+       regulating cores by 9.13 to 9.82 mV and the bypassed core by 9.88 mV
+   * - ``converge_and_transfer``
+     - t 5 as predicted, core 0 in bypass, u of 4, 7, 2, 5, 7, 4 and 5 on
+       cores 1 to 7, each as predicted; LDO_LOWERED 74, LDO_TRANSFERS 5,
+       VTR_LOWERED 5, no raise or back-off
+   * - ``power_ldo_off_and_on``
+     - 33.6206 W with every core bypassed and 32.6911 W with the cores
+       regulating, ratio 0.9724, both equal to the model
+
+A regulating supply rests near the top of the band, so a rail droop moves
+the count only once it has taken the supply more than 5 mV below the
+reference. A droop that stays within the headroom is therefore met mostly
+by the small loss of the legs' share of the supply, and the regulating core
+falls less than a bypassed core by tenths of a millivolt, not by the depth
+of the droop.
+
 Target 3 with LDO control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
