@@ -369,6 +369,8 @@ class Bench:
             trim["raised"].append(await self.read(regmap.PMC_VTR_RAISED(cluster)))
             trim["backoffs"].append(await self.read(regmap.PMC_VTR_BACKOFFS(cluster)))
             trim["lowest_code"].append(await self.read(regmap.PMC_CPM_CLUSTER_MIN(cluster)) >> 8 & 0xFF)
+        # the accounting registers read the snapshot copies
+        await self.write(regmap.PMC_GLB_SNAPSHOT, 1)
         droop = await self.read(regmap.PMC_ACC_RESIDENCY_LO(regmap.PMC_RESIDENCY_DROOP))
         droop |= await self.read(regmap.PMC_ACC_RESIDENCY_HI(regmap.PMC_RESIDENCY_DROOP)) << 32
         trim["droop_cycles"] = droop
