@@ -339,6 +339,64 @@ cores of a cluster are ranked 3/4 of a step of margin apart. The other run
 sets keep the cores on the rail, with the monitor codes and true power of
 before.
 
+The figures of the LDO run set on the merged design are given below, PL1
+settled error and PL2 overshoot in % of the limit on the block's estimate
+and, in parentheses, on the true power.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - PL1 settled error
+     - PL2 overshoot
+     - Entries
+     - Result
+   * - held 5 %
+     - -0.51 (-0.33)
+     - 1.72 (2.61), the burst from idle
+     - adjacent
+     - fails, true PL2 above 2 %
+   * - held 10 %
+     - -0.51 (-0.53)
+     - 1.63 (2.04), the burst from idle
+     - adjacent
+     - fails, true PL2 above 2 %
+   * - held 25 %
+     - -0.53 (-0.63)
+     - 0.34 (0.37)
+     - adjacent
+     - met
+   * - held 50 %
+     - -0.55 (-0.74)
+     - 0.32 (0.30)
+     - adjacent
+     - met
+   * - held 75 %
+     - -0.59 (-0.87)
+     - 0.02 (-0.15)
+     - adjacent
+     - met
+   * - held 100 %
+     - -0.68 (-0.99)
+     - 0.02 (-0.26)
+     - adjacent
+     - met
+   * - tenfold 250 W to 25 W and back
+     - -0.05 and -0.49 (true -0.68)
+     - 0.01 (0.22)
+     - domain 4 at entries 4, 5 and 6 after the step down
+     - fails, entries not adjacent
+
+In every held run the vtr trims of the weakest cores match the trimmed set
+within a step, and the other cores regulate with u of up to 6. A burst from
+idle meets cores at or near FLOOR and takes their supply far below the
+reference until the emergency puts them at 255 legs, so every cluster reads a
+lowest code of 0 and the droop response runs for 195 cycles in each held run.
+The estimate charges a core at its core sample for the whole interval, so in
+an interval in which cores leave regulation it falls short of the true power,
+which at 5 % and 10 % is what lifts the true PL2 overshoot of the burst to
+2.61 % and 2.04 %.
+
 Figures
 -------
 
