@@ -289,6 +289,38 @@ u, and the transfer flag) as well as every check of the trimming bench.
        and then converged
      - PWE_POWER equal to the estimator model's value both times
 
+The figures of these tests on the merged design are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+   * - ``band_and_load_step``
+     - u of 3, 5, 7, 3, 6, 7, 5 and 6 on cores 0 to 7, each as predicted;
+       every core in the band in 2,047 of 2,047 cycles, 4.0 to 4.9 mV above
+       its reference; no dropout. Core 5 (u 7, idle count 32) falls 102.6 mV
+       below its reference against a bound of 107.0 mV on a lowest rail of
+       0.9435 V, and its emergency puts it at 255 legs 2 cycles after the
+       step
+   * - ``rail_droop_within_headroom``
+     - a 10.0 mV droop (the smallest headroom is 15 mV) lowers the
+       regulating cores by 9.13 to 9.82 mV and the bypassed core by 9.88 mV
+   * - ``converge_and_transfer``
+     - t 5 as predicted, core 0 in bypass, u of 4, 7, 2, 5, 7, 4 and 5 on
+       cores 1 to 7, each as predicted; LDO_LOWERED 74, LDO_TRANSFERS 5,
+       VTR_LOWERED 5, no raise or back-off
+   * - ``power_ldo_off_and_on``
+     - 33.6206 W with every core bypassed and 32.6911 W with the cores
+       regulating, ratio 0.9724, both equal to the model
+
+A regulating supply rests near the top of the band, so a rail droop moves
+the count only once it has taken the supply more than 5 mV below the
+reference. A droop that stays within the headroom is therefore met mostly
+by the small loss of the legs' share of the supply, and the regulating core
+falls less than a bypassed core by tenths of a millivolt, not by the depth
+of the droop.
+
 Target 3 with LDO control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -306,6 +338,64 @@ The runs add, on every cluster, LDO control with LIMIT 6, the trim band of
 cores of a cluster are ranked 3/4 of a step of margin apart. The other run
 sets keep the cores on the rail, with the monitor codes and true power of
 before.
+
+The figures of the LDO run set on the merged design are given below, PL1
+settled error and PL2 overshoot in % of the limit on the block's estimate
+and, in parentheses, on the true power.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - PL1 settled error
+     - PL2 overshoot
+     - Entries
+     - Result
+   * - held 5 %
+     - -0.51 (-0.33)
+     - 1.72 (2.61), the burst from idle
+     - adjacent
+     - fails, true PL2 above 2 %
+   * - held 10 %
+     - -0.51 (-0.53)
+     - 1.63 (2.04), the burst from idle
+     - adjacent
+     - fails, true PL2 above 2 %
+   * - held 25 %
+     - -0.53 (-0.63)
+     - 0.34 (0.37)
+     - adjacent
+     - met
+   * - held 50 %
+     - -0.55 (-0.74)
+     - 0.32 (0.30)
+     - adjacent
+     - met
+   * - held 75 %
+     - -0.59 (-0.87)
+     - 0.02 (-0.15)
+     - adjacent
+     - met
+   * - held 100 %
+     - -0.68 (-0.99)
+     - 0.02 (-0.26)
+     - adjacent
+     - met
+   * - tenfold 250 W to 25 W and back
+     - -0.05 and -0.49 (true -0.68)
+     - 0.01 (0.22)
+     - domain 4 at entries 4, 5 and 6 after the step down
+     - fails, entries not adjacent
+
+In every held run the vtr trims of the weakest cores match the trimmed set
+within a step, and the other cores regulate with u of up to 6. A burst from
+idle meets cores at or near FLOOR and takes their supply far below the
+reference until the emergency puts them at 255 legs, so every cluster reads a
+lowest code of 0 and the droop response runs for 195 cycles in each held run.
+The estimate charges a core at its core sample for the whole interval, so in
+an interval in which cores leave regulation it falls short of the true power,
+which at 5 % and 10 % is what lifts the true PL2 overshoot of the burst to
+2.61 % and 2.04 %.
 
 Figures
 -------
