@@ -845,3 +845,297 @@ checked.
    * -
      - status_readback, lowered_counts_steps
      - MEMORY reads the memory at rest, and VTR_LOWERED counts the steps
+
+LDO control cases
+-----------------
+
+Per-core LDO control is checked at the top level by ``top_ldo_tests.py``, on
+the bench of the closed-loop trimming tests. The bench gives every core a
+supply below its cluster's rail, by a drop that grows with the core's load
+and shrinks as legs are switched on, drives ``ldo_cmp_i`` with the
+comparator zone of that supply around ``ldo_vref_o``, and lowers the codes of
+the core's two monitors by the supply's distance below the rail. A test can
+also force a comparator code on a core or drive random codes. The LDO model
+takes the core minima, warning flags and same-cycle emergencies of the
+monitor model, the windows of the trim model, R_low and ``ldo_hold_o`` of the
+sequencer and the comparator codes driven at the pins, and the trim model
+takes the transfer flag from the LDO model. In every cycle ``ldo_legs_o``
+and ``ldo_vref_o`` must equal the model, and so must the monitor, window,
+hold and clear inputs of pmc_ldo and its ``transfer_ok_o``, ``bypass_o`` and
+``core_o``. The unit is found by name below ``pmc_top``, or named by
+``PMC_LDO_UNIT``.
+
+The bench also checks the rules below in every cycle of every test.
+
+* ``ldo_hold_o`` of a cluster is high in the cycle after one in which its
+  point was not known, a commit or a timeout was pending or the goal entry
+  was above the applied entry, and low after a settled cycle without these.
+* A divider raise is requested only after a cycle in which every count of
+  the cluster was 255 and the model had the cluster in bypass.
+* Every emergency of a core puts its count at 255 at most two edges after
+  the edge that captures the monitor code.
+* While reset is asserted every count is 255 and every reference 0.
+* Every read of an LDO register, and the LDO_FAULT bit of every INT_STATUS
+  read, equals the LDO model or the register model, and every LDO register
+  write ends with PSLVERR exactly when the register model refuses it.
+
+Unless a test states otherwise, its clusters settle at entry 20 and run
+trimming with VTR_LIMIT 0, targets 0 and 255, windows of K = 1 and no
+hold-off, and LDO control with L_ldo 15, LOWER 100, UPPER 118, MASK 0xFF and
+the loop settings at reset. Most tests end by reading LDO_CORE of every core
+and the counts and LDO_FAULT of every cluster they used.
+``test_top_ldo.py`` runs each test in its own process and fails it when it
+reports no figure line or a line that does not parse. The tests are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - emergency_latency
+     - every core regulates, with H 0. Emergency codes on one monitor of
+       four random cores of one cluster at a time, one to four cycles long
+       and 100 to 300 cycles apart. At least 200 emergencies must meet a
+       regulating core, and the worst latency to 255 legs must be one or two
+       edges, reported as ``ldo emergency latency: worst N edges over M
+       emergencies on regulating cores``
+   * - bad_codes_and_faults
+     - non-thermometer codes on cluster 2 with RAMP 2, first on a regulating
+       core, whose fault must read in LDO_CORE, LDO_FAULT and INT_STATUS,
+       then on a core ramping out after a warning, and then in the cycles of
+       an LDO_FAULT write that clears the same core, whose fault stays set.
+       W1C writes of LDO_FAULT and INT_STATUS clear both. On cluster 5,
+       enabled with L_ldo 0, a bad code on a core in bypass sets its fault.
+       A run of random comparator codes on every core follows
+   * - limit_writes
+     - cluster 3 with L_ldo 6 and RAMP 1, once its counts have fallen to
+       200 legs or fewer. LDO_LIMIT writes are refused while ENABLE is 1 and
+       just after the disable while a core still ramps, accepted once every
+       core is in bypass, and refused under the lock, as is an LDO_CTRL
+       write. LDO_LIMIT reads the accepted value after both
+   * - faster_transition_waits_for_bypass
+     - clusters 1 and 4 regulate at entry 16, cluster 4 with RAMP 1, and
+       both are sent to entry 20. Each cluster makes a divider raise, the
+       first of cluster 4 no sooner after the request than a ramp of RAMP 1
+       from its lowest count takes, and the cores regulate again at the new
+       entry
+   * - timeouts_commits_and_reset
+     - with clusters 0 and 6 regulating, a withheld rail acknowledge on a
+       move of cluster 0 and a withheld divider acknowledge on a cut of
+       cluster 6, with SEQ_ACK_TIMEOUT and SEQ_DIV_TIMEOUT at 64, leave
+       every u of the cluster at 0 after the timeout. A commit of the
+       unchanged table of cluster 6 zeroes its u by the hold. A reset while
+       every core regulates is followed by a read of LDO_CORE set up in
+       cycle 0, which returns its reset value, and of LDO_LOWERED, which
+       returns 0, and ``ldo_legs_o`` reads 255 on every core
+   * - transfer_blocked_by_masked_core, transfer_blocked_by_faulted_core,
+       transfer_blocked_by_mask_zero, transfer_blocked_by_low_minimum
+     - cluster 0 with VTR_LIMIT 31 and H 0, for 20 windows with at least 10
+       window ends, and with MASK 0x7F, a fault set on core 5, MASK 0, or
+       both monitors of core 4 held between the warning threshold and LOWER.
+       No transfer is issued
+   * - plain_transfer
+     - the same run with every core regulating. Transfers are issued, a rail
+       fall meets a regulating core, and no ``ldo_vref_o`` falls with the
+       rail. After an LDO_CLEAR, LDO_TRANSFERS reads less than the number of
+       transfers before it
+   * - deep_cut
+     - cluster 7 with the LDO targets at 100 regulates with every u at 7 or
+       more, and entry 18, several VID steps lower, is requested. R_low falls
+       by two or more steps in one cycle, and no reference of a core whose u
+       covers the fall falls. Both monitors of core 58 are then held below
+       LOWER for three windows, and its u must fall and LDO_RAISED rise
+   * - lowest_entry
+     - cluster 5 at entry 0 with VTR_LIMIT 31 and LDO targets 0 and 60, run
+       until t reaches 20 and for 30 windows more. The clamp of the
+       reference never acts, no u is above R_low, and the largest u equals
+       the lower of R_low and L_ldo
+   * - events_in_motion
+     - cluster 1 with VTR_LIMIT 31, RAMP 1, H 1 and a regulator of 40 cycles
+       per VID step. Warnings and emergencies are put on cores while the
+       rail moves, just after a transfer and while cores ramp, and each of
+       the three situations must be met at least once, as the model
+       classifies it in the cycle in which the core sees the event
+   * - disabled_busy_run
+     - every LDO_CTRL at reset on every cluster, trimming with VTR_LIMIT 31,
+       random comparator codes with non-thermometer codes among them,
+       warnings, emergencies and entry requests. No count leaves 255, no
+       fault is set and every LDO count reads 0, while the outputs of the
+       other units follow their models
+   * - random_soak, random_extremes
+     - every cluster with random LDO settings and MASK, VTR_LIMIT 0 or 31
+       and random core loads, then 40,000 cycles of random actions: setting
+       writes, refused COARSE, RAMP and target writes, LDO_LIMIT writes in
+       any state, clears, bad codes, fault clears, warnings and emergencies,
+       load changes, margins held just above the warning, enables and
+       disables, and entry requests. random_extremes puts the loop settings
+       at their ends and the actions closer together. The model must see at
+       least one u rise, u fall, regulation entry, ramp start, ramp end and
+       bad code, and a u zeroed by an emergency and by a warning edge
+
+``test_ldo_model.py`` checks the LDO model itself against the rules of the
+specification, the transfer rule of the trim decisions and the register
+rules.
+
+The LDO points are sampled by the test bench when the case has been
+checked, unless the table says otherwise. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Point
+     - Bin
+     - Hit when
+   * - top.ldo.event
+     - emergency_regulating
+     - an emergency meets a regulating core in ``emergency_latency``
+   * -
+     - during_ramp, during_transfer, during_rail_move
+     - a warning edge or an emergency of an enabled core in
+       ``events_in_motion`` meets the core in ramp, its cluster within 16
+       cycles of a transfer, or its cluster's rail moving
+   * - top.ldo.fault
+     - bad_in_bypass, bad_in_regulate, bad_in_ramp
+     - a non-thermometer code meets an enabled core in that mode in
+       ``bad_codes_and_faults``
+   * -
+     - cleared
+     - the fault reads, the set that meets a clear and the W1C clears of
+       ``bad_codes_and_faults`` are as expected
+   * - top.ldo.limit
+     - enabled, ramping, bypass, locked
+     - an LDO_LIMIT write is refused while enabled, refused while disabled
+       with a core not yet in bypass, accepted with every core in bypass,
+       or refused under the lock
+   * - top.ldo.hold
+     - faster_transition
+     - both clusters of ``faster_transition_waits_for_bypass`` have settled
+       at the faster entry, with every divider raise checked
+   * -
+     - rail_timeout, divider_timeout, commit
+     - every u of the cluster is 0 under a rail or a divider timeout, or a
+       commit zeroes a u
+   * - top.ldo.reset
+     - mid_regulation, first_cycle_access
+     - reset is asserted while the cores regulate, with the outputs checked
+       in reset, and a read set up in cycle 0 after it completes
+   * - top.ldo.transfer
+     - plain
+     - transfers are issued, a rail fall meets a regulating core and no
+       reference falls with the rail
+   * -
+     - blocked_masked, blocked_faulted, blocked_mask_zero, blocked_below
+     - the case of the same name issues no transfer
+   * - top.ldo.rail
+     - deep_cut
+     - no reference falls with the rail in ``deep_cut``
+   * -
+     - lowest_entry
+     - the largest u at entry 0 equals the lower of R_low and L_ldo
+   * - top.ldo.disabled
+     - busy_run
+     - every leg word sampled in ``disabled_busy_run`` reads 255 on every
+       core
+
+LDO closed-loop cases
+---------------------
+
+The regulators are closed around ``pmc_top`` by ``top_ldo_loop_tests.py``,
+run by ``test_top_ldo_loop.py``, on the bench of the closed-loop trimming
+tests. In every cycle the LDO plant of the bench takes ``ldo_legs_o`` and
+``ldo_vref_o``, steps the supply of every core on its cluster's rail (the
+regulator model's VID less the droop of the rail plant and any droop that
+the test adds) and drives ``ldo_cmp_i`` for the edge that ends the cycle.
+Each core's monitor codes come from the margin model at the core's own
+supply, and the cores of a cluster are ranked 3/4 of a step of margin apart.
+The trim decision model applies the transfer rule with ``transfer_ok_i`` of
+pmc_vtr in the same cycle.
+
+The bench has no model of pmc_ldo. It checks in every cycle the rules of the
+unit that its ports and ``status_o`` show, at the loop settings of reset.
+``ldo_legs_o`` and ``ldo_vref_o`` equal the outputs of pmc_ldo, and
+``transfer_ok_i`` of pmc_vtr equals ``transfer_ok_o``. A core in Bypass has
+255 legs, a core in Regulate has u of one or more and at least FLOOR legs,
+no u is above L_ldo, and a core of a disabled cluster has u = 0 and 255
+legs. ``bypass_o`` is high when every core of the cluster is in Bypass and
+only then, and ``transfer_ok_o`` is high only for an enabled cluster whose u
+are all one or more. From one cycle to the next the reference equals R_low
+of the cycle before less u, and an emergency gives 255 legs and Bypass. A
+count in regulation moves by the step of the comparator code driven two
+edges before, between FLOOR and 255. A core leaving regulation rises by RAMP
+per cycle and is in Bypass once it reaches 255, a core enters regulation
+from Bypass only at 255 legs, and a ramping core never returns to
+regulation directly.
+
+Three tests first converge cluster 0 at idle. Its guard is four steps
+smaller than in the trimming tests, trimming runs with VTR_LIMIT 0 and
+K = 1 so that the rail stays at the table VID, and LDO control runs with
+L_ldo 7, LOWER 110, UPPER 118 and the loop settings at reset for eleven
+windows. Every enabled core must then rest within one step of the u that the
+margin model predicts for it, a masked core must rest at 0, and LDO_CORE.U
+must equal the u of pmc_ldo. ``test_top_ldo_loop.py`` fails a test when a
+figure line does not parse or a line that the test must report is missing.
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - band_and_load_step
+     - the idle convergence, then the targets opened to 0 and 255. Every
+       regulating core keeps its comparator code in band in every one of
+       2,048 cycles, and LDO_DROPOUT does not change. The regulating core
+       with the largest u then steps from idle to full issue. Its undershoot
+       below the reference stays within the bound that the plant and COARSE
+       give for its idle count and the lowest rail of the step, and it is
+       back in band or at 255 legs within the recovery time of that bound
+   * - rail_droop_within_headroom
+     - the idle convergence with core 1 masked, which stays in bypass with
+       u = 0, then the targets opened. A raised-cosine droop of 200 cycles
+       is added to the rail, 5 mV shallower than the smallest headroom of
+       the cores regulating with u of 2 or more and at most 15 mV deep. The
+       lowest supply of each of those cores falls less than that of the
+       masked core
+   * - converge_and_transfer
+     - cluster 0 from reset with VTR_LIMIT 31, VTR targets 0 and 255, L_ldo
+       15 and the band of 110 to 118. t rests at 1 or more and within one
+       step of the predicted depth of the weakest core, which is in bypass
+       at 255 legs, and every other core rests within one step of its
+       predicted depth less t, in Regulate when its u is not 0 and in Bypass
+       otherwise. LDO_TRANSFERS and VTR_LOWERED equal t, VTR_RAISED,
+       VTR_BACKOFFS and LDO_BACKOFFS read 0, LDO_LOWERED less LDO_RAISED
+       equals the sum of u plus eight per transfer, and a fall of R_low
+       under a regulating core is seen
+   * - power_ldo_off_and_on
+     - cluster 0 at entry 20 with every event coefficient set and the same
+       records in every interval. With LDO control off, PWE_POWER equals the
+       model's estimate at the rail voltage in three intervals. After the
+       idle convergence, with the targets opened, PWE_POWER equals in three
+       intervals the model's estimate with each regulating core charged at
+       its own reference (the VID less the u that LDO_CORE reads), no
+       LDO_CORE read changes during the measurement, and at least one core
+       regulates
+
+``test_ldo_plant.py`` checks the bench's LDO plant on its own, without the
+controller, including the band at steady load, the undershoot bound of a
+load step and a rail droop within the headroom.
+
+The target 3 set through ``pmc_top`` (``dv/loops/top``, ``make target3``)
+holds an LDO run for each of its runs, ``ldo_tenfold`` and
+``ldo_held_<percent>`` with the limits at 5, 10, 25, 50, 75 and 100 % of
+500 W, which ``LOOP_TOP_TRIM`` selects with the other sets. On top of the
+trimmed set these runs enable LDO control on every cluster with L_ldo 6,
+LOWER 68, UPPER 76, COARSE 4, RAMP 8, FLOOR 8 and H 4, and feed every core
+through its own regulator in the bench (``pmc_loop_ldo.sv``), whose supply
+the core's monitors read. Each run must meet target 3 as every other run
+does. Its PL1 settled error must be within 1 % and its PL2 overshoot at
+most 2 %, on the estimate and on the true power, and every domain must stay
+between two adjacent entries when settled. The run keeps the interface and
+trimming checks of the trimmed runs. LDO_LIMIT must read back 6 after it is
+written, and at the end of the run no fault may be set in LDO_FAULT or
+LDO_CORE and LDO_LOWERED must be nonzero on every cluster.
