@@ -160,7 +160,7 @@ bench would then not see the known limit cycle of the old release.
 LDO plant
 ---------
 
-The LDO bench (``dv/tests/env/ldo.py``) feeds each of the 64 cores from its
+The LDO bench (``dv/tests/env/ldo_plant.py``) feeds each of the 64 cores from its
 cluster rail through its own digital LDO and closes ``pmc_top`` on it through
 ``ldo_legs_o``, ``ldo_vref_o`` and ``ldo_cmp_i``. The rail of a cluster is the
 regulator's VID less the droop of the cluster stage of the rail plant above,
