@@ -190,6 +190,11 @@ the CI run.
 | Back-off latency, registered warning flag to the back-off raise on the regulator channel | the specification's bound (w to w+3 on a free channel) | 3 cycles worst over 490 back-offs on a free channel; on a busy channel 32 cycles worst over 45 back-offs, each within the bound the specification's list of extensions gives | `make test` |
 | Trimming under warnings, temperature and load steps | back-off without emergency where margin is lost slowly | a persisting warning walks the rail from t = 24 to the table VID, one back-off per acknowledged raise; a temperature rise from 60 to 100 degC backs the trim off with no emergency; an idle-to-full step at t = 19 gives 71.1 mV deepest droop, 3 emergency cycles and 2 back-offs with prediction off, 38.6 mV, no emergency and 1 back-off with prediction on | `make test` |
 | Estimated power, trimming off and on | reported | cluster 2 at entry 20: 33.6206 W untrimmed (VID 100) and 28.5218 W at t = 15 (VID 85), ratio 0.8483, both equal to the model | `make test` |
+| LDO control, emergency to 255 legs | within the droop path's two edges | 2 edges worst over 203 emergencies on regulating cores (208 in all) in 52 random storms that reached all 64 cores (`test_top_ldo[emergency_latency]`) | `make test` |
+| LDO control, regulation and load step (LDO plant) | in band at steady load, undershoot within the bench's bound | every regulating core in its band for 2,047 cycles with no dropout; an idle-to-full step 102.6 mV below the reference against the bound of 107.0 mV that `doc/didt_bench.rst` derives from the plant and COARSE, and 255 legs 2 cycles after the core's emergency (`test_top_ldo_loop[band_and_load_step]`) | `make test` |
+| LDO control, rail droop within the headroom | regulating core's droop below a bypassed core's | 9.13 to 9.82 mV for the regulating cores against 9.88 mV for the bypassed one (known issue 30) | `make test` |
+| LDO control, convergence and transfer | each core at the margin model's trim, least-margin core in bypass | rail trim 5 as predicted, the least-margin core in bypass and every other core's u as predicted, LDO_TRANSFERS and VTR_LOWERED both 5 | `make test` |
+| Estimated power, LDO control off and on | reported | cluster 0 at one activity: 33.6206 W off and 32.6911 W on (ratio 0.9724), both equal to the model | `make test` |
 | Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range | `make test` |
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
 | Target 3 through `pmc_top`, PL2 overshoot | at most 2 % | worst 1.74 % true (1.61 % on the estimate), a burst from idle at 10 %; from enable, bursts from idle and half-to-full steps included at every point | `make target3` |
@@ -286,12 +291,12 @@ commits were run with the delays counted from the ideal edge at `clk_i`
 (known issue 28). The flow here routes about 30,000 cells an hour, and 60,000 cells
 need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
 parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
-with 32 sensors in two domains) or module by module (`pmc_lim` and `pmc_pwe`,
+with 32 sensors in two domains, `pmc_ldo` with four clusters) or module by module (`pmc_lim` and `pmc_pwe`,
 whose size comes from their datapaths, not from a count). The register
 block's 7,321 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
-placed with a 2 um halo. At most two layouts ran at a time. The runs of
+placed with a 2 um halo. At most two layouts ran at a time. The runs of commits e717ef8 and 4afdd7f ran on two cores each next to unit and top-level tests, two full-size syntheses, target 3 runs and, for the last of them, a CI run held to four other cores. The runs of
 commits a60bf62 and 08ef88e ran on three cores each next to unit and
 top-level tests, two target 3 sets, a full-size synthesis, a netlist
 simulation and a two-core CI run held to the other two cores, and the newer
@@ -309,29 +314,34 @@ The figures of each run follow, with slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `pmc_drp`, full size, eased throttle release | 05d7fa2 | 10,352 | 1,100.5 | 49.6 % | 0 | 0 | +761.2 / +97.7 | +1,402.4 / +18.9 |
+| `pmc_drp`, full size, eased throttle release | e717ef8 | 8,651 | 976.4 | 44.0 % | 0 | 0 | +749.4 / +31.0 | +1,380.5 / +18.9 |
 | `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
-| `pmc_evt`, full size | 51d940e | 10,919 | 1,361.4 | 53.1 % | 0 | 0 | +849.9 / +91.7 | +1,279.7 / +16.2 |
+| `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
-| `pmc_lim_pi` | abbfaca | 12,743 | 1,459.2 | 46.9 % | 0 | 0 | +165.8 / +94.3 | +1,095.3 / +18.8 |
-| `pmc_lim_ewma` | abbfaca | 11,972 | 1,420.3 | 42.8 % | 0 | 0 | +836.3 / +96.6 | +1,582.7 / +18.0 |
-| `pmc_lim_current` | da0e035 | 4,833 | 547.7 | 44.9 % | 0 | 0 | +850.8 / +74.4 | +1,595.5 / +18.9 |
+| `pmc_lim_pi` | e717ef8 | 11,051 | 1,335.6 | 42.9 % | 0 | 0 | +121.2 / +44.6 | +1,060.0 / +14.4 |
+| `pmc_lim_ewma` | e717ef8 | 11,371 | 1,376.2 | 41.5 % | 0 | 0 | +832.2 / +45.0 | +1,610.5 / +18.3 |
+| `pmc_lim_current` | e717ef8 | 4,617 | 531.9 | 43.6 % | 0 | 0 | +854.4 / +53.6 | +1,581.6 / +18.6 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
 | `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 5b61b0a | 21,719 | 4,012.4 | 44.3 % | 0 | 0 | +891.4 / +84.7 | +1,446.4 / +11.2 |
 | `pmc_pwe_point` | 5b61b0a | 27,492 | 3,282.9 | 53.0 % | 0 | 0 | +648.8 / +83.2 | +1,344.5 / +17.1 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
-| `pmc_ddt`, full size | 7a8e4e8 | 17,200 | 1,878.6 | 63.0 % | 0 | 0 | +425.9 / +91.8 | +960.0 / +16.7 |
+| `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming and trim memory | 08ef88e | 48,433 | 8,062.4 | 44.5 % | 0 | 0 | +59.5 / +57.0 | +1,016.4 / +14.0 |
 | `pmc_vtr`, full size, trim memory step | 08ef88e | 11,302 | 1,353.9 | 49.0 % | 0 | 0 | +881.8 / +40.6 | +1,186.3 / +18.9 |
+| `pmc_ldo`, four clusters | 4afdd7f | 36,390 | 4,382.7 | 44.2 % | 0 | 0 | +480.0 / +45.7 | +1,201.2 / +16.3 |
 
-The RTL of every unit in the table is unchanged since its run, except
-`pmc_reg` (the MEMORY field of VTR_STATUS since its run). The layout of
-`pmc_pwe_energy` did not complete, and `pmc_reg` misses setup (known issues
-1 to 3).
+The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
+is the same at commit e717ef8, where they were laid out again with the port
+delays counted from a flop of the unit, as at the landed commit. Since their
+runs, `pmc_reg` has gained the LDO registers and the MEMORY field,
+`pmc_seq` the LDO hold and the bypass gate of divider raises, `pmc_vtr` the
+transfer rule and its window flags, and `pmc_cpm` the per-core same-cycle
+emergency output. The layout of `pmc_pwe_energy` did not complete, and
+`pmc_reg` misses setup (known issues 1 to 3).
 
 ## Known issues
 
