@@ -150,7 +150,7 @@ hints ---->|pmc_ddt|-------------------+   LDO comparators, core minima, emergen
 | `make coverage` | `make test` with coverage, then the report: line, branch and cover-point figures against 90 % |
 | `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, each task must report PASS |
-| `make mutants` | the 41 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
+| `make mutants` | the 50 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make target3` | the full target 3 set, unit level and through `pmc_top` (`make test` runs a short set of each) |
 | `make didt` | idle-to-full load steps of one and of all eight clusters on the rail plant, prediction off and on, with hint size and resonance sweeps (`make test` runs the one cluster step) |
 | `make synth` | full-size synthesis of `pmc_top` on ASAP7 and timing at the slow and fast corners |
@@ -279,6 +279,8 @@ concurrent assertion in every simulation.
 | `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules, and the trim memory of each domain with them: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
 | `dv/formal/seq_vsafe` `prove_l0` | with L held at zero, the released property as written: a rail's voltage never falls below the table minimum for the applied frequency | unbounded (k-induction) |
 | `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts, memory steps), and with `pmc_seq_trim` driven by `pmc_vtr` and its trim memory free within its rules, t stays within 0 to L, rises only after a counted window end or a memory step (cluster quiet, hold-off zero, memory deeper), and falls in the cycle after the warning edge; every memory value stays within L, is zero after a disable, a back-off, a clear or a forget cause, and is written only while the domain is settled at its entry | unbounded (abc pdr) |
+| `dv/formal/ldo` `prove` | one core of `pmc_ldo` with every input free within the setting ranges: the count is 255 in bypass and between the floor and 255 in regulation, moves only by 0, 1 or COARSE (or to the floor or 255) in regulation and by RAMP in the ramp, is 255 in the cycle after an emergency, u never exceeds L_ldo, the reference never needs its clamp at VID 0, and the five counts add, clear and saturate by their rules | unbounded (abc pdr) |
+| `dv/formal/seq_vsafe` `ldo`, `ldo_l0` | `pmc_seq` at two domains with `pmc_ldo` at two cores each: at every divider raise each core of the domain is in bypass with u = 0, every regulating core's reference is at or above the table minimum of the highest divider that may be applied less the trim in force less its u and at or above VID 0, and u never exceeds L_ldo; with L and L_ldo held at zero no core regulates and the released property holds | unbounded (k-induction) |
 | `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
 The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
@@ -530,3 +532,49 @@ with its reason.
     setup and hold, although jitter does not enter a hold check, and it was
     not lowered. The reference is one flop of the unit, so the skew between
     it and the far end of a port is covered only by the uncertainty.
+29. Target 3 through `pmc_top` with trimming and LDO control on every
+    cluster (the `ldo_` runs of `make target3`) misses PL2 at the 5 % and
+    10 % points and the two-adjacent-entries check after the tenfold step.
+    The best figures, from the first attempt with FLOOR at 8 legs (bench
+    commit 4992d57 on the RTL of commit 3869d5b, whose estimator published
+    six cycles later with the same arithmetic), are PL2 2.61 % true (1.72 %
+    on the estimate) at 5 % and 2.04 % (1.63 %) at 10 %, and after the
+    tenfold step domain 4 settles over entries 4, 5 and 6. The 25 % to 100 %
+    points meet PL1 (true -0.63 % to -0.99 %), PL2 (at most 0.37 %) and the
+    entries check. The second attempt, with the recommended FLOOR of 32 legs
+    (commit 7653e7e), was worse: 3.43 % and 2.90 % true PL2, an estimate
+    0.70 % below the true power at 5 %, lowest monitor codes of 2 to 9 at
+    10 % and the same tenfold miss. In both, the burst from idle drives
+    cores that regulate far below their rail into emergency (the droop
+    response runs 195 cycles), and the estimate falls short of the true
+    power (item 31). The failing runs stay in `make target3`.
+30. With a rail droop smaller than the headroom, the regulating cores fell
+    9.13 to 9.82 mV against 9.88 mV for a bypassed core. The target is met,
+    but barely, because a regulating supply rests near the top of its band,
+    so the loop hardly reacts to a 10 mV droop.
+31. The estimator charges a regulating core at its reference VID for the
+    whole interval, sampled in the boundary cycle. A core whose count sits at
+    FLOOR runs above its reference, and a core that leaves regulation inside
+    the interval (an emergency puts it at 255 legs at once) runs at the
+    rail, so the estimate can fall below the true power. The leakage of the
+    regulating cores is computed in a run that lags the rail's leakage by
+    one interval in temperature, scale and table, so the first pass after a
+    leakage commit still charges them with the old table.
+32. LDO control changes its core trims only at the window ends that
+    `pmc_vtr` counts, and those are counted only while trimming of the
+    cluster is enabled. To run LDO control without lowering the rail,
+    software enables trimming with VTR_LIMIT at 0. A reset of the controller
+    alone while cores regulate sets every count to 255 at once, as the
+    specification requires, with the inrush it states.
+33. Two causes of the sequencer's LDO hold (a divider raise wanted, and a
+    checked commit waiting for its flip) cannot be told apart at the ports,
+    so the top-level tests check the hold one-sided and the sequencer bench
+    accepts the hold of either goal row for 64 cycles after a goal change.
+    The saturation of the five LDO counts is proved at one core and not
+    reached in simulation. The interrupt cover point has no LDO_FAULT bin
+    (the LDO cover points record the fault), and the di/dt rail plant bench
+    leaves the LDO ports of `pmc_top` open, with every LDO enable at 0.
+34. LDO control adds about 7,300 um2 in `pmc_ldo` and 8,200 um2 in the
+    estimator's pass (eight lanes for the core products, a core leakage run
+    and wide multipliers), about a fifth of the block's area before it.
+
