@@ -207,17 +207,17 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 100.00 % (3,089 of 3,089 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the two-core CI run at commit 4bad081 | `make coverage` |
-| Branch coverage | 90 % | 100.00 % (928 of 928 branch arms) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 174 of 174 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 41 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, and two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, `scripts/mutants.py draw UNIT COUNT 31 6ddab59`): 39 killed, 2 waived as equivalent, and `make formal` proves both equivalent | `make mutants`, `make formal` |
+| Line coverage | 90 % | 99.86 % (3,580 of 3,585 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the four-core CI run at commit b96679b; the five lines not reached are the carry into the upper part of the LDO counts in `pmc_ldo_cluster.sv`, which the LDO proof covers (known issue 33) | `make coverage` |
+| Branch coverage | 90 % | 99.90 % (1,009 of 1,010 branch arms), the one missed arm in the same lines | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 200 of 200 bins hit, none listed as unreachable | `make coverage` |
+| Mutants | every one killed or waived (at most two) | 50 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the CI run at commit b96679b | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 616,220 cells, 86,226.6 um2 including the five RAM macros, on the RTL of commit 32e3ce6 with the trim memory (605,060 cells and 84,763.1 um2 at commit 5b61b0a, before the memory) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +221.2 ps on the RTL of commit 32e3ce6 with the port delays of commit a60bf62, on paths from the regulator acknowledge input (`vr_ack_rail_i`, 500 ps input delay) to the sequencer's regulator request flops; every path between flops has at least that slack. +9.3 ps at commit 5b61b0a, before the one-hot trim command, on a path from the sequencer through the window decision of `pmc_vtr` and back | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,116.6 ps on the RTL of commit 32e3ce6 | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (266 s of simulation, netlist of the RTL of commit 32e3ce6 with the trim memory; 513 s at commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 32e3ce6: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, with VTR_STATUS read with its MEMORY field, in Verilator (12.4 s, 14.6 s, 2.0 s and 20.7 s of simulation after a 507 s build on a shared machine) | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 34 min 19 s for `.ci/run` on a clean clone of main at commit a4e27cf with an empty home folder, while a layout's detailed routing ran on four threads: lint clean, 660 tests passed and 1 skipped with its reason (15 min 58 s), elaboration clean, 24 proof tasks PASS, 38 of 38 mutants killed or waived, coverage PASS. 35 min 12 s at commit 5b61b0a. 71 min 16 s at commit f7a2f11, when the full-size droop response proof ran to 40 cycles (2,357 s) | `bash .ci/run` |
+| CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while a layout, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
