@@ -350,15 +350,16 @@ emergency output. The layout of `pmc_pwe_energy` did not complete, and
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. Only `pmc_acc`, `pmc_bud`, `pmc_reg`, `pmc_seq`, `pmc_pwe_timer` and
-   `pmc_vtr` have been laid out with the port delays counted from a flop of the unit
-   (commit a60bf62 or later). The other rows of the layout table were run
-   with the delays counted from the ideal edge, which gave every input path
-   the clock insertion delay (about 200 to 250 ps) for free in its setup
-   check, so their input setup slack may be smaller by up to that much:
-   `pmc_drp`, `pmc_cpm`, `pmc_evt`, `pmc_tsn`, `pmc_lim_pi`,
-   `pmc_lim_ewma`, `pmc_lim_current`, `pmc_pwe_leak`, `pmc_pwe_coef`,
-   `pmc_pwe_point`, `pmc_pwe_mul` and `pmc_ddt`.
+1. Not every unit has been laid out with the port delays counted from a
+   flop of the unit (commit a60bf62 or later). `pmc_tsn`, `pmc_pwe_leak`,
+   `pmc_pwe_coef`, `pmc_pwe_point` and `pmc_pwe_mul` still have only their
+   runs with the delays counted from the ideal edge, which gave every input
+   path the clock insertion delay (about 200 to 250 ps) for free in its
+   setup check, so their input setup slack may be smaller by up to that
+   much. A run of `pmc_pwe_leak` on the new delays was stopped in detailed
+   routing to free the machine for the CI run. `pmc_cpm` and `pmc_vtr` were
+   last laid out before their LDO changes, and `pmc_seq` before the LDO
+   hold and the bypass gate.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
@@ -373,12 +374,21 @@ with its reason.
    cycle and the read multiplexer in the cycle after it, which adds one wait
    state to every register read and changes the APB timing of the
    specification, and it has not been made. The first run (commit 5b61b0a)
-   was stopped in detailed routing.
-3. The layout of `pmc_pwe_energy` (38,837 cells after synthesis) was not
-   run again. Its second run (commit 5e77fd5) reached detailed routing and
-   was stopped at 10 % of the first pass when it and another detailed
-   routing left 1.5 GB of the machine's memory free. Two detailed routings
-   of this size do not fit in the machine together.
+   was stopped in detailed routing. The LDO pages added since have their own
+   decode and multiplexer and join the read data in a last OR at the
+   `prdata` flop. A synthesis of `pmc_reg` alone before layout put that OR
+   at 52 ps on the worst path (slack 1,181.9 ps before and 1,130.0 ps after,
+   slow corner, no wires), so the layout miss is expected to grow by about
+   that much. It was not laid out again.
+3. The layout of `pmc_pwe_energy` (38,837 cells after synthesis) has not
+   completed. Its second run (commit 5e77fd5) was stopped at 10 % of the
+   first pass of detailed routing when it and another detailed routing
+   left 1.5 GB of the machine's memory free. Its third (commit e717ef8, with
+   the new port delays) was killed by the kernel for memory at 80 % of the
+   first pass, after 42 minutes and at 13.4 GB, when a full-size synthesis
+   and test builds shared the machine. The module has changed since (the
+   cluster sums leave out regulating cores). Two detailed routings of this
+   size do not fit in the machine together, and none ran alone.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
