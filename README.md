@@ -190,12 +190,12 @@ the CI run.
 | Back-off latency, registered warning flag to the back-off raise on the regulator channel | the specification's bound (w to w+3 on a free channel) | 3 cycles worst over 490 back-offs on a free channel; on a busy channel 32 cycles worst over 45 back-offs, each within the bound the specification's list of extensions gives | `make test` |
 | Trimming under warnings, temperature and load steps | back-off without emergency where margin is lost slowly | a persisting warning walks the rail from t = 24 to the table VID, one back-off per acknowledged raise; a temperature rise from 60 to 100 degC backs the trim off with no emergency; an idle-to-full step at t = 19 gives 71.1 mV deepest droop, 3 emergency cycles and 2 back-offs with prediction off, 38.6 mV, no emergency and 1 back-off with prediction on | `make test` |
 | Estimated power, trimming off and on | reported | cluster 2 at entry 20: 33.6206 W untrimmed (VID 100) and 28.5218 W at t = 15 (VID 85), ratio 0.8483, both equal to the model | `make test` |
-| LDO control, emergency to 255 legs | within the droop path's two edges | 2 edges worst over 203 emergencies on regulating cores (208 in all) in 52 random storms that reached all 64 cores (`test_top_ldo[emergency_latency]`) | `make test` |
+| LDO control, emergency to 255 legs | within the droop path's two edges | 2 edges worst over 203 emergencies on regulating cores (208 in all) in 52 random storms that reached all 64 cores (`test_top_ldo[emergency_latency]`, commit b96679b, as every LDO figure of this table) | `make test` |
 | LDO control, regulation and load step (LDO plant) | in band at steady load, undershoot within the bench's bound | every regulating core in its band for 2,047 cycles with no dropout; an idle-to-full step 102.6 mV below the reference against the bound of 107.0 mV that `doc/didt_bench.rst` derives from the plant and COARSE, and 255 legs 2 cycles after the core's emergency (`test_top_ldo_loop[band_and_load_step]`) | `make test` |
 | LDO control, rail droop within the headroom | regulating core's droop below a bypassed core's | 9.13 to 9.82 mV for the regulating cores against 9.88 mV for the bypassed one (known issue 30) | `make test` |
 | LDO control, convergence and transfer | each core at the margin model's trim, least-margin core in bypass | rail trim 5 as predicted, the least-margin core in bypass and every other core's u as predicted, LDO_TRANSFERS and VTR_LOWERED both 5 | `make test` |
 | Estimated power, LDO control off and on | reported | cluster 0 at one activity: 33.6206 W off and 32.6911 W on (ratio 0.9724), both equal to the model | `make test` |
-| Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range | `make test` |
+| Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range; with regulating cores, 0.0025 % worst over 162 published domain powers with core references from VID 0 to 149 (`target2_regulating_sweep`, commit b96679b) | `make test` |
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
 | Target 3 through `pmc_top`, PL2 overshoot | at most 2 % | worst 1.74 % true (1.61 % on the estimate), a burst from idle at 10 %; from enable, bursts from idle and half-to-full steps included at every point | `make target3` |
 | Target 3 through `pmc_top`, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.041, 0.166, 0.209, 0.067, 0.102 and 0.083 at 5, 10, 25, 50, 75 and 100 %, 0.019 and 0.064 after the steps down and up | `make target3` |
@@ -217,7 +217,7 @@ the CI run.
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (266 s of simulation, netlist of the RTL of commit 32e3ce6 with the trim memory; 513 s at commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 32e3ce6: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, with VTR_STATUS read with its MEMORY field, in Verilator (12.4 s, 14.6 s, 2.0 s and 20.7 s of simulation after a 507 s build on a shared machine) | `make gatesim` |
-| CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while a layout, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
+| CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while layouts, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
