@@ -333,15 +333,14 @@ The figures of each run follow, with slack in ps.
 | `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming and trim memory | 08ef88e | 48,433 | 8,062.4 | 44.5 % | 0 | 0 | +59.5 / +57.0 | +1,016.4 / +14.0 |
-| `pmc_vtr`, full size, trim memory step | 08ef88e | 11,302 | 1,353.9 | 49.0 % | 0 | 0 | +881.8 / +40.6 | +1,186.3 / +18.9 |
+| `pmc_vtr`, full size, trim memory step and LDO transfer | 4afdd7f | 11,174 | 1,348.9 | 48.9 % | 0 | 0 | +798.3 / +39.1 | +1,139.5 / +17.1 |
 | `pmc_ldo`, four clusters | 4afdd7f | 36,390 | 4,382.7 | 44.2 % | 0 | 0 | +480.0 / +45.7 | +1,201.2 / +16.3 |
 
 The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
 is the same at commit e717ef8, where they were laid out again with the port
 delays counted from a flop of the unit, as at the landed commit. Since their
 runs, `pmc_reg` has gained the LDO registers and the MEMORY field,
-`pmc_seq` the LDO hold and the bypass gate of divider raises, `pmc_vtr` the
-transfer rule and its window flags, and `pmc_cpm` the per-core same-cycle
+`pmc_seq` the LDO hold and the bypass gate of divider raises, and `pmc_cpm` the per-core same-cycle
 emergency output. The layout of `pmc_pwe_energy` did not complete, and
 `pmc_reg` misses setup (known issues 1 to 3).
 
@@ -357,9 +356,9 @@ with its reason.
    path the clock insertion delay (about 200 to 250 ps) for free in its
    setup check, so their input setup slack may be smaller by up to that
    much. A run of `pmc_pwe_leak` on the new delays was stopped in detailed
-   routing to free the machine for the CI run. `pmc_cpm` and `pmc_vtr` were
-   last laid out before their LDO changes, and `pmc_seq` before the LDO
-   hold and the bypass gate.
+   routing to free the machine for the CI run. `pmc_cpm` was last laid out
+   before its LDO change, and `pmc_seq` before the LDO hold and the bypass
+   gate.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
