@@ -317,7 +317,7 @@ The figures of each run follow, with slack in ps.
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `pmc_drp`, full size, eased throttle release | e717ef8 | 8,651 | 976.4 | 44.0 % | 0 | 0 | +749.4 / +31.0 | +1,380.5 / +18.9 |
-| `pmc_cpm`, two clusters | 51d940e | 16,965 | 2,046.6 | 49.8 % | 0 | 0 | +902.5 / +92.5 | +1,469.3 / +17.4 |
+| `pmc_cpm`, two clusters, per-core same-cycle emergency | 4afdd7f | 13,562 | 1,795.2 | 44.1 % | 0 | 0 | +998.4 / +39.1 | +1,496.6 / +18.0 |
 | `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
@@ -339,9 +339,9 @@ The figures of each run follow, with slack in ps.
 The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
 is the same at commit e717ef8, where they were laid out again with the port
 delays counted from a flop of the unit, as at the landed commit. Since their
-runs, `pmc_reg` has gained the LDO registers and the MEMORY field,
-`pmc_seq` the LDO hold and the bypass gate of divider raises, and `pmc_cpm` the per-core same-cycle
-emergency output. The layout of `pmc_pwe_energy` did not complete, and
+runs, `pmc_reg` has gained the LDO registers and the MEMORY field, and
+`pmc_seq` the LDO hold and the bypass gate of divider raises. The rows of
+commit 4afdd7f are of the landed RTL. The layout of `pmc_pwe_energy` did not complete, and
 `pmc_reg` misses setup (known issues 1 to 3).
 
 ## Known issues
@@ -356,9 +356,8 @@ with its reason.
    path the clock insertion delay (about 200 to 250 ps) for free in its
    setup check, so their input setup slack may be smaller by up to that
    much. A run of `pmc_pwe_leak` on the new delays was stopped in detailed
-   routing to free the machine for the CI run. `pmc_cpm` was last laid out
-   before its LDO change, and `pmc_seq` before the LDO hold and the bypass
-   gate.
+   routing to free the machine for the CI run. `pmc_seq` was last laid out
+   before the LDO hold and the bypass gate.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
