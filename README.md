@@ -541,20 +541,22 @@ with its reason.
     not lowered. The reference is one flop of the unit, so the skew between
     it and the far end of a port is covered only by the uncertainty.
 29. Target 3 through `pmc_top` with trimming and LDO control on every
-    cluster (the `ldo_` runs of `make target3`) misses PL2 at the 5 % and
-    10 % points and the two-adjacent-entries check after the tenfold step.
-    The best figures, from the first attempt with FLOOR at 8 legs (bench
-    commit 4992d57 on the RTL of commit 3869d5b, whose estimator published
-    six cycles later with the same arithmetic), are PL2 2.61 % true (1.72 %
-    on the estimate) at 5 % and 2.04 % (1.63 %) at 10 %, and after the
-    tenfold step domain 4 settles over entries 4, 5 and 6. The 25 % to 100 %
-    points meet PL1 (true -0.63 % to -0.99 %), PL2 (at most 0.37 %) and the
-    entries check. The second attempt, with the recommended FLOOR of 32 legs
-    (commit 7653e7e), was worse: 3.43 % and 2.90 % true PL2, an estimate
-    0.70 % below the true power at 5 %, lowest monitor codes of 2 to 9 at
-    10 % and the same tenfold miss. In both, the burst from idle drives
-    cores that regulate far below their rail into emergency (the droop
-    response runs 195 cycles), and the estimate falls short of the true
+    cluster (the `ldo_` runs of `make target3`, FLOOR 8 legs, LIMIT 6) misses
+    PL2 at the 5 % and 10 % points: 2.63 % and 2.06 % true (1.70 % and
+    1.63 % on the estimate) at commit b96679b. The held points from 25 % to
+    100 % meet PL1 (true -0.64 % to -0.99 %), PL2 (true at most 0.40 %) and
+    the two-adjacent-entries check, and so do 5 % and 10 % for PL1 and the
+    entries. The tenfold step missed the entries check in the first attempt
+    (domain 4 settled over entries 4, 5 and 6, bench commit 4992d57). The
+    second attempt, with the recommended FLOOR of 32 legs (commit 7653e7e),
+    was worse: 3.43 % and 2.90 % true PL2, an estimate 0.70 % below the true
+    power at 5 %, and the same tenfold miss. In every LDO run the burst from
+    idle drives cores that regulate far below their rail into emergency:
+    the lowest monitor code of every cluster reads 0, and the droop response
+    runs 195 cycles. The fast loop, at COARSE legs per cycle from a low idle
+    count, cannot follow an idle-to-full step (the LDO loop test measures a
+    102.6 mV undershoot), and the emergency path puts the core at 255 legs
+    two edges after the crossing. The estimate also falls short of the true
     power (item 31). The failing runs stay in `make target3`.
 30. With a rail droop smaller than the headroom, the regulating cores fell
     9.13 to 9.82 mV against 9.88 mV for a bypassed core. The target is met,
