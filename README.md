@@ -203,6 +203,7 @@ the CI run.
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.74 % true (1.65 % on the estimate), a burst from idle at 10 %; 0.02 % at the tenfold steps | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.451, 0.146, 1.737, 0.238, 0.459 and 0.823 at 5, 10, 25, 50, 75 and 100 %, 0.266 and 0.226 after the steps down and up (0.683, 0.352, 0.867, 0.223, 0.496, 0.381, 0.463 and 0.290 without the trim memory, known issue 21) | `make target3` |
 | Trim at rest, trimmed runs | | VTR_STATUS reads trim 2 + 2c for cluster c at the end of every run (cluster 7 at L = 16), with IMPLIED equal to it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
+| Target 3 through `pmc_top`, trimming and LDO control on every cluster | PL1 within 1 %, PL2 at most 2 %, two adjacent entries | PL1 true -0.34 % to -0.99 % at the six points; PL2 true **2.63 %** at 5 % and **2.06 %** at 10 % (1.70 % and 1.63 % on the estimate, known issue 29) and at most 0.40 % from 25 % to 100 %; entries adjacent at every held point; the lowest monitor code reads 0 and the droop response runs 195 cycles in every run; commit b96679b | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
