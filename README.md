@@ -431,7 +431,8 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-11. The netlist tests ran on the synthesized netlist only (commit 32e3ce6),
+11. The netlist tests have not run on a netlist with LDO control. They ran
+    on the synthesized netlist only (commit 32e3ce6),
     not on a routed one, because no layout of the whole block is made.
 12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
