@@ -298,8 +298,12 @@ The register and interrupt points are listed below.
      - pst_done, pst_refused, pst_failed, coef_done, tbl_done, tbl_refused
      - a read of the commit status register is nonzero
    * - top.interrupt.status
-     - one bin per INT_STATUS bit
+     - one bin per INT_STATUS bit from pst_done to floor_bind
      - a read of INT_STATUS shows the bit
+   * -
+     - ldo_fault
+     - a read of INT_STATUS shows LDO_FAULT (``bad_codes_and_faults`` and
+       ``saturation_ldo_dropout``)
    * -
      - irq
      - ``irq_o`` rises
@@ -974,6 +978,56 @@ below.
        at their ends and the actions closer together. The model must see at
        least one u rise, u fall, regulation entry, ramp start, ramp end and
        bad code, and a u zeroed by an emergency and by a warning edge
+
+The five LDO counts are taken across their carry and to their maximum by
+``top_saturation_tests.py``, run by ``test_top_saturation.py``, on the same
+bench. Because 2^31 events cannot be simulated, a test preloads one count of
+its cluster through the simulator, on the flop named after the count
+(``lowered_q`` to ``dropout_q``) below the cluster instance of pmc_ldo, and
+loads the same value into the LDO model for that cycle. Every event after
+a preload is made at the ports, and every read is compared with the model.
+The value 2^31 ends a carry out of the low part of the count wherever the
+count is split, so each test runs the same phases on its count.
+
+1. The count is preloaded 3 below 2^31 and stepped across it, and one read
+   below 2^31 and one above must be seen.
+2. The count is preloaded 3 below 2^32 - 1 and driven on until the model
+   has clipped 4 events at the maximum. The last read returns 2^32 - 1.
+3. An LDO_CLEAR of every other cluster leaves the count at 2^32 - 1, an
+   LDO_CLEAR of its own cluster restarts it, and one more event counts
+   from there.
+4. With CTRL.LOCK set, all five counts of the cluster are preloaded to
+   2^32 - 1 and an LDO_CLEAR restarts them. They are preloaded again, and
+   every one reads 0 after a reset.
+
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - saturation_ldo_lowered
+     - core 8 alone enabled (MASK 0x01) with L_ldo 6 and LOWER and UPPER at
+       0, so u rises by one at every window end. Once u is at L_ldo, a
+       disable and an enable start it again from 0
+   * - saturation_ldo_raised
+     - core 16 alone enabled with L_ldo 6. Targets at 0 raise u to L_ldo,
+       and targets at 255 then lower it by one at every window end
+   * - saturation_ldo_backoffs
+     - every core of cluster 3 regulates, and a code 2 below the warning
+       threshold on one monitor at a time, for 3 cycles, is one warning edge
+   * - saturation_ldo_transfers
+     - every core of cluster 4 regulates with VTR_LIMIT 31, and each
+       transfer is one event. The phases start 1 below 2^31 and 2^32 - 1
+       and clip 2 events
+   * - saturation_ldo_dropout
+     - core 40 alone enabled, regulating at 255 legs with its comparator
+       code held in band, so a below code for one cycle is one dropout
+       cycle. A last non-thermometer code is dropout as well, and
+       INT_STATUS.LDO_FAULT and LDO_FAULT must read set before both are
+       cleared
 
 ``test_ldo_model.py`` checks the LDO model itself against the rules of the
 specification, the transfer rule of the trim decisions and the register

@@ -6,10 +6,12 @@ from __future__ import annotations
 
 import logging
 import sys
+from collections import defaultdict
 from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 DV = Path(__file__).resolve().parents[1]
@@ -18,8 +20,14 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
         sys.path.insert(0, str(folder))
 
 import regmap as R  # noqa: E402
-from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
-from pmc_model import INT  # noqa: E402
+from env import RegulatorConfig, TopConfig, TopEnv, as_int, pack_record  # noqa: E402
+from env.margin import WARNING_CODE, MarginModel  # noqa: E402
+from pmc_model import INT, ldo  # noqa: E402
+from pmc_model.ldo import BYPASS, REGULATE  # noqa: E402
+from top_droop_tests import read as read_register, write as write_register  # noqa: E402
+from top_ldo_tests import (ENTRY, LdoBench, enable_ldo, finish, members, prepare, run,  # noqa: E402
+                           wait_regulating, wait_until)
+from top_vtr_tests import INTERVAL, TABLES, enable_trim  # noqa: E402
 
 LOG = logging.getLogger("cocotb.top_saturation")
 LOG.setLevel(logging.INFO)
@@ -518,3 +526,400 @@ async def saturation_bad_ack_bursts(dut):
 
     await bench.clear(BAD_ACK)
     bench.finish()
+
+
+# =============================================================================
+# LDO counts
+# =============================================================================
+
+LDO_CARRY      = 1 << 31            # every split of a 32-bit count carries across this value
+LDO_REGISTERS  = {name: register for register, name in ldo.COUNT_REGISTERS.items()}
+LDO_EVENT_WAIT = 12 * (INTERVAL + 16)
+RISE_TARGET    = ldo.target_word(0, 0)
+FALL_TARGET    = ldo.target_word(255, 255)
+ALL_CLUSTERS   = (1 << R.NUM_CLUSTERS) - 1
+
+
+@dataclass(frozen=True)
+class LdoPlan:
+    """Events of one phase: below the carry, below the maximum and clipped at it."""
+
+    carry_lead: int = 3
+    lead: int = 3
+    beyond: int = 4
+
+
+@dataclass(frozen=True)
+class LdoRead:
+    cycle: int
+    cluster: int
+    name: str
+    seen: int
+    expected: int
+    clipped: int
+
+
+def ldo_count_flop(unit, cluster: int, name: str):
+    """The count flop of one cluster, found by name below the LDO unit and outside its cores."""
+    target = f"{name}_q"
+    scopes = [child for child in unit if isinstance(child, HierarchyArrayObject) and "cluster" in child._name]
+    if len(scopes) != 1:
+        raise AssertionError(f"no single cluster array below {unit._name}: {[scope._name for scope in scopes]}")
+    found = []
+    queue = [(f"{unit._name}.{scopes[0]._name}[{cluster}]", scopes[0][cluster])]
+    while queue:
+        path, scope = queue.pop(0)
+        for child in scope:
+            child_path = f"{path}.{child._name}"
+            if "core" in child._name:
+                continue
+            if isinstance(child, HierarchyArrayObject):
+                queue += [(f"{child_path}[{index}]", child[index]) for index in range(len(child))]
+            elif isinstance(child, HierarchyObject):
+                queue.append((child_path, child))
+            elif child._name == target:
+                found.append((child_path, child))
+    if len(found) != 1:
+        raise AssertionError(f"{len(found)} flops named {target} below cluster {cluster}: {[p for p, _ in found]}")
+    path, handle = found[0]
+    if len(handle) != 32:
+        raise AssertionError(f"{path} has {len(handle)} bits, the count has 32")
+    return path, handle
+
+
+class LdoCountBench(LdoBench):
+    """LDO bench that preloads the count flops and keeps every count read with the model's value."""
+
+    def __init__(self, env: TopEnv, margin: MarginModel) -> None:
+        super().__init__(env, margin)
+        self.preloads: dict[int, list[tuple[int, str, int]]] = defaultdict(list)
+        self.flops: dict[tuple[int, str], tuple[str, object]] = {}
+        self.count_reads: list[LdoRead] = []
+        self.adds: dict[tuple[int, str], int] = defaultdict(int)
+        self.clipped: dict[tuple[int, str], int] = defaultdict(int)
+        self.carries: dict[tuple[int, str], int] = defaultdict(int)
+
+    # ---- preload ------------------------------------------------------------
+
+    def flop(self, cluster: int, name: str):
+        if (cluster, name) not in self.flops:
+            self.flops[(cluster, name)] = ldo_count_flop(self.ldo_probe.unit, cluster, name)
+            LOG.info("count %s of cluster %d on %s", name, cluster, self.flops[(cluster, name)][0])
+        return self.flops[(cluster, name)][1]
+
+    async def preload(self, cluster: int, values: dict[str, int]) -> None:
+        """Deposit counts on the flops between two edges, and the same counts in the model for that cycle."""
+        handles = {name: self.flop(cluster, name) for name in values}
+        await self.env.apb.idle()
+        await FallingEdge(self.dut.clk_i)
+        for name, value in values.items():
+            handles[name].value = value
+        self.preloads[self.env.cycle] += [(cluster, name, value) for name, value in values.items()]
+        LOG.info("cycle %d: cluster %d preloaded with %s", self.env.cycle, cluster,
+                 {name: f"0x{value:08X}" for name, value in values.items()})
+        await RisingEdge(self.dut.clk_i)
+        for name in values:
+            await read_register(self.env, f"{LDO_REGISTERS[name]}[{cluster}]")
+
+    # ---- model side ---------------------------------------------------------
+
+    def cycle_hook(self, u: int, skip: int, throttle: int, hints: list[int]) -> None:
+        for cluster, name, value in self.preloads.pop(u, []):
+            setattr(self.ldo.clusters[cluster], name, value)
+        before = [{name: getattr(cluster, name) for name in ldo.COUNT_NAMES} for cluster in self.ldo.clusters]
+        self.ldo.added = None
+        super().cycle_hook(u, skip, throttle, hints)
+        if self.ldo.added is None:
+            return
+        for c, added in enumerate(self.ldo.added):
+            if self.ldo.cleared >> c & 1:
+                continue
+            for name, value in added.items():
+                if not value:
+                    continue
+                key = (c, name)
+                self.adds[key] += value
+                self.clipped[key] += max(0, before[c][name] + value - ldo.COUNT_MAX)
+                if before[c][name] < LDO_CARRY <= before[c][name] + value:
+                    self.carries[key] += 1
+
+    def _check_ldo_reads(self, u: int) -> None:
+        for name, rdata, error, _ in self.ldo_reads.get(u, []):
+            kind, cluster = ldo.split_name(name)
+            if kind in ldo.COUNT_REGISTERS and not error:
+                count = ldo.COUNT_REGISTERS[kind]
+                self.count_reads.append(LdoRead(u, cluster, count, rdata, self.ldo.read(name),
+                                                self.clipped[(cluster, count)]))
+        super()._check_ldo_reads(u)
+
+
+async def ldo_count_bench(dut, clusters, seed: int, vtr_limit: int = 0, limit: int = 15, mask: int = 0xFF,
+                          holdoff: int = 0) -> tuple[TopEnv, LdoCountBench]:
+    """Settled entries, trimming at VTR_LIMIT with windows of one interval and LDO control enabled."""
+    config = TopConfig(regulator=RegulatorConfig(cycles_per_step=1, settle_cycles=4), watchdog_cycles=400_000,
+                       seed=seed)
+    env = TopEnv(dut, config)
+    bench = LdoCountBench(env, MarginModel(TABLES, None, config.seed))
+    await env.start()
+    await prepare(env, bench, clusters, ENTRY)
+    await enable_trim(env, clusters, limit=vtr_limit, lower=0, upper=255, window=1, holdoff=0)
+    await enable_ldo(env, clusters, limit=limit, loop=ldo.loop_word(coarse=4, ramp=8, floor=32, holdoff=holdoff),
+                     mask=mask)
+    return env, bench
+
+
+async def ldo_event(env: TopEnv, bench: LdoCountBench, cluster: int, name: str, stimulus=None) -> None:
+    """Run the stimulus and wait until the model has added to the count."""
+    await bench.settle()
+    mark = bench.adds[(cluster, name)]
+    if stimulus is not None:
+        await stimulus()
+    await wait_until(env, lambda: bench.adds[(cluster, name)] > mark, LDO_EVENT_WAIT,
+                     f"an addition to {LDO_REGISTERS[name]}[{cluster}]", step=4)
+
+
+async def ldo_count_phases(env: TopEnv, bench: LdoCountBench, cluster: int, name: str, fire,
+                           plan: LdoPlan) -> list[str]:
+    """One count across the carry, to the maximum and past it, then its clears by LDO_CLEAR.
+
+    fire() makes the next event batch of the count. Every read is compared
+    with the model by the bench, and the phases check here that the reads
+    met the cases they are for.
+    """
+    key = (cluster, name)
+    register = f"{LDO_REGISTERS[name]}[{cluster}]"
+    problems = []
+
+    async def count_read() -> LdoRead:
+        await read_register(env, register)
+        await bench.settle()
+        return bench.count_reads[-1]
+
+    # across the carry
+    await bench.preload(cluster, {name: LDO_CARRY - plan.carry_lead})
+    mark = len(bench.count_reads)
+    steps = 0
+    while bench.carries[key] == 0 and steps < 4 * plan.carry_lead:
+        await fire()
+        await count_read()
+        steps += 1
+    reads = [entry for entry in bench.count_reads[mark:] if entry.name == name and entry.cluster == cluster]
+    below = [entry for entry in reads if entry.expected < LDO_CARRY]
+    above = [entry for entry in reads if LDO_CARRY <= entry.expected < LDO_CARRY + 64]
+    if not bench.carries[key] or not below or not above:
+        problems.append(f"{register}: no read on both sides of 0x{LDO_CARRY:08X} ({len(below)} below, "
+                        f"{len(above)} above, {bench.carries[key]} carries in the model)")
+
+    # to the maximum and past it
+    await bench.preload(cluster, {name: ldo.COUNT_MAX - plan.lead})
+    steps = 0
+    while bench.clipped[key] < plan.beyond and steps < 4 * (plan.lead + plan.beyond):
+        await fire()
+        await count_read()
+        steps += 1
+    last = await count_read()
+    if bench.clipped[key] < plan.beyond or last.expected != ldo.COUNT_MAX or last.seen != ldo.COUNT_MAX:
+        problems.append(f"{register}: {bench.clipped[key]} events clipped at the maximum, last read "
+                        f"0x{last.seen & MASK32:08X}, expected 0x{ldo.COUNT_MAX:08X}")
+
+    # a clear of the other clusters leaves it, its own clear restarts it
+    await write_register(env, "LDO_CLEAR", ALL_CLUSTERS & ~(1 << cluster))
+    kept = await count_read()
+    await write_register(env, "LDO_CLEAR", 1 << cluster)
+    cleared = await count_read()
+    await fire()
+    counted = await count_read()
+    if kept.seen != ldo.COUNT_MAX or kept.expected != ldo.COUNT_MAX:
+        problems.append(f"{register}: 0x{kept.seen & MASK32:08X} after a clear of the other clusters")
+    if cleared.expected >= ldo.COUNT_MAX - plan.lead or counted.expected <= cleared.expected:
+        problems.append(f"{register}: reads 0x{cleared.seen & MASK32:08X} after LDO_CLEAR and "
+                        f"0x{counted.seen & MASK32:08X} after one more event")
+    LOG.info("%s: %d additions, %d carries, %d clipped, reads after the clears 0x%08X, 0x%08X, 0x%08X",
+             register, bench.adds[key], bench.carries[key], bench.clipped[key], kept.seen & MASK32,
+             cleared.seen & MASK32, counted.seen & MASK32)
+    return problems
+
+
+async def ldo_count_resets(env: TopEnv, bench: LdoCountBench, cluster: int) -> list[str]:
+    """Every count at the maximum cleared by LDO_CLEAR under the lock, then by a reset."""
+    problems = []
+    full = {name: ldo.COUNT_MAX for name in ldo.COUNT_NAMES}
+
+    await write_register(env, "CTRL", R.PMC_CTRL_ENABLE | R.PMC_CTRL_LOCK)
+    await bench.preload(cluster, full)
+    await write_register(env, "LDO_CLEAR", 1 << cluster)
+    for name in ldo.COUNT_NAMES:
+        await read_register(env, f"{LDO_REGISTERS[name]}[{cluster}]")
+    await bench.settle()
+    locked = bench.count_reads[-len(ldo.COUNT_NAMES):]
+    if any(entry.expected > 64 for entry in locked):
+        problems.append(f"counts {[hex(entry.seen) for entry in locked]} after LDO_CLEAR under the lock")
+
+    await bench.preload(cluster, full)
+    await env.clock_reset.reset()
+    for name in ldo.COUNT_NAMES:
+        await read_register(env, f"{LDO_REGISTERS[name]}[{cluster}]")
+    await bench.settle()
+    after = bench.count_reads[-len(ldo.COUNT_NAMES):]
+    if any(entry.seen != 0 or entry.expected != 0 for entry in after):
+        problems.append(f"counts {[hex(entry.seen) for entry in after]} after a reset, expected 0")
+    return problems
+
+
+async def ldo_count_finish(env: TopEnv, bench: LdoCountBench, cluster: int, name: str,
+                           problems: list[str]) -> None:
+    reads = [entry for entry in bench.count_reads if entry.cluster == cluster]
+    wrong = [entry for entry in reads if entry.seen != entry.expected]
+    LOG.info("%s[%d]: %d count reads, %d differ from the model", LDO_REGISTERS[name], cluster, len(reads),
+             len(wrong))
+    if not reads:
+        problems.append("no count read was checked")
+    await finish(env, bench, problems, [cluster])
+
+
+@cocotb.test()
+async def saturation_ldo_lowered(dut):
+    """LDO_LOWERED: one core of cluster 1 takes a core trim step down at each window end.
+
+    With LOWER and UPPER at 0 every window end raises u of the only enabled
+    core until L_ldo, and a disable and enable starts it again from 0.
+    """
+    c = 1
+    core = members(c)[0]
+    env, bench = await ldo_count_bench(dut, [c], seed=61, limit=6, mask=0x01)
+    await write_register(env, f"LDO_TARGET[{c}]", RISE_TARGET)
+
+    async def fire() -> None:
+        async def restart() -> None:
+            if bench.ldo.cores[core].trim < bench.ldo.settings[c].limit:
+                return
+            await write_register(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(False, 0x01))
+            await wait_until(env, lambda: bench.ldo.cores[core].mode == BYPASS, 2000, "bypass")
+            await write_register(env, f"LDO_CTRL[{c}]", ldo.ctrl_word(True, 0x01))
+        await ldo_event(env, bench, c, "lowered", restart)
+
+    problems = await ldo_count_phases(env, bench, c, "lowered", fire, LdoPlan())
+    problems += await ldo_count_resets(env, bench, c)
+    await ldo_count_finish(env, bench, c, "lowered", problems)
+
+
+@cocotb.test()
+async def saturation_ldo_raised(dut):
+    """LDO_RAISED: one core of cluster 2 takes a core trim step up at each window end.
+
+    LOWER and UPPER at 255 lower u of the only enabled core by one at every
+    window end. Once u is 0, targets at 0 raise it to L_ldo again.
+    """
+    c = 2
+    core = members(c)[0]
+    env, bench = await ldo_count_bench(dut, [c], seed=62, limit=6, mask=0x01)
+
+    async def climb() -> None:
+        await write_register(env, f"LDO_TARGET[{c}]", RISE_TARGET)
+        await wait_until(env, lambda: bench.ldo.cores[core].trim >= bench.ldo.settings[c].limit,
+                         20 * (INTERVAL + 16), f"u of core {core} at L_ldo")
+        await write_register(env, f"LDO_TARGET[{c}]", FALL_TARGET)
+
+    async def fire() -> None:
+        async def refill() -> None:
+            if bench.ldo.cores[core].trim == 0:
+                await climb()
+        await ldo_event(env, bench, c, "raised", refill)
+
+    await climb()
+    problems = await ldo_count_phases(env, bench, c, "raised", fire, LdoPlan())
+    problems += await ldo_count_resets(env, bench, c)
+    await ldo_count_finish(env, bench, c, "raised", problems)
+
+
+@cocotb.test()
+async def saturation_ldo_backoffs(dut):
+    """LDO_BACKOFFS: warning edges on one monitor of an enabled core of cluster 3, one at a time."""
+    c = 3
+    env, bench = await ldo_count_bench(dut, [c], seed=63)
+    await wait_regulating(env, bench, members(c))
+    step = 0
+
+    async def fire() -> None:
+        nonlocal step
+        monitor = 2 * members(c)[step % 8] + step // 8 % 2
+        step += 1
+
+        async def warning() -> None:
+            bench.forced[monitor] = WARNING_CODE - 2
+            await env.cycles(3)
+            bench.forced.clear()
+        await ldo_event(env, bench, c, "backoffs", warning)
+        await run(env, 64)
+
+    problems = await ldo_count_phases(env, bench, c, "backoffs", fire, LdoPlan())
+    problems += await ldo_count_resets(env, bench, c)
+    await ldo_count_finish(env, bench, c, "backoffs", problems)
+
+
+@cocotb.test()
+async def saturation_ldo_transfers(dut):
+    """LDO_TRANSFERS: every core of cluster 4 regulates and the shared trim moves into the rail.
+
+    VTR_LIMIT 31 with VTR targets at 0 and 255 leaves the transfer as the
+    only TrimLower, and each transfer is one event.
+    """
+    c = 4
+    env, bench = await ldo_count_bench(dut, [c], seed=64, vtr_limit=31)
+    await wait_regulating(env, bench, members(c))
+
+    async def fire() -> None:
+        await ldo_event(env, bench, c, "transfers")
+
+    problems = await ldo_count_phases(env, bench, c, "transfers", fire, LdoPlan(carry_lead=1, lead=1, beyond=2))
+    problems += await ldo_count_resets(env, bench, c)
+    await ldo_count_finish(env, bench, c, "transfers", problems)
+
+
+@cocotb.test()
+async def saturation_ldo_dropout(dut):
+    """LDO_DROPOUT: one regulating core of cluster 5 held at 255 legs, below its reference for one cycle at a time.
+
+    The core is forced below until its count reaches 255 and in band after
+    that, so each cycle of a below code is one dropout cycle. The last event
+    is a non-thermometer code, which is dropout as well and raises
+    INT_STATUS.LDO_FAULT.
+    """
+    c = 5
+    core = members(c)[0]
+    env, bench = await ldo_count_bench(dut, [c], seed=65, mask=0x01)
+    await wait_regulating(env, bench, [core])
+    bench.forced_cmp[core] = ldo.BELOW
+    await wait_until(env, lambda: bench.ldo.cores[core].count == ldo.LEGS_MAX
+                     and bench.ldo.cores[core].mode == REGULATE, 2000, f"core {core} at 255 legs in regulation")
+    bench.forced_cmp[core] = ldo.IN_BAND
+    await run(env, 16)
+
+    async def fire(code: int = ldo.BELOW) -> None:
+        # the bench drives the codes at the falling edge, so exactly one of them sees the code
+        async def below() -> None:
+            await RisingEdge(dut.clk_i)
+            bench.forced_cmp[core] = code
+            await RisingEdge(dut.clk_i)
+            bench.forced_cmp[core] = ldo.IN_BAND
+        await ldo_event(env, bench, c, "dropout", below)
+
+    problems = await ldo_count_phases(env, bench, c, "dropout", fire, LdoPlan())
+    if bench.ldo.cores[core].mode != REGULATE or bench.ldo.cores[core].count != ldo.LEGS_MAX:
+        problems.append(f"core {core} left 255 legs in regulation during the dropout events")
+
+    # a non-thermometer code in dropout sets the fault and its interrupt
+    await write_register(env, "INT_STATUS", MASK32)
+    await fire(0b0101)
+    await env.cycles(4)
+    status = await read_register(env, "INT_STATUS")
+    faults = await read_register(env, f"LDO_FAULT[{c}]")
+    await read_register(env, f"{LDO_REGISTERS['dropout']}[{c}]")
+    if not status >> INT["LDO_FAULT"] & 1 or not faults & 1:
+        problems.append(f"INT_STATUS 0x{status & MASK32:08X} and LDO_FAULT 0x{faults:02X} after a bad code")
+    await write_register(env, f"LDO_FAULT[{c}]", 0xFF)
+    await write_register(env, "INT_STATUS", 1 << INT["LDO_FAULT"])
+    await read_register(env, "INT_STATUS")
+
+    problems += await ldo_count_resets(env, bench, c)
+    await ldo_count_finish(env, bench, c, "dropout", problems)

@@ -283,6 +283,9 @@ class LdoModel:
         self.clusters = [ClusterState() for _ in range(CLUSTERS)]
         self.fault_event = False
         self.pending: list[CoreStep] | None = None
+        # additions of the last edge per cluster, before the clear and the saturation
+        self.added: list[dict[str, int]] | None = None
+        self.cleared = 0
         # event counts survive a reset, so a test can report them over its whole run
         if not hasattr(self, "events"):
             self.events = {name: 0 for name in ("rise", "fall", "zero_hold", "zero_emergency", "zero_edge",
@@ -416,6 +419,8 @@ class LdoModel:
         events = self.events
 
         # counts
+        self.added = []
+        self.cleared = inputs.clear
         for c, cluster in enumerate(self.clusters):
             members = [steps[k] for k in self.members(c)]
             modes = [self.cores[k].mode for k in self.members(c)]
@@ -427,6 +432,7 @@ class LdoModel:
                 "transfers": int(inputs.windows[c].transfer),
                 "dropout": int(any(s.dropout for s in members)),
             }
+            self.added.append(added)
             for name, value in added.items():
                 if inputs.clear >> c & 1:
                     setattr(cluster, name, value)

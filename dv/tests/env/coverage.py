@@ -22,7 +22,7 @@ REGISTERS_RST = Path(__file__).resolve().parents[3] / "doc" / "spec" / "register
 INTERRUPTS = [
     "pst_done", "pst_refused", "pst_failed", "coef_done", "tbl_done", "tbl_refused",
     "tlm_error", "tlm_gap", "tlm_stale", "sensor_error", "vr_timeout", "vr_bad_ack",
-    "div_timeout", "crit_trip", "hot_change", "droop", "alert", "floor_bind",
+    "div_timeout", "crit_trip", "hot_change", "droop", "alert", "floor_bind", "ldo_fault",
 ]
 REASONS = ["none", "pl1", "pl2", "current", "thermal", "alert", "floor"]
 
