@@ -718,8 +718,8 @@ async def ldo_count_phases(env: TopEnv, bench: LdoCountBench, cluster: int, name
         await count_read()
         steps += 1
     last = await count_read()
-    if bench.clipped[key] < plan.beyond or last.expected != ldo.COUNT_MAX or last.seen != ldo.COUNT_MAX:
-        problems.append(f"{register}: {bench.clipped[key]} events clipped at the maximum, last read "
+    if last.clipped < plan.beyond or last.expected != ldo.COUNT_MAX or last.seen != ldo.COUNT_MAX:
+        problems.append(f"{register}: {last.clipped} events clipped at the maximum before the last read "
                         f"0x{last.seen & MASK32:08X}, expected 0x{ldo.COUNT_MAX:08X}")
 
     # a clear of the other clusters leaves it, its own clear restarts it
