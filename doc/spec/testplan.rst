@@ -81,6 +81,11 @@ show them taken, and a test checks the result of the arm where one is named.
      - the clear and step arms of the trim counts
      - arms return from a function (not counted), the counts and their
        clear are checked against the model by the trimming tests
+   * - ``rtl/ldo/pmc_ldo_cluster.sv``
+     - the clear, no-carry and saturation arms of the LDO counts
+     - arms return from a function (not counted), the counts are driven
+       across the carry and to their maximum, with clears, and checked
+       against the model by the ``saturation_ldo`` tests
    * - ``rtl/pwe/pmc_pwe_timer.sv``
      - the clamps of T, H and N
      - the values arrive already clamped by the register block
