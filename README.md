@@ -212,9 +212,9 @@ the CI run.
 | Branch coverage | 90 % | 99.90 % (1,009 of 1,010 branch arms), the one missed arm in the same lines | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 200 of 200 bins hit, none listed as unreachable | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 50 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the CI run at commit b96679b | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 766,020 cells, 104,537.2 um2 including the five RAM macros, on the RTL of commit 3869d5b with LDO control, whose estimator still published six cycles later than the landed RTL with the same arithmetic (616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control). A synthesis of the landed commit b96679b was started and had not finished its timing when the session ended | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +176.4 ps on the RTL of commit 3869d5b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo`; +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,100.8 ps on the RTL of commit 3869d5b (+1,116.6 ps at commit 32e3ce6) | `make synth` |
+| Synthesis of `pmc_top`, cells and area | | 765,478 cells, 104,334.9 um2 including the five RAM macros, at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (266 s of simulation, netlist of the RTL of commit 32e3ce6 with the trim memory; 513 s at commit 5b61b0a) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of the RTL of commit 32e3ce6: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, with VTR_STATUS read with its MEMORY field, in Verilator (12.4 s, 14.6 s, 2.0 s and 20.7 s of simulation after a 507 s build on a shared machine) | `make gatesim` |
@@ -260,7 +260,7 @@ at commit 7a8e4e8 and again, unchanged, at commit 08ef88e, the trimmed ones at c
 trim memory (the whole trimmed set in 37 min 17 s, two runs at a time, next
 to two layouts and a synthesis), the unit-level target 3 figures at commit a39ddb3 (the
 unit-level set contains neither the sequencer nor the estimator), the
-synthesis figures and the netlist tests on the RTL of commit 32e3ce6, the coverage
+synthesis figures at commit b96679b, the netlist tests at the commit that their rows give, the coverage
 figures and the CI time at the commit that the CI row gives, and the layouts
 at the commits that the layout paragraph gives. Synthesis figures
 are before placement, with data pins timed only and no wire load.
