@@ -328,8 +328,8 @@ The figures of each run follow, with slack in ps.
 | `pmc_lim_ewma` | e717ef8 | 11,371 | 1,376.2 | 41.5 % | 0 | 0 | +832.2 / +45.0 | +1,610.5 / +18.3 |
 | `pmc_lim_current` | e717ef8 | 4,617 | 531.9 | 43.6 % | 0 | 0 | +854.4 / +53.6 | +1,581.6 / +18.6 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
-| `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 5b61b0a | 21,719 | 4,012.4 | 44.3 % | 0 | 0 | +891.4 / +84.7 | +1,446.4 / +11.2 |
-| `pmc_pwe_point` | 5b61b0a | 27,492 | 3,282.9 | 53.0 % | 0 | 0 | +648.8 / +83.2 | +1,344.5 / +17.1 |
+| `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 4afdd7f | 18,644 | 3,788.0 | 41.8 % | 0 | 0 | +1,120.6 / +36.0 | +1,516.0 / +8.1 |
+| `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
 | `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
