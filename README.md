@@ -330,7 +330,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
 | `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 4afdd7f | 18,644 | 3,788.0 | 41.8 % | 0 | 0 | +1,120.6 / +36.0 | +1,516.0 / +8.1 |
 | `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
-| `pmc_pwe_mul` at 56 x 32 bits (largest instance) | f130ae4 | 12,477 | 1,604.1 | 42.9 % | 0 | 0 | +446.9 / +88.4 | +1,232.4 / +17.0 |
+| `pmc_pwe_mul` at 56 x 32 bits (largest instance) | 4afdd7f | 12,202 | 1,584.1 | 42.3 % | 0 | 0 | +420.0 / +65.3 | +1,199.7 / +18.2 |
 | `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming and trim memory | 08ef88e | 48,433 | 8,062.4 | 44.5 % | 0 | 0 | +59.5 / +57.0 | +1,016.4 / +14.0 |
