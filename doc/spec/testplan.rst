@@ -1139,3 +1139,72 @@ between two adjacent entries when settled. The run keeps the interface and
 trimming checks of the trimmed runs. LDO_LIMIT must read back 6 after it is
 written, and at the end of the run no fault may be set in LDO_FAULT or
 LDO_CORE and LDO_LOWERED must be nonzero on every cluster.
+
+Netlist tests
+-------------
+
+``dv/gate/run_gate.py`` (``make gatesim``) simulates the netlist of
+``pmc_top`` that synthesis writes, or the one that ``PMC_NETLIST`` names. The
+reset test needs four-state values and runs in Icarus on the ASAP7 cell
+models. The functional tests run in Verilator on a copy of the netlist in
+which every cell is replaced by its Liberty function, and each expanded cell
+type is first proved equal to its Liberty model over 16 cycles. Only the
+ports of ``pmc_top`` are public in the netlist model, so every check is made
+at the ports or through APB reads. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - gate_reset_from_x
+     - Icarus, every flop unknown at the start. The inputs are held idle,
+       with every monitor code at 255 and ``ldo_cmp_i`` in band on every
+       core, and reset is asserted for 8 cycles. Every control output must
+       be known and at its reset value in each reset cycle, and known in
+       each of the 600 cycles after release. ``ldo_legs_o`` and
+       ``ldo_vref_o`` are among them, with 255 legs and reference 0 on every
+       core in reset
+   * - gate_telemetry_estimate
+     - records of cluster 0, with three published intervals checked against
+       the estimator model
+   * - gate_budget_and_pstate
+     - a budget pass of domains 0 and 1 and the P-state transitions that it
+       selects from the unknown point
+   * - code_at_threshold
+     - the top-level droop test of that name, unchanged
+   * - gate_trim_steps_and_backoff
+     - cluster 3 trims to L = 3, one warning code gives a back-off, and t
+       climbs back after the hold-off. The rail requests, the windows before
+       them, VTR_STATUS and the counts follow the trim rules, and the skip
+       ratios and throttles follow the droop path model
+   * - gate_ldo_regulate
+     - cluster 1 at entry 20 with trimming at VTR_LIMIT 0, K = 1 and no
+       hold-off, and LDO control with L_ldo 2, LOWER 100, UPPER 118, H 0 and
+       the other loop settings at reset. Once every core regulates, the
+       comparator codes walk the five zones on every core for 900 cycles (8
+       cycles above, 10 far above, 4 in band, 4 below and 3 far below, offset
+       by 5 cycles from one core to the next), and each zone must give at
+       least 20 count moves in regulation that the port shows. Every core
+       must then be at u = 2. An emergency code on one monitor of core 10
+       must put its count at 255 at most two edges after the edge that
+       captures the code, and LDO_BACKOFFS must count it. A code of 0101 for
+       one cycle on core 13 must set its fault in LDO_CORE and LDO_FAULT and
+       INT_STATUS.LDO_FAULT and leave the core in Bypass after the ramp, and
+       W1C writes clear both. LDO_LOWERED must read at least 16
+
+The LDO test rebuilds at the ports the inputs of the LDO model that the
+top-level bench probes. R_low of a rail is 0 from reset and takes the VID of
+a request from the cycle after its acknowledge. This holds because no
+request of the test lowers a rail, and the bench fails on one that does. The
+windows come from the trim model, and the cluster is taken as settled and
+free of ``ldo_hold_o`` from the cycle after SEQ_STATE reads it idle at its
+entry, before trimming and LDO control are enabled. Trimming is enabled just
+after an interval strobe, so the first window counts the same strobes
+whichever cycle the unit starts it in, and LDO control is enabled only after
+that window has ended. In every cycle ``ldo_legs_o`` and ``ldo_vref_o`` must
+equal the model on every core. Every read of an LDO register and the
+LDO_FAULT bit of every INT_STATUS read must equal the model, and every LDO
+register write must end with PSLVERR exactly when the register model
+refuses it.

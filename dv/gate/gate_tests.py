@@ -5,6 +5,7 @@
 from __future__ import annotations
 
 import logging
+from collections import defaultdict
 
 import cocotb
 from cocotb.clock import Clock
@@ -13,12 +14,17 @@ from cocotb.triggers import FallingEdge, Timer
 import regmap
 import top_capping_tests as capping
 import top_estimator_tests as estimator
-from env import RegulatorConfig, TopConfig, TopEnv
+from env import RegulatorConfig, TopConfig, TopEnv, as_int
 from env.margin import EMERGENCY_CODE, LOWER_TARGET, UPPER_TARGET, WARNING_CODE
-from pmc_model import vtr
-from pmc_model.droop import CLUSTERS, MONITORS_PER_CLUSTER
+from env.pins import LDO_CMP_IN_BAND
+import pmc_model as model
+from pmc_model import ldo, vtr
+from pmc_model.droop import CLUSTERS, CORES, MONITORS_PER_CLUSTER
+from pmc_model.ldo import BYPASS, CORES_PER_CLUSTER, LEGS_MAX, REGULATE
 from top_droop_tests import DroopBench, read, set_thresholds, write
-from top_vtr_tests import TABLES, settle_entries
+from top_ldo_tests import (INT_LDO_FAULT, LATENCY_BOUND, LDO_LOWER, LDO_UPPER, enable_ldo, field_of, members,
+                           prepare, read_status, run, wait_regulating, wait_until)
+from top_vtr_tests import INTERVAL, TABLES, WINDOW_K, enable_trim, settle_entries
 
 LOG = logging.getLogger("cocotb.gate")
 
@@ -39,6 +45,8 @@ CONTROL_OUTPUTS = {
     "div_req_o":         0,
     "vr_req_valid_o":    0,
     "crit_trip_o":       0,
+    "ldo_legs_o":        (1 << 8 * CORES) - 1,
+    "ldo_vref_o":        0,
 }
 
 IDLE_INPUTS = {
@@ -64,6 +72,7 @@ IDLE_INPUTS = {
     "vr_ack_tag_i":    0,
     "vr_alert_i":      0,
     "issue_hint_i":    0,
+    "ldo_cmp_i":       sum(LDO_CMP_IN_BAND << 4 * k for k in range(CORES)),
 }
 
 
@@ -336,3 +345,376 @@ async def gate_trim_steps_and_backoff(dut):
     env.finish()
     bench.finish()
     assert not problems, "\n".join(problems)
+
+
+# =============================================================================
+# LDO control
+# =============================================================================
+
+LDO_CLUSTER    = 1
+LDO_TRIM_LIMIT = 2
+LDO_LOOP       = ldo.loop_word(coarse=4, ramp=8, floor=32, holdoff=0)
+BAD_CODE       = 0b0101
+
+# Comparator zones and their dwell in cycles. The walk falls by 32 legs per
+# pass, so a regulating count reaches the floor within a few hundred cycles.
+ZONE_WALK      = ((ldo.ABOVE, 8), (ldo.FAR_ABOVE, 10), (ldo.IN_BAND, 4), (ldo.BELOW, 4), (ldo.FAR_BELOW, 3))
+ZONE_CYCLES    = 900
+ZONE_MOVES     = 20
+
+
+def zone_at(step: int) -> int:
+    step %= sum(dwell for _, dwell in ZONE_WALK)
+    for zone, dwell in ZONE_WALK:
+        if step < dwell:
+            return zone
+        step -= dwell
+    raise AssertionError("zone walk overrun")
+
+
+class LdoGateBench(DroopBench):
+    """pmc_ldo checked from the ports of the netlist against the LDO model.
+
+    The netlist keeps no unit ports, so the model inputs that the top-level
+    bench probes are rebuilt from the ports. R_low of a rail is 0 from reset
+    and the VID of a request from the cycle after its acknowledge, which
+    holds while no request lowers the rail. The windows come from the trim
+    model with trimming at VTR_LIMIT 0, and a cluster is settled and free of
+    ldo_hold_o from the cycle the test marks it idle. ldo_legs_o and
+    ldo_vref_o must equal the model in every cycle, and every read of an LDO
+    register and the LDO_FAULT bit of INT_STATUS must equal the model.
+    """
+
+    def __init__(self, env: TopEnv) -> None:
+        self.ldo = ldo.LdoModel()
+        self.trim = vtr.TrimDecisionModel()
+        self.registers = model.RegisterModel()
+        self.committed = [False] * CLUSTERS
+        self.idle_from: list[int | None] = [None] * CLUSTERS
+        self.rail_low = [0] * CLUSTERS
+        self.acks_seen = 0
+        self.requests_seen = [0] * CLUSTERS
+        self.forced: dict[int, int] = {}
+        self.forced_cmp: dict[int, int] = {}
+        self.walk_start: int | None = None
+        self.driven_codes: list[int] | None = None
+        self.cmp_driven: dict[int, list[int]] = {}
+        self.ports: dict[int, tuple] = {}
+        self.accesses: dict[int, list] = defaultdict(list)
+        self.changes: dict[int, list] = defaultdict(list)
+        self.ldo_clears: dict[int, int] = defaultdict(int)
+        self.vtr_clears: dict[int, int] = defaultdict(int)
+        self.fault_clears: dict[int, int] = defaultdict(int)
+        self.int_clears: dict[int, int] = defaultdict(int)
+        self.ldo_seen = 0
+        self.int_bit = False
+        self.ldo_checks = 0
+        self.ldo_mismatches = 0
+        self.zone_pending: list[tuple[int, int, int]] = []
+        self.zone_moves = {zone: 0 for zone in ldo.THERMOMETER}
+        self.previous_emergency = [False] * CORES
+        self.open_emergencies: list[tuple[int, int, bool]] = []
+        self.emergency_latencies: list[tuple[int, int, bool]] = []
+        super().__init__(env, stimulus=self._drive, mode="")
+        if env.ldo is None:
+            raise AssertionError("the netlist has no ldo_cmp_i port")
+
+    # ---- stimulus -----------------------------------------------------------
+
+    def _drive(self, t: int, codes: list[int]) -> bool:
+        wanted = [0xFF] * len(codes)
+        for monitor, code in self.forced.items():
+            wanted[monitor] = code
+        changed = wanted != codes
+        codes[:] = wanted
+
+        driven = [LDO_CMP_IN_BAND] * CORES
+        if self.walk_start is not None and t >= self.walk_start:
+            for k in members(LDO_CLUSTER):
+                driven[k] = zone_at(t - self.walk_start + 5 * (k % CORES_PER_CLUSTER))
+        for k, code in self.forced_cmp.items():
+            driven[k] = code
+        if driven != self.driven_codes:
+            self.env.ldo.codes = list(driven)
+            self.env.ldo.apply()
+            self.driven_codes = driven
+        self.cmp_driven[t] = driven
+        return changed
+
+    # ---- port side ----------------------------------------------------------
+
+    def _collect_apb(self) -> None:
+        dut = self.env.dut
+        legs, vref = as_int(dut.ldo_legs_o), as_int(dut.ldo_vref_o)
+        self.ports[self.env.cycle] = (legs, vref, as_int(dut.interval_strobe_o))
+        history = self.env.apb.history
+        while self.ldo_seen < len(history):
+            done = history[self.ldo_seen]
+            self.ldo_seen += 1
+            # refusals of LDO_LIMIT depend on bypass_o in the setup cycle
+            self.accesses[done.cycle - 1].append(done)
+        super()._collect_apb()
+
+    def _access(self, done) -> None:
+        reg = model.BY_OFFSET.get(done.address & ~0x3) if done.address >= 0 else None
+        if reg is None:
+            return
+        name = reg.name
+        if not done.write:
+            if name.startswith("LDO_") or name == "INT_STATUS":
+                self._check_read(name, done.rdata, done.error, self.registers.read(done.address))
+            return
+        self.registers.ldo_bypass = self.ldo.bypass()
+        reason = self.registers.write_error(done.address, done.strobe, done.wdata)
+        self.registers.write(done.address, done.wdata, done.strobe)
+        if name.startswith("LDO_") and done.error != (reason is not None):
+            self.fail(f"cycle {done.cycle}: write {name} = 0x{done.wdata:08X} PSLVERR {int(done.error)}, "
+                      f"expected {int(reason is not None)} ({reason})")
+        if done.error:
+            return
+        if name == "LDO_CLEAR":
+            self.ldo_clears[done.cycle] |= done.wdata & 0xFF
+        elif name == "VTR_CLEAR":
+            self.vtr_clears[done.cycle] |= done.wdata & 0xFF
+        elif name == "INT_STATUS":
+            self.int_clears[done.cycle] |= done.wdata
+        elif name.startswith("LDO_FAULT["):
+            cluster = ldo.split_name(name)[1]
+            self.fault_clears[done.cycle] |= (done.wdata & 0xFF) << (CORES_PER_CLUSTER * cluster)
+        elif reg.access == model.RW and name.startswith(("LDO_", "VTR_")):
+            self.changes[done.cycle + 1].append((name, done.wdata))
+
+    def _check_read(self, name: str, rdata: int, error: bool, predicted) -> None:
+        if name == "INT_STATUS":
+            expected, seen = int(self.int_bit), rdata >> INT_LDO_FAULT & 1
+        else:
+            expected = self.ldo.read(name)
+            expected = predicted.data if expected is None else expected
+            seen = rdata
+        self.reads_checked += 1
+        if error != predicted.error or seen != expected:
+            self._mismatch(f"read {name} 0x{rdata & 0xFFFF_FFFF:08X} PSLVERR {int(error)}, expected "
+                           f"{'LDO_FAULT bit ' if name == 'INT_STATUS' else ''}0x{expected:08X} "
+                           f"PSLVERR {int(predicted.error)}")
+
+    # ---- model side ---------------------------------------------------------
+
+    def _mismatch(self, text: str) -> None:
+        self.ldo_mismatches += 1
+        if self.ldo_mismatches <= 30:
+            self.fail(text)
+
+    def _rails(self, u: int) -> list[int]:
+        """R_low of every cluster rail in cycle u, from the channel and the regulator's acknowledges."""
+        regulator = self.env.regulator
+        for c in range(CLUSTERS):
+            requests = regulator.rails[c].requests
+            for _, vid, _ in requests[self.requests_seen[c]:]:
+                if vid < self.rail_low[c]:
+                    self.fail(f"cycle {u}: rail {c} request for VID {vid} below R_low {self.rail_low[c]}, "
+                              "which this bench does not model")
+            self.requests_seen[c] = len(requests)
+        while self.acks_seen < len(regulator.acks) and regulator.acks[self.acks_seen][0] < u:
+            cycle, rail, tag = regulator.acks[self.acks_seen]
+            self.acks_seen += 1
+            newest = [request for request in regulator.rails[rail].requests if request[0] <= cycle][-1:]
+            if rail < CLUSTERS and newest and newest[0][2] == tag:
+                self.rail_low[rail] = newest[0][1]
+        return list(self.rail_low)
+
+    def reset_hook(self, u: int) -> None:
+        self.ldo.reset()
+        self.trim.reset()
+        self.registers.reset()
+        self.rail_low = [0] * CLUSTERS
+        self.int_bit = False
+        self.previous_emergency = [False] * CORES
+        self.open_emergencies.clear()
+        self.zone_pending.clear()
+        for table in (self.cmp_driven, self.accesses, self.changes, self.ldo_clears, self.vtr_clears,
+                      self.fault_clears, self.int_clears):
+            table.pop(u, None)
+        legs, vref, _ = self.ports.pop(u)
+        # before the first reset edge the flops may still hold their random start values
+        if u > self.env.config.reset_cycles // 2 and (legs != (1 << 8 * CORES) - 1 or vref != 0):
+            self._mismatch(f"cycle {u}: in reset ldo_legs_o 0x{legs & (1 << 8 * CORES) - 1:0128X}, "
+                           f"ldo_vref_o 0x{vref & (1 << 8 * CORES) - 1:0128X}, expected 255 and 0 on every core")
+
+    def cycle_hook(self, u: int, skip: int, throttle: int, hints: list[int]) -> None:
+        legs_word, vref_word, strobe = self.ports.pop(u)
+        for name, data in self.changes.pop(u, []):
+            (self.trim if name.startswith("VTR_") else self.ldo).set_register(name, data)
+        for done in self.accesses.pop(u, []):
+            self._access(done)
+
+        monitor = self.model.monitor
+        idle = [start is not None and u >= start for start in self.idle_from]
+        seq = [vtr.SeqTrim(settled=idle[c] and self.trim.settings[c].enable) for c in range(CLUSTERS)]
+        flags = (monitor.cluster_live, monitor.warning_flags, monitor.emergency_flags, self.model.response.busy, seq)
+        self.trim.transfer_ok = self.ldo.transfer_ok()
+        self.trim.evaluate(strobe == 1, *flags)
+        emergency = [monitor.emergency_now_flags[2 * k] or monitor.emergency_now_flags[2 * k + 1]
+                     for k in range(CORES)]
+        inputs = ldo.LdoInputs(cmp=self.cmp_driven.pop(u), core_min=list(monitor.core_live),
+                               warning=list(monitor.warning_flags), emergency_now=emergency,
+                               windows=[ldo.Window(*window) for window in self.trim.windows],
+                               vid_low=self._rails(u), hold=[not flag for flag in idle],
+                               fault_clear=self.fault_clears.pop(u, 0), clear=self.ldo_clears.pop(u, 0))
+
+        # outputs of the flops in this cycle
+        if legs_word < 0 or vref_word < 0:
+            self._mismatch(f"cycle {u}: ldo_legs_o or ldo_vref_o unknown")
+            legs_word, vref_word = max(legs_word, 0), max(vref_word, 0)
+        legs = [field_of(legs_word, k, 8) for k in range(CORES)]
+        vrefs = [field_of(vref_word, k, 8) for k in range(CORES)]
+        self.ldo_checks += 1
+        for k in range(CORES):
+            if legs[k] != self.ldo.cores[k].count or vrefs[k] != self.ldo.cores[k].vref:
+                state = self.ldo.cores[k]
+                self._mismatch(f"cycle {u}: core {k} ldo_legs_o {legs[k]} ldo_vref_o {vrefs[k]}, expected "
+                               f"{state.count} and {state.vref} (mode {ldo.MODE_NAMES[state.mode]}, u {state.trim}, "
+                               f"fault {int(state.fault)}, cmp {state.cmp:04b})")
+        self._track(u, legs, emergency)
+
+        steps = self.ldo.evaluate(inputs)
+        coarse = self.ldo.clusters[LDO_CLUSTER].copy.coarse
+        for k in members(LDO_CLUSTER):
+            state, step = self.ldo.cores[k], steps[k]
+            if state.mode == REGULATE and step.mode == REGULATE and state.cmp in ldo.THERMOMETER \
+                    and step.count == state.count + ldo.count_step(state.cmp, coarse):
+                self.zone_pending.append((k, state.cmp, step.count))
+        event = self.ldo.fault_event
+        self.ldo.step(inputs)
+        self.trim.step(strobe == 1, *flags, self.vtr_clears.pop(u, 0))
+        clear = self.int_clears.pop(u, 0)
+        self.int_bit = (self.int_bit and not clear >> INT_LDO_FAULT & 1) or event
+
+    def _track(self, u: int, legs: list[int], emergency: list[bool]) -> None:
+        """Zone moves seen at the port, and the edges from each emergency to 255 legs."""
+        for k, zone, count in self.zone_pending:
+            self.zone_moves[zone] += int(legs[k] == count)
+        self.zone_pending.clear()
+        still = []
+        for onset, k, regulating in self.open_emergencies:
+            if legs[k] == LEGS_MAX or u - onset >= 8:
+                self.emergency_latencies.append((k, u - onset + 1 if legs[k] == LEGS_MAX else -1, regulating))
+            else:
+                still.append((onset, k, regulating))
+        self.open_emergencies = still
+        for k in range(CORES):
+            if emergency[k] and not self.previous_emergency[k]:
+                state = self.ldo.cores[k]
+                self.open_emergencies.append((u, k, state.mode != BYPASS and state.count < LEGS_MAX))
+        self.previous_emergency = emergency
+
+    def finish(self) -> None:
+        LOG.info("LDO checks: %d cycles, %d reads, %d mismatches, zone moves %s, emergencies %s, model events %s",
+                 self.ldo_checks, self.reads_checked, self.ldo_mismatches,
+                 {f"{zone:04b}": moves for zone, moves in self.zone_moves.items()}, self.emergency_latencies,
+                 self.ldo.events)
+        if self.ldo_checks == 0:
+            self.fail("the LDO checker saw no cycle")
+        super().finish()
+
+
+@cocotb.test()
+async def gate_ldo_regulate(dut):
+    """Cores of one cluster regulate, walk the comparator zones and meet an emergency and a bad code.
+
+    Cluster 1 settles at entry 20 with trimming at VTR_LIMIT 0 and LDO
+    control at L_ldo 2, H 0 and the reset loop settings. Every core rises to
+    regulation, and the comparator codes then walk the five zones on every
+    core. An emergency code on one monitor of a regulating core must put its
+    count at 255 within two edges, and a non-thermometer code on another core
+    must set its fault and INT_STATUS.LDO_FAULT, both cleared by W1C. Every
+    cycle and every read is checked against the LDO model.
+    """
+    c = LDO_CLUSTER
+    cores = list(members(c))
+    env = TopEnv(dut, TopConfig(regulator=RegulatorConfig(cycles_per_step=1, settle_cycles=4),
+                                watchdog_cycles=100_000))
+    bench = LdoGateBench(env)
+    await env.start()
+
+    # settled cluster, trimming on with the rail held, first window ended
+    await prepare(env, bench, [c])
+    bench.idle_from[c] = env.cycle + 1
+    # trimming starts just after a strobe, so both readings of its first cycle count the same strobes
+    await wait_until(env, lambda: as_int(dut.interval_strobe_o) == 1, 2 * INTERVAL, "an interval strobe", step=1)
+    await enable_trim(env, [c], limit=0, lower=0, upper=255, window=WINDOW_K, holdoff=0)
+    await run(env, INTERVAL + 16)
+
+    # regulation at u = 1 and 2, then the zone walk
+    await enable_ldo(env, [c], limit=LDO_TRIM_LIMIT, lower=LDO_LOWER, upper=LDO_UPPER, loop=LDO_LOOP)
+    await wait_regulating(env, bench, cores, limit=4 * INTERVAL)
+    bench.walk_start = env.cycle + 1
+    await run(env, ZONE_CYCLES)
+    bench.walk_start = None
+    await env.cycles(8)
+    await bench.settle()
+    problems = []
+    trims = [bench.ldo.cores[k].trim for k in cores]
+    counts = [bench.ldo.cores[k].count for k in cores]
+    LOG.info("zone walk: u %s, counts %s, references %s", trims, counts, [bench.ldo.cores[k].vref for k in cores])
+    if trims != [LDO_TRIM_LIMIT] * len(cores):
+        problems.append(f"u {trims} after the zone walk, expected L_ldo {LDO_TRIM_LIMIT} on every core")
+    few = {f"{zone:04b}": moves for zone, moves in bench.zone_moves.items() if moves < ZONE_MOVES}
+    if few:
+        problems.append(f"zones with fewer than {ZONE_MOVES} count moves in regulation: {few}")
+    await read_status(env, [c])
+
+    # emergency on a regulating core below 255 legs
+    target = cores[2]
+    if not bench.ldo.cores[target].count < LEGS_MAX:
+        problems.append(f"core {target} at {bench.ldo.cores[target].count} legs before the emergency")
+    # an APB call returns after a falling edge, so the codes are set just after a rising edge
+    await env.cycles(1)
+    bench.forced[2 * target] = EMERGENCY_CODE - 10
+    await env.cycles(2)
+    bench.forced.clear()
+    await env.cycles(16)
+    await bench.settle()
+    met = [entry for entry in bench.emergency_latencies if entry[0] == target and entry[2]]
+    LOG.info("emergency: %s", met)
+    if not met:
+        problems.append(f"no emergency met core {target} in regulation")
+    elif not 0 < met[0][1] <= LATENCY_BOUND:
+        problems.append(f"core {target} reached 255 legs after {met[0][1]} edges, bound {LATENCY_BOUND}")
+    backoffs = await read(env, f"LDO_BACKOFFS[{c}]")
+    if backoffs < 1:
+        problems.append(f"LDO_BACKOFFS {backoffs} after an emergency in regulation")
+
+    # non-thermometer code on a regulating core
+    faulty = cores[5]
+    if bench.ldo.cores[faulty].mode != REGULATE:
+        problems.append(f"core {faulty} not in regulation before the bad code")
+    await env.cycles(1)
+    bench.forced_cmp[faulty] = BAD_CODE
+    await env.cycles(1)
+    del bench.forced_cmp[faulty]
+    await env.cycles(LEGS_MAX // 8 + 16)
+    status = await read(env, f"LDO_CORE[{faulty}]")
+    faults = await read(env, f"LDO_FAULT[{c}]")
+    interrupt = await read(env, "INT_STATUS")
+    LOG.info("bad code: LDO_CORE 0x%08X, LDO_FAULT 0x%02X, INT_STATUS 0x%08X", status, faults, interrupt)
+    mode = (status >> regmap.PMC_LDO_CORE_MODE_LSB) & 3
+    if not status & regmap.PMC_LDO_CORE_FAULT or mode != BYPASS or not faults >> 5 & 1 \
+            or not interrupt & regmap.PMC_INT_LDO_FAULT:
+        problems.append(f"after the bad code LDO_CORE 0x{status:08X} LDO_FAULT 0x{faults:02X} "
+                        f"INT_STATUS 0x{interrupt:08X}")
+    await write(env, f"LDO_FAULT[{c}]", 1 << 5)
+    await write(env, "INT_STATUS", regmap.PMC_INT_LDO_FAULT)
+    faults = await read(env, f"LDO_FAULT[{c}]")
+    interrupt = await read(env, "INT_STATUS")
+    if faults or interrupt & regmap.PMC_INT_LDO_FAULT:
+        problems.append(f"after the clears LDO_FAULT 0x{faults:02X} INT_STATUS 0x{interrupt:08X}")
+
+    lowered = await read(env, f"LDO_LOWERED[{c}]")
+    if lowered < LDO_TRIM_LIMIT * len(cores):
+        problems.append(f"LDO_LOWERED {lowered}, expected at least {LDO_TRIM_LIMIT * len(cores)}")
+    await read_status(env, [c])
+    await bench.settle()
+    env.finish()
+    for problem in problems:
+        bench.fail(problem)
+    bench.finish()

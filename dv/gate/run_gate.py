@@ -43,6 +43,7 @@ LIBERTY = [PLATFORM / "lib/NLDM" / name for name in (
 ICARUS_TESTS = ["gate_reset_from_x"]
 VERILATOR_TESTS = [
     "gate_telemetry_estimate", "gate_budget_and_pstate", "code_at_threshold", "gate_trim_steps_and_backoff",
+    "gate_ldo_regulate",
 ]
 
 # Half a million statements compile into large C++ files, and memory is
