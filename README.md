@@ -328,6 +328,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_lim_ewma` | e717ef8 | 11,371 | 1,376.2 | 41.5 % | 0 | 0 | +832.2 / +45.0 | +1,610.5 / +18.3 |
 | `pmc_lim_current` | e717ef8 | 4,617 | 531.9 | 43.6 % | 0 | 0 | +854.4 / +53.6 | +1,581.6 / +18.6 |
 | `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
+| `pmc_pwe_energy` | 811a5e8 | 57,855 | 7,443.8 | 45.3 % | 0 | 0 | +440.5 / +67.9 | +1,007.7 / +16.8 |
 | `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 4afdd7f | 18,644 | 3,788.0 | 41.8 % | 0 | 0 | +1,120.6 / +36.0 | +1,516.0 / +8.1 |
 | `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | 4afdd7f | 12,202 | 1,584.1 | 42.3 % | 0 | 0 | +420.0 / +65.3 | +1,199.7 / +18.2 |
@@ -379,15 +380,17 @@ with its reason.
    at 52 ps on the worst path (slack 1,181.9 ps before and 1,130.0 ps after,
    slow corner, no wires), so the layout miss is expected to grow by about
    that much. It was not laid out again.
-3. The layout of `pmc_pwe_energy` (38,837 cells after synthesis) has not
-   completed. Its second run (commit 5e77fd5) was stopped at 10 % of the
-   first pass of detailed routing when it and another detailed routing
-   left 1.5 GB of the machine's memory free. Its third (commit e717ef8, with
-   the new port delays) was killed by the kernel for memory at 80 % of the
-   first pass, after 42 minutes and at 13.4 GB, when a full-size synthesis
-   and test builds shared the machine. The module has changed since (the
-   cluster sums leave out regulating cores). Two detailed routings of this
-   size do not fit in the machine together, and none ran alone.
+3. The layout of `pmc_pwe_energy` completed for the first time at commit
+   811a5e8 (the landed RTL), with 0 DRC, every net routed and positive slack
+   at both corners. It is the largest layout made here: 57,855 cells after
+   routing against the 40,000 above which other units run at a reduced
+   size, because the module has no size parameter. It ran on two cores in
+   2 h 14 min, 1 h 35 min of that in detailed routing, with the router at
+   up to 16.9 GB, next to smaller layouts, netlist simulations and unit
+   tests, and in its last half hour next to a two-core CI run. A layout of
+   the same module beside it was stopped to keep memory free. Its earlier
+   runs were stopped or killed for memory beside other large jobs, so on a
+   machine with less than about 20 GB it must run alone.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
    holds PL1 with a window of two intervals, because at the recommended
    window of 4,096 intervals the average would not reach the limit within a
