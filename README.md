@@ -387,8 +387,8 @@ with its reason.
    size, because the module has no size parameter. It ran on two cores in
    2 h 14 min, 1 h 35 min of that in detailed routing, with the router at
    up to 16.9 GB, next to smaller layouts, netlist simulations and unit
-   tests, and in its last half hour next to a two-core CI run. A layout of
-   the same module beside it was stopped to keep memory free. Its earlier
+   tests, and in its last half hour next to a two-core CI run. The layout of
+   `pmc_tsn` beside it was stopped in detailed routing to keep memory free. Its earlier
    runs were stopped or killed for memory beside other large jobs, so on a
    machine with less than about 20 GB it must run alone.
 4. The allocation test that counts regulator requests (`allocation_held_pl1`)
