@@ -216,8 +216,8 @@ the CI run.
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state (266 s of simulation, netlist of the RTL of commit 32e3ce6 with the trim memory; 513 s at commit 5b61b0a) | `make gatesim` |
-| Netlist functional tests | pass | pass on the netlist of the RTL of commit 32e3ce6: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, and trim steps of one cluster to its limit, a back-off on a warning and the climb after the hold-off, with VTR_STATUS read with its MEMORY field, in Verilator (12.4 s, 14.6 s, 2.0 s and 20.7 s of simulation after a 507 s build on a shared machine) | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (295 s of simulation, netlist of commit b96679b with LDO control; 266 s at commit 32e3ce6) | `make gatesim` |
+| Netlist functional tests | pass | pass on the netlist of commit b96679b in Verilator: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while layouts, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
 
@@ -434,8 +434,7 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-11. The netlist tests have not run on a netlist with LDO control. They ran
-    on the synthesized netlist only (commit 32e3ce6),
+11. The netlist tests ran on the synthesized netlist only (commit b96679b),
     not on a routed one, because no layout of the whole block is made.
 12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
