@@ -299,7 +299,16 @@ whose size comes from their datapaths, not from a count). The register
 block's 7,321 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
-placed with a 2 um halo. At most two layouts ran at a time. The runs of commits e717ef8 and 4afdd7f ran on two cores each next to unit and top-level tests, two full-size syntheses, target 3 runs and, for the last of them, a CI run held to four other cores. The runs of
+placed with a 2 um halo. At most two layouts ran at a time, except where
+stated. The runs of `pmc_pwe_energy` and `pmc_seq` at commit 811a5e8 and of
+`pmc_pwe_coef`, `pmc_pwe_point` and `pmc_pwe_mul` at commit 4afdd7f ran on
+two cores each. The detailed routing of `pmc_pwe_coef` and
+`pmc_pwe_point` had been stopped, and it was run again from their stored
+global routing next to the first 45 minutes of `pmc_pwe_energy`, three
+layouts at a time. The other runs had at most one smaller layout beside
+them, next to netlist simulations, unit tests and a two-core CI run, and
+no two detailed routings of more than 40,000 cells overlapped.
+The other runs of commits e717ef8 and 4afdd7f ran on two cores each next to unit and top-level tests, two full-size syntheses, target 3 runs and, for the last of them, a CI run held to four other cores. The runs of
 commits a60bf62 and 08ef88e ran on three cores each next to unit and
 top-level tests, two target 3 sets, a full-size synthesis, a netlist
 simulation and a two-core CI run held to the other two cores, and the newer
@@ -343,23 +352,26 @@ is the same at commit e717ef8, where they were laid out again with the port
 delays counted from a flop of the unit, as at the landed commit. Since their
 runs, `pmc_reg` has gained the LDO registers and the MEMORY field, and
 `pmc_seq` the LDO hold and the bypass gate of divider raises. The rows of
-commit 4afdd7f are of the landed RTL. The layout of `pmc_pwe_energy` did not complete, and
-`pmc_reg` misses setup (known issues 1 to 3).
+commits 4afdd7f and 811a5e8 are of the landed RTL (commit 811a5e8 differs
+from b96679b only in the README and documents). `pmc_reg` misses setup,
+and `pmc_tsn` and `pmc_pwe_leak` have no run on the new port delays (known
+issues 1 and 2).
 
 ## Known issues
 
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. Not every unit has been laid out with the port delays counted from a
-   flop of the unit (commit a60bf62 or later). `pmc_tsn`, `pmc_pwe_leak`,
-   `pmc_pwe_coef`, `pmc_pwe_point` and `pmc_pwe_mul` still have only their
-   runs with the delays counted from the ideal edge, which gave every input
-   path the clock insertion delay (about 200 to 250 ps) for free in its
-   setup check, so their input setup slack may be smaller by up to that
-   much. A run of `pmc_pwe_leak` on the new delays was stopped in detailed
-   routing to free the machine for the CI run. `pmc_seq` was last laid out
-   before the LDO hold and the bypass gate.
+1. Two modules have not been laid out with the port delays counted from
+   a flop of the unit (commit a60bf62 or later). `pmc_tsn` and
+   `pmc_pwe_leak` still have only their runs with the delays counted from
+   the ideal edge (commits 5b61b0a and f130ae4, both passed), which gave
+   every input path the clock insertion delay (about 200 to 250 ps) for
+   free in its setup check, so their input setup slack may be smaller by up
+   to that much. Their runs on the new delays were each stopped in detailed
+   routing to keep memory free for the detailed routing of `pmc_pwe_energy`
+   or `pmc_seq` (about 14 to 17 GB each) and a CI run, and neither has run
+   again to its end.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
@@ -379,7 +391,9 @@ with its reason.
    `prdata` flop. A synthesis of `pmc_reg` alone before layout put that OR
    at 52 ps on the worst path (slack 1,181.9 ps before and 1,130.0 ps after,
    slow corner, no wires), so the layout miss is expected to grow by about
-   that much. It was not laid out again.
+   that much. It was not laid out again with the LDO registers, because the
+   fix is not made and the run needs its router alone at about 15 GB for
+   over two hours.
 3. The layout of `pmc_pwe_energy` completed for the first time at commit
    811a5e8 (the landed RTL), with 0 DRC, every net routed and positive slack
    at both corners. It is the largest layout made here: 57,855 cells after
