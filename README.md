@@ -208,10 +208,10 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 99.86 % (3,580 of 3,585 lines of RTL, 24 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the four-core CI run at commit b96679b; the five lines not reached are the carry into the upper part of the LDO counts in `pmc_ldo_cluster.sv`, which the LDO proof covers (known issue 33) | `make coverage` |
-| Branch coverage | 90 % | 99.90 % (1,009 of 1,010 branch arms), the one missed arm in the same lines | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 200 of 200 bins hit, none listed as unreachable | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 50 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the CI run at commit b96679b | `make mutants`, `make formal` |
+| Line coverage | 90 % | 100.00 % (3,579 of 3,579 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the two-core CI run at commit 375b5ec; the six lines excluded since commit b96679b are the return arms of the LDO counts in `pmc_ldo_cluster.sv`, which Verilator does not count and which the `saturation_ldo` tests drive across the carry and to saturation against the model (99.86 % at commit b96679b, with those lines counted as missed) | `make coverage` |
+| Branch coverage | 90 % | 100.00 % (1,008 of 1,008 branch arms), same run and exclusions | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 201 of 201 bins hit, none listed as unreachable, in the same run | `make coverage` |
+| Mutants | every one killed or waived (at most two) | 50 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 765,478 cells, 104,334.9 um2 including the five RAM macros, at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
@@ -219,7 +219,7 @@ the CI run.
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (295 s of simulation, netlist of commit b96679b with LDO control; 266 s at commit 32e3ce6) | `make gatesim` |
 | Netlist functional tests | pass | pass on the netlist of commit b96679b in Verilator: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while layouts, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
-| CI time, two cores | well inside 120 minutes | 64 min 27 s on a clean clone at commit 4bad081 with an empty home folder, pinned to two cores (`taskset -c 0,1`) while every other process was held to the other six, in two parts (known issue 20): `.ci/run` to the end of the tests (31 min 54 s: Python packages and lint clean in about 45 s, 698 tests passed and 1 skipped with its reason in 31 min 10 s), then `make COVERAGE=1 elab formal mutants coverage-report` (30 min 28 s: elaboration clean in 4 min 14 s, 24 proof tasks PASS in 11 min 57 s, 41 of 41 mutants killed or waived in 16 min 14 s, coverage PASS). 112 min 5 s at commit 9ca5881, before the proof and mutant changes of known issue 20 | `bash .ci/run` |
+| CI time, two cores | well inside 120 minutes | 79 min 13 s for `.ci/run` on a clean clone of main at commit 375b5ec with an empty home folder, pinned to two cores (`taskset -c 0,1`) while layouts and netlist simulations ran on other cores: lint clean, 885 tests passed and 1 skipped with its reason (38 min 9 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. 64 min 27 s at commit 4bad081 in two parts, before LDO control (known issue 20) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
 activity plant in SystemVerilog turns each core's activity, applied divider,
@@ -488,19 +488,13 @@ with its reason.
     the conditional operators of continuous assignments, so the predictor's
     emergency hold and its compares are covered by cover points and the
     proof.
-20. The two-core CI time of the results table was measured in two parts.
-    The elaboration of the first `.ci/run` was killed about two minutes in,
-    to free memory while a layout's detailed routing and a netlist build
-    shared the machine, after the packages, lint and every test had passed.
-    Elaboration, proofs, mutants and the coverage report were then run with
-    the same make target on the same clone and cores. The sum (64 min 27 s)
-    includes those two lost minutes. Against the 112 min 5 s of commit
-    9ca5881, the mutant baseline now runs in one session, mutant builds are
-    compiled at -O0, the droop response bound and the two prove tasks of
-    `dv/formal/seq_vsafe` run on bitwuzla, and the short di/dt test builds
-    at -O0. The earlier run also shared its two cores with other work, which
-    this one did not, so the two figures are not a measure of those changes
-    alone.
+20. On two cores `.ci/run` takes 79 min 13 s (commit 375b5ec), of which
+    the tests take 38 min 9 s, against the half hour that the whole run aims
+    at on a full machine. The two-core run shared the machine with layouts
+    and netlist simulations, held to other cores. The earlier two-core
+    figure, 64 min 27 s at commit 4bad081, was measured in two parts before
+    LDO control, which added 187 tests, five proof tasks and nine mutant
+    rows.
 21. With trimming on every cluster, the trim memory holds every domain of
     `make target3` between two adjacent entries, but the moves between those
     two entries cost more regulator requests than without trimming. At 25 %
@@ -598,10 +592,10 @@ with its reason.
     checked commit waiting for its flip) cannot be told apart at the ports,
     so the top-level tests check the hold one-sided and the sequencer bench
     accepts the hold of either goal row for 64 cycles after a goal change.
-    The saturation of the five LDO counts is proved at one core and not
-    reached in simulation. The interrupt cover point has no LDO_FAULT bin
-    (the LDO cover points record the fault), and the di/dt rail plant bench
-    leaves the LDO ports of `pmc_top` open, with every LDO enable at 0.
+    The five LDO counts reach their carry and saturation in simulation only
+    from a value preloaded into the count flops by name, as the other
+    saturation tests do. The di/dt rail plant bench leaves the LDO ports of
+    `pmc_top` open, with every LDO enable at 0.
 34. LDO control adds about 7,300 um2 in `pmc_ldo` and 8,200 um2 in the
     estimator's pass (eight lanes for the core products, a core leakage run
     and wide multipliers), about a fifth of the block's area before it.
