@@ -493,8 +493,8 @@ with its reason.
     at on a full machine. The two-core run shared the machine with layouts
     and netlist simulations, held to other cores. The earlier two-core
     figure, 64 min 27 s at commit 4bad081, was measured in two parts before
-    LDO control, which added 187 tests, five proof tasks and nine mutant
-    rows.
+    LDO control. LDO control and the LDO count saturation tests have added
+    187 tests, five proof tasks and nine mutant rows since.
 21. With trimming on every cluster, the trim memory holds every domain of
     `make target3` between two adjacent entries, but the moves between those
     two entries cost more regulator requests than without trimming. At 25 %
