@@ -343,15 +343,18 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | 4afdd7f | 12,202 | 1,584.1 | 42.3 % | 0 | 0 | +420.0 / +65.3 | +1,199.7 / +18.2 |
 | `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
-| `pmc_seq`, two domains, trimming and trim memory | 08ef88e | 48,433 | 8,062.4 | 44.5 % | 0 | 0 | +59.5 / +57.0 | +1,016.4 / +14.0 |
+| `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
 | `pmc_vtr`, full size, trim memory step and LDO transfer | 4afdd7f | 11,174 | 1,348.9 | 48.9 % | 0 | 0 | +798.3 / +39.1 | +1,139.5 / +17.1 |
 | `pmc_ldo`, four clusters | 4afdd7f | 36,390 | 4,382.7 | 44.2 % | 0 | 0 | +480.0 / +45.7 | +1,201.2 / +16.3 |
 
 The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
 is the same at commit e717ef8, where they were laid out again with the port
 delays counted from a flop of the unit, as at the landed commit. Since their
-runs, `pmc_reg` has gained the LDO registers and the MEMORY field, and
-`pmc_seq` the LDO hold and the bypass gate of divider raises. The rows of
+runs, `pmc_reg` has gained the LDO registers and the MEMORY field.
+`pmc_seq` passed with the least setup slack of the table, +36.9 ps at WC
+(+59.5 ps at commit 08ef88e, before the LDO hold and the bypass gate),
+after 24 minutes to global routing and 82 minutes of detailed routing and
+finishing, with its router at up to 14.0 GB. The rows of
 commits 4afdd7f and 811a5e8 are of the landed RTL (commit 811a5e8 differs
 from b96679b only in the README and documents). `pmc_reg` misses setup,
 and `pmc_tsn` and `pmc_pwe_leak` have no run on the new port delays (known
