@@ -332,11 +332,11 @@ The figures of each run follow, with slack in ps.
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
-| `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | 5b61b0a | 27,787 | 4,597.8 | 47.3 % | 0 | 0 | +540.1 / +120.5 | +1,170.3 / +21.2 |
+| `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | c32df51 | 26,399 | 4,495.9 | 46.2 % | 0 | 0 | +1,054.7 / +70.1 | +1,362.3 / +14.1 |
 | `pmc_lim_pi` | e717ef8 | 11,051 | 1,335.6 | 42.9 % | 0 | 0 | +121.2 / +44.6 | +1,060.0 / +14.4 |
 | `pmc_lim_ewma` | e717ef8 | 11,371 | 1,376.2 | 41.5 % | 0 | 0 | +832.2 / +45.0 | +1,610.5 / +18.3 |
 | `pmc_lim_current` | e717ef8 | 4,617 | 531.9 | 43.6 % | 0 | 0 | +854.4 / +53.6 | +1,581.6 / +18.6 |
-| `pmc_pwe_leak` with its multipliers | f130ae4 | 28,399 | 3,308.2 | 44.2 % | 0 | 0 | +851.4 / +87.2 | +1,458.9 / +18.5 |
+| `pmc_pwe_leak` with its multipliers | c32df51 | 26,214 | 3,148.9 | 42.1 % | 0 | 0 | +862.8 / +61.1 | +1,514.0 / +18.2 |
 | `pmc_pwe_energy` | 811a5e8 | 57,855 | 7,443.8 | 45.3 % | 0 | 0 | +440.5 / +67.9 | +1,007.7 / +16.8 |
 | `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 4afdd7f | 18,644 | 3,788.0 | 41.8 % | 0 | 0 | +1,120.6 / +36.0 | +1,516.0 / +8.1 |
 | `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
