@@ -356,25 +356,16 @@ runs, `pmc_reg` has gained the LDO registers and the MEMORY field.
 after 24 minutes to global routing and 82 minutes of detailed routing and
 finishing, with its router at up to 14.0 GB. The rows of
 commits 4afdd7f and 811a5e8 are of the landed RTL (commit 811a5e8 differs
-from b96679b only in the README and documents). `pmc_reg` misses setup,
-and `pmc_tsn` and `pmc_pwe_leak` have no run on the new port delays (known
-issues 1 and 2).
+from b96679b only in the README and documents). `pmc_reg` misses setup (known issue 2).
 
 ## Known issues
 
 Each line is a missed figure, an untested or unbuilt part, or a weakness,
 with its reason.
 
-1. Two modules have not been laid out with the port delays counted from
-   a flop of the unit (commit a60bf62 or later). `pmc_tsn` and
-   `pmc_pwe_leak` still have only their runs with the delays counted from
-   the ideal edge (commits 5b61b0a and f130ae4, both passed), which gave
-   every input path the clock insertion delay (about 200 to 250 ps) for
-   free in its setup check, so their input setup slack may be smaller by up
-   to that much. Their runs on the new delays were each stopped in detailed
-   routing to keep memory free for the detailed routing of `pmc_pwe_energy`
-   or `pmc_seq` (about 14 to 17 GB each) and a CI run, and neither has run
-   again to its end.
+1. `pmc_tsn` and `pmc_pwe_leak` were laid out again at commit c32df51 with
+   the port delays counted from a flop of the unit, and both passed (layout
+   table). Their runs ran one after the other on three and two cores.
 2. The layout of the register block `pmc_reg` misses setup at the slow
    corner. Its run with the new port delays (commit a60bf62, pins on two
    layer pairs at 20 % utilization, ports not buffered) routed every net
