@@ -340,8 +340,15 @@ flattened vector.
 APB4
 ----
 
-The slave follows the APB4 protocol. A register access completes in its
-first access-phase cycle (no wait state). A table access that goes to a unit
+The slave follows the APB4 protocol. A register write, a leakage or budget
+table write and any access refused with ``pslverr_o`` complete in the first
+access-phase cycle (no wait state). A register read, including a read of the
+leakage or budget table, takes one wait state and completes in the second
+access-phase cycle (register map, section "APB timing"). The wait state keeps the
+path from ``paddr_i`` through the decode and the read multiplexer of every
+register out of one clock cycle: the layout of the register block missed
+setup at the slow corner on that path while a read completed without a wait
+state, so the read timing of release 1.0 was changed. A table access that goes to a unit
 over the internal table bus holds ``pready_o`` low until the unit answers,
 which takes at most 96 cycles (``TableWaitMax``) counted from the first
 access-phase cycle. ``pslverr_o`` is valid with ``pready_o`` and is set for

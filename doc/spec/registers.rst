@@ -1283,11 +1283,14 @@ APB timing
 The slave captures an access in the first cycle in which ``psel_i`` is high
 and no access is in progress. This is the setup cycle S of a normal
 transfer. In that cycle it decodes ``paddr_i``, decides the error from the
-rules above, and samples ``pwrite_i``, ``pwdata_i``, ``pstrb_i`` and, for a
-register read, the read data. The access phase starts in cycle A = S + 1.
-If ``psel_i`` and ``penable_i`` are both high in the first cycle after reset,
-that cycle is taken as the capture cycle, so an access left over from reset
-completes one cycle later.
+rules above, and samples ``pwrite_i``, ``pwdata_i`` and ``pstrb_i``. For a
+register read it registers the decoded block, word and LDO page. The access
+phase starts in cycle A = S + 1. In cycle A a register read drives the read
+multiplexer from those flops into the ``prdata_o`` flop, so a register read
+completes in cycle A + 1, one wait state later than a write. If ``psel_i``
+and ``penable_i`` are both high in the first cycle after reset, that cycle
+is taken as the capture cycle, so an access left over from reset completes
+one cycle later than the table below gives.
 
 The completion of each kind of access is given below. ``pready_o``,
 ``prdata_o`` and ``pslverr_o`` are driven from flops and are valid together
@@ -1301,16 +1304,43 @@ reset is asserted.
    * - Access
      - Completion cycle
      - Read data
-   * - register, leakage or budget table word, or any access with an error
+   * - register, leakage or budget table word write, or any access with an
+       error
      - A (no wait state)
-     - value in cycle S (zero for a write or an error)
+     - zero
+   * - register, leakage or budget table word read
+     - A + 1 (one wait state)
+     - value in cycle A
    * - table word over the table bus
      - R + 1
      - ``read_data`` of the unit in cycle R (zero for a write)
 
 R is the cycle in which the unit answers with ``ready`` (section
 `Table bus`_). A register read therefore returns the value that the register
-or the unit's status held in the setup cycle.
+or the unit's status held in the first access cycle A.
+
+Release 1.0 completed a register read in cycle A with the value of cycle S.
+The path from ``paddr_i`` through the decode and the read multiplexer of
+every register into the ``prdata_o`` flop then had to fit in one clock
+cycle, and the layout of the register block missed setup at the slow corner
+on it. The read now takes one wait state, and the path is cut at the flops
+of the decoded address. The handshake is unchanged otherwise: a master that
+waits for ``pready_o`` sees only the extra cycle. An assertion checks that
+every register read completes exactly one cycle after its first access
+cycle.
+
+A write and a read that meet on one register in consecutive transfers:
+
+* write, then read: the write lands at the edge that ends its completion
+  cycle A\ :sub:`w`. The read's setup cycle is A\ :sub:`w` + 1 at the
+  earliest and its data is taken one cycle later, so the read returns the
+  written value (or, for a status that the write clears, the cleared value,
+  see below).
+* read, then write: the read takes its data in its cycle A and completes in
+  A + 1; the write's setup cycle is A + 2 at the earliest, so the read
+  returns the value from before the write.
+* a write refused with ``pslverr_o`` changes nothing, and a read after it
+  returns the old value.
 
 A write takes effect at the rising edge that ends its completion cycle. A
 configuration output of the register block changes in the cycle after the
@@ -1319,7 +1349,9 @@ sees the new value from that cycle on. The pulse of a WO register and the
 SEQ_ERROR clear vector are high for exactly the completion cycle A, so the
 unit acts at the same edge as a register write. The DDT_CLEAR and VTR_CLEAR
 vectors are timed the same way. In either case the next APB access reads the
-updated value, even when it follows back to back.
+updated value, even when it follows back to back, because a read takes its
+data in its first access cycle, at least two cycles after the write's
+completion cycle.
 
 Table bus
 ---------

@@ -133,14 +133,13 @@ module pmc_reg
 
   logic access_error;
   logic capture;
-  logic read_zero;
+  logic read_capture;
   logic busy_q;
   logic detect_refused;
   logic vtr_refused;
   logic ldo_refused;
 
-  assign capture   = psel_i && !busy_q;
-  assign read_zero = !decode.mapped || pwrite_i;
+  assign capture = psel_i && !busy_q;
 
   // DDT_DETECT takes only a legal window and rise
   logic [   WindowW-1:0] detect_window;
@@ -237,9 +236,38 @@ module pmc_reg
                                       ldo_refused ||
                                       |(decode.group & pending)));
 
+  // A register read takes one wait state. The setup cycle registers the
+  // decoded block, word and LDO page; the first access cycle drives the read
+  // multiplexer from those flops into prdata_q, and PREADY rises in the
+  // second access cycle. Writes, refusals and table accesses keep their
+  // timing.
+  assign read_capture = capture && !pwrite_i && !access_error && !decode.table_access;
+
   // ===========================================================================
   // Read mux, second level
   // ===========================================================================
+
+  // decoded read address, held from the setup cycle
+  logic         read_q;
+  block_e       read_block_q;
+  local_index_t read_index_q;
+  logic [1:0]   ldo_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q       <= 1'b0;
+      read_block_q <= BlockNone;
+      read_index_q <= '0;
+      ldo_page_q   <= '0;
+    end else begin
+      read_q <= read_capture;
+      if (read_capture) begin
+        read_block_q <= read_block;
+        read_index_q <= decode.local_index;
+        ldo_page_q   <= paddr_i[15:10] == LdoPagesAddress ? paddr_i[9:8] : 2'b00;
+      end
+    end
+  end
 
   block_data_t cfg_read;
   block_data_t status_read;
@@ -251,17 +279,16 @@ module pmc_reg
     block_read              = cfg_read | status_read;
     block_read[BlockGlobal] = block_read[BlockGlobal] | global_read;
     block_select_read       = '0;
-    if (read_block < block_e'(NumLocalBlocks)) begin
-      block_select_read = block_read[read_block[BlockSelectW-1:0]];
+    if (read_block_q < block_e'(NumLocalBlocks)) begin
+      block_select_read = block_read[read_block_q[BlockSelectW-1:0]];
     end
   end
 
-  // The read path from paddr_i to prdata_q is the block's worst path, so the
-  // LDO pages do not go through the block decode. Their page is picked
-  // straight from paddr_i[9:8], and the result joins the other read data
-  // only at the prdata_q input. Every other page reads zero here, and
-  // block_select_read is zero on the LDO pages (VTR_CLEAR on page 0x0D is
-  // write-only).
+  // The LDO pages do not go through the block decode. Their page is held
+  // from paddr_i[9:8] in ldo_page_q, and the result joins the other read
+  // data only at the prdata_q input. Every other page holds page zero here
+  // and reads zero, and block_select_read is zero on the LDO pages
+  // (VTR_CLEAR on page 0x0D is write-only).
   ldo_page_data_t cfg_ldo_read;
   ldo_page_data_t status_ldo_read;
   ldo_page_data_t ldo_page_read;
@@ -270,8 +297,8 @@ module pmc_reg
   always_comb begin
     ldo_page_read = cfg_ldo_read | status_ldo_read;
     ldo_read      = '0;
-    if (paddr_i[15:10] == LdoPagesAddress && paddr_i[9:8] != 2'b00) begin
-      ldo_read = ldo_page_read[paddr_i[9:8]-2'd1];
+    if (ldo_page_q != 2'b00) begin
+      ldo_read = ldo_page_read[ldo_page_q-2'd1];
     end
   end
 
@@ -339,13 +366,10 @@ module pmc_reg
         index_q         <= decode.local_index;
         wdata_q         <= pwdata_i;
         table_address_q <= decode.table_index;
-        // prdata_q is zero while no access runs and both parts read zero on
-        // the table pages, so the read data is taken at every capture. For a
-        // read, access_error is only an unmapped address, so the write
-        // checks and the table decode stay off the read path. The two parts
-        // are gated apart and meet in the last OR.
-        prdata_q        <= (read_zero ? '0 : block_select_read) | (read_zero ? '0 : ldo_read);
-        if (access_error || !decode.table_access) begin
+        if (read_capture) begin
+          // register read: PREADY two cycles later
+          local_q <= 1'b1;
+        end else if (access_error || !decode.table_access) begin
           local_q   <= !access_error;
           pready_q  <= 1'b1;
           pslverr_q <= access_error;
@@ -353,6 +377,12 @@ module pmc_reg
           local_q       <= 1'b0;
           table_valid_q <= 1'b1;
         end
+      end
+
+      // register read, first access cycle: data from the held address
+      if (read_q) begin
+        pready_q <= 1'b1;
+        prdata_q <= block_select_read | ldo_read;
       end
 
       // table answer, completes one cycle later
@@ -508,7 +538,7 @@ module pmc_reg
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (reg_write),
-      .read_index_i  (decode.local_index),
+      .read_index_i  (read_index_q),
       .read_data_o   (cfg_read),
       .cfg_pwe_o     (cfg_pwe_o),
       .cfg_tsn_o     (cfg_tsn_o),
@@ -551,7 +581,7 @@ module pmc_reg
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .write_i        (reg_write),
-      .read_index_i   (decode.local_index),
+      .read_index_i   (read_index_q),
       .read_data_o    (global_read),
       .enable_o       (enable_o),
       .lock_o         (lock),
@@ -575,7 +605,7 @@ module pmc_reg
   pmc_reg_status u_status (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .read_index_i(decode.local_index),
+      .read_index_i(read_index_q),
       .read_data_o (status_read),
       .evt_status_i(evt_status_i),
       .pwe_status_i(pwe_status_i),
@@ -633,8 +663,11 @@ module pmc_reg
   `PMC_ASSERT_SEQ(TableRequestStable, table_valid_q && !table_ready |=> table_valid_q && $stable
                                       (table_req))
   `PMC_ASSERT(TableNotWhileReady, !(table_valid_q && pready_q))
-  `PMC_ASSERT(LdoReadAlone, block_select_read == '0 || ldo_read == '0)
+  `PMC_ASSERT(LdoReadAlone, !read_q || block_select_read == '0 || ldo_read == '0)
   `PMC_ASSERT(ReadDataIdle, busy_q || prdata_q == '0)
-  `PMC_ASSERT(TableReadsZero, !decode.table_access || (block_select_read == '0 && ldo_read == '0))
+  `PMC_ASSERT(ReadInAccess, !read_q || (busy_q && !pready_q && !table_valid_q))
+  // a register read completes exactly one cycle after its first access cycle
+  `PMC_ASSERT_SEQ(ReadOneWait, read_capture |=> !pready_q ##1 pready_q)
+  `PMC_ASSERT_SEQ(ReadOneWaitAccess, read_capture |=> psel_i && penable_i ##1 psel_i && penable_i)
 
 endmodule
