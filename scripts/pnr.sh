@@ -17,15 +17,17 @@ declare -A params=(
   [tsn]="NumSensors 32 NumDomains 2"
   [pwe_mul]="AW 56 BW 32"
 )
-# The register block has over 7,000 pins, so its die is sized by the pin
+# The register block has over 12,000 pins, so its die is sized by the pin
 # ring, not by its cells. Its pins go on two layer pairs, which holds them on
-# a die of a third of the area. On one pair the die needs 7 % utilization, and
-# its wiring and detailed routing grow with the empty area.
+# a die of a third of the area, and 16 % utilization leaves the ring 3 % more
+# positions than pins. Its wiring and detailed routing grow with the empty
+# area.
 # pmc_bud at 40 % ended global routing with 377 overflows in local hot spots
 # around its bisection datapath, so it gets more room.
-declare -A core_utilization=([reg]=20 [bud]=30)
+declare -A core_utilization=([reg]=16 [bud]=30)
 # The register block's ports face other units' flops inside the chip, and a
-# buffer on each of its 7,317 ports added 8,887 cells, so they are left bare.
+# buffer on each of its ports added more cells than its logic, so they are
+# left bare.
 declare -A bare_ports=([reg]=1)
 declare -A pin_layers_horizontal=([reg]="M4 M6")
 declare -A pin_layers_vertical=([reg]="M5 M7")
