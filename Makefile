@@ -32,9 +32,16 @@ unexport COVERAGE
 
 all: lint test elab
 
-# what CI runs
-ci: COVERAGE = 1
-ci: lint test elab formal mutants coverage-report
+# What CI runs. The proofs run beside the tests, because their time goes
+# into a few long single-threaded jobs, and their report is printed once the
+# tests have ended. Either one failing fails the run.
+ci: lint | $(PY)
+	mkdir -p build
+	scripts/formal.sh > build/formal.log 2>&1 & formal=$$!; \
+	status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	wait $$formal || status=1; cat build/formal.log; \
+	exit $$status
+	$(MAKE) --no-print-directory elab mutants coverage-report
 
 # ---- Python environment ---------------------------------------------------------
 
