@@ -94,6 +94,11 @@ package pmc_pkg;
   localparam int unsigned LdoTrimW     = 4;
   localparam int unsigned LdoCoarseW   = 4;
   localparam int unsigned LdoModeW     = 2;
+  localparam int unsigned BoostWindowW = 3;
+  localparam int unsigned BoostHoldW   = 8;
+  // comparator thresholds in VID steps, for the charged supply
+  localparam int unsigned LdoNearSteps = 1;
+  localparam int unsigned LdoFarSteps  = 4;
 
   // ===========================================================================
   // Number formats
@@ -462,6 +467,10 @@ package pmc_pkg;
     legs_t                                 ramp;
     legs_t                                 floor;
     logic [HoldoffW-1:0]                   holdoff;
+    logic                                  boost_enable;
+    logic [BoostWindowW-1:0]               boost_window;
+    hint_t                                 boost_threshold;
+    logic [BoostHoldW-1:0]                 boost_hold;
   } ldo_cluster_t;
 
   typedef struct packed {
@@ -479,6 +488,7 @@ package pmc_pkg;
   typedef struct packed {
     logic                                  regulating;
     vid_t                                  vid;
+    vid_t                                  charge;    // charged supply of the cycle before
   } ldo_core_t;
 
   // sequencer state of one domain for the trim loop
@@ -607,6 +617,7 @@ package pmc_pkg;
     logic [NumClusters-1:0][31:0]          backoffs;
     logic [NumClusters-1:0][31:0]          transfers;
     logic [NumClusters-1:0][31:0]          dropout;
+    logic [NumClusters-1:0][31:0]          boosts;
     logic                                  fault_event;
   } ldo_status_t;
 
