@@ -46,7 +46,9 @@ The block is built from thirteen units under ``pmc_top``.
                   +--> critical trip
    issue      +-------+  levels
    hints ---->|pmc_ddt|-----------+
-              +-------+           |
+              +---+---+           |
+                  +--> captured hints to pmc_ldo
+                                  |
    monitor    +-------+  flags   +v------+
    codes ---->|pmc_cpm|---+---->|pmc_drp|---> skip ratios, throttles
               +-------+   |     +---+---+
@@ -105,9 +107,10 @@ The following table gives every unit and its job.
      - observation windows of the cluster minima, trim decisions, back-off
        and hold-off, trim counts
    * - pmc_ldo
-     - leg count per core from its comparators, core trim at the window ends,
-       reference VID, transfer of the shared trim to the rail, comparator
-       faults, LDO counts
+     - leg count per core from its comparators, boost from the captured
+       hints, core trim at the window ends, reference VID and charged
+       supply, transfer of the shared trim to the rail, comparator faults,
+       LDO counts
 
 Index rules
 -----------
@@ -389,7 +392,8 @@ Every cycle each 4-bit hint is captured in an input flop. Core k drives
 ``issue_hint_i[k]`` with the number of issue slots (0 to 15) that it expects
 to use per cycle, a fixed lead of at least four cycles ahead of its issue, and
 drives zero while it is off or in reset. The predictor is described in section
-`Di/dt predictor (pmc_ddt)`_.
+`Di/dt predictor (pmc_ddt)`_. The same captured hints drive the boost of the
+per-core LDOs (section `Load steps and the boost`_).
 
 Clock skip and throttle
 -----------------------

@@ -57,6 +57,10 @@ cycle in which they are presented.
      - out
      - 8
      - state of the cluster is hold or release, to pmc_acc
+   * - ``hint_o``
+     - out
+     - 64 x U4
+     - captured hint per core, the input flops H_t, to pmc_ldo
    * - ``pre_skip_in_force_o``
      - out
      - 8 x U4

@@ -15,20 +15,25 @@ of one or more regulates to a reference of R_low - u, where R_low is the low
 end of the rail range that pmc_seq tracks, so the reference is below
 every level the rail may be at. When all eight cores of a cluster regulate,
 the part of their trims that they share is moved into the rail by a trim
-decrease of pmc_vtr (section `Transfer to the rail`_).
+decrease of pmc_vtr (section `Transfer to the rail`_). A feed-forward boost
+from the issue-rate hints switches every leg of a regulating core on ahead
+of a rise in its load (section `Load steps and the boost`_).
 
 With every LDO_CTRL[c].ENABLE at 0 (the reset state) every count is 255,
 every core is in bypass, no window of pmc_vtr is changed, pmc_seq waits for
 nothing more than before, and the block behaves exactly as it does without
-the unit.
+the unit. With every LDO_BOOST[c].ENABLE at 0 since reset no boost is
+raised, and the unit behaves exactly as it does without the boost, except
+that the charged supply of ``core_o`` is new (section `Charged supply`_) and
+every LDO_BOOSTS count stays at zero.
 
 Ports
 -----
 
 The unit's ports are listed below. Arrays of 64 are indexed by core k, and
 core k belongs to cluster c = k / 8. The settings come from LDO_CTRL,
-LDO_LIMIT, LDO_TARGET and LDO_LOOP through ``cfg_i`` (section `LDO
-settings`_).
+LDO_LIMIT, LDO_TARGET, LDO_LOOP and LDO_BOOST through ``cfg_i`` (section
+`LDO settings`_).
 
 .. list-table::
    :header-rows: 1
@@ -41,8 +46,13 @@ settings`_).
    * - ``cfg_i``
      - in
      - ``cfg_ldo_t``
-     - ENABLE, MASK, LIMIT, LOWER, UPPER, COARSE, RAMP, FLOOR and HOLDOFF
-       per cluster
+     - ENABLE, MASK, LIMIT, LOWER, UPPER, COARSE, RAMP, FLOOR, HOLDOFF and
+       the boost settings per cluster
+   * - ``hint_i``
+     - in
+     - 64 x U4
+     - captured issue-rate hint per core, ``hint_o`` of pmc_ddt, the value
+       of the hint's input flop in the same cycle
    * - ``cmp_i``
      - in
      - 64 x U4
@@ -103,17 +113,19 @@ settings`_).
    * - ``core_o``
      - out
      - 64 x ``ldo_core_t``
-     - regulating flag and reference VID per core, to pmc_pwe
+     - regulating flag, reference VID and charged supply per core, to
+       pmc_pwe
    * - ``status_o``
      - out
      - ``ldo_status_t``
-     - u, count, mode and fault per core, five counts per cluster and the
+     - u, count, mode and fault per core, six counts per cluster and the
        fault event pulse
 
 ``transfer_ok_o`` is combinational from the unit's own flops and ENABLE, and
 pmc_vtr uses it in the same cycle. ``bypass_o`` and ``core_o`` come straight
 from flops. The regulating flag of ``core_o`` is high while the core is in
-mode Regulate, and its VID is ``vref_o``. ``status_o.fault_event`` is a
+mode Regulate, and its VID is ``vref_o``. Its charged supply is defined in
+section `Charged supply`_. ``status_o.fault_event`` is a
 one-cycle pulse in the cycle after a fault of any core is set and goes to
 INT_STATUS.LDO_FAULT. A fault is set in a cycle in which ``bad`` holds
 (section `Core state`_) and the fault is either clear or cleared by
@@ -248,13 +260,35 @@ outside its range, so the unit only ever sees settings inside these ranges.
      - 0 to 255
      - 4
      - from the next window, loaded at each warning edge and emergency
+   * - BOOST_ENABLE
+     - LDO_BOOST[c] [0]
+     - 0, 1
+     - 0
+     - in the cycle in which it is presented
+   * - Wb (WINDOW)
+     - LDO_BOOST[c] [10:8]
+     - 1 to 4
+     - 2
+     - in the cycle in which it is presented
+   * - THRESHOLD
+     - LDO_BOOST[c] [19:16]
+     - 1 to 15
+     - 4
+     - in the cycle in which it is presented
+   * - HOLD
+     - LDO_BOOST[c] [31:24]
+     - 0 to 255
+     - 32
+     - in the cycle in which it is presented, loaded at each boost
 
 LOWER, UPPER, COARSE, RAMP, FLOOR and H are copied into the cluster's window
 copy in every cycle in which pmc_vtr restarts the cluster's window
 (``window_i[c].restart``), and the unit uses only the copy. The copy resets
 to the reset values above. A window restarts in every cycle in which
 trimming of the cluster is disabled or the domain is not settled, so a write
-takes effect within a cycle while the cluster is not in a window.
+takes effect within a cycle while the cluster is not in a window. The boost
+settings have no window copy, so a write of LDO_BOOST acts from the cycle
+after its completion cycle.
 
 The unit relies on the register rule for LDO_LIMIT: L_ldo changes only in a
 cycle in which ENABLE is 0 and was 0 in the cycle before, so every u of the
@@ -317,9 +351,21 @@ Each core keeps the registers below, with their reset values.
      - 8
      - 255
      - minimum of ``code`` over the current window before this cycle
+   * - ``past[1..4]``
+     - 4 x 4
+     - 0
+     - ``hint_i`` of the four cycles before, ``past[i]`` from cycle t-i
+   * - ``hold``
+     - 8
+     - 0
+     - boost hold, cycles left with the count held at 255
+   * - ``charge``
+     - 8
+     - 0
+     - charged supply of the cycle before, ``core_o[k].charge``
 
 Each cluster keeps ``rlow`` (8 bits, reset 0), the ``vid_low`` of its domain
-in the cycle before, the window copy of its settings and its five counts.
+in the cycle before, the window copy of its settings and its six counts.
 
 The core minimum of pmc_cpm runs one cycle ahead of the cluster minimum that
 pmc_vtr reads (section `Minima`_), so the unit delays it by one cycle in
@@ -342,6 +388,9 @@ register is updated on the edge that ends cycle t from the values of cycle t.
    thermo = cmp is one of 0000, 0001, 0011, 0111, 1111
    bad   = ENABLE[c] and MASK[c][k mod 8] and not thermo
    zero  = not en or hold_i[c] or X or edge
+   h     = hint_i[k]                               captured hint H_t of pmc_ddt
+   rise  = h - past[Wb]                            signed, 5 bits
+   B     = BOOST_ENABLE[c] and en and rise >= THRESHOLD
 
 Window
 ------
@@ -440,17 +489,26 @@ code in ``cmp``.
    if X:                     count' = 255,  mode' = Bypass
    else if mode == Bypass:   count' = 255,  mode' = Regulate if u' >= 1, else Bypass
    else if mode == Regulate and u' >= 1:
-                             count' = min(255, max(FLOOR, count + step)),  mode' = Regulate
+     if B or hold > 0:       count' = 255,  mode' = Regulate
+     else:                   count' = min(255, max(FLOOR, count + step)),  mode' = Regulate
+   else if B:                count' = 255,  mode' = Bypass
    else:                     count' = min(255, count + RAMP),
                              mode'  = Bypass if count' == 255, else Ramp
+
+   hold'  = 0                if X or mode' != Regulate
+          = HOLD             else if B
+          = hold - 1         else if hold > 0
+          = 0                otherwise
 
    fault' = 1                if bad
           = 0                else if fault_clear_i[k]
           = fault            otherwise
 
-FLOOR, RAMP and COARSE are those of the cluster's window copy. The count is
-in regulation only in mode Regulate, and there it stays between FLOOR and
-255. A core enters regulation from bypass in the cycle after u rises, with
+FLOOR, RAMP and COARSE are those of the cluster's window copy, and HOLD is
+the setting of the cycle. Without a boost (B and ``hold`` both zero) the
+rule is the fast loop alone, and the boost is described in section `Load
+steps and the boost`_. The count is in regulation only in mode Regulate, and
+there it stays between FLOOR and 255. A core enters regulation from bypass in the cycle after u rises, with
 the count at 255, and the loop walks it down toward the reference. A core
 leaves regulation by the ramp: in the cycle in which u' becomes zero the
 count rises by RAMP, and it keeps rising by RAMP per cycle until it reaches
@@ -471,6 +529,158 @@ wins.
 Dropout: a core is in dropout in a cycle in which it is in mode Regulate,
 its count is 255 and ``cmp`` is below, far below or not a thermometer code.
 
+Load steps and the boost
+------------------------
+
+A core regulates with the count that its idle load needs, often far below
+255. When its load rises to full issue in one cycle, the supply falls to the
+static value of that count at the new load before the comparators can act,
+and the fast loop then climbs at most COARSE legs per cycle. On the bench
+the undershoot of a core at u = 7 reaches about 97 mV and the droop
+response runs (section `LDO bench parameters`_). The boost uses the
+issue-rate hints, which run a fixed lead of at least four cycles ahead of
+the issue (section `Di/dt predictor (pmc_ddt)`_), to switch every leg on
+before the load arrives.
+
+The unit takes the hint of each core from the input flop of pmc_ddt
+(``hint_o``), so the hint is captured once for both units. h is the value of
+that flop in cycle t, which is the pin value of cycle t-1. The unit keeps the
+four previous values in ``past``, which shifts in every cycle whatever the
+settings. A boost B of core k in cycle t is a rise of h over the last Wb
+cycles by at least THRESHOLD while the boost of the cluster and the core's
+LDO control are enabled (section `Core state`_). A falling hint gives a
+negative rise, which never boosts. A rise that qualifies gives B in every
+cycle in which h - past[Wb] stays at or above THRESHOLD, so a hint step of
+at least THRESHOLD that holds gives B in Wb consecutive cycles.
+
+A boost in cycle t acts at the edge that ends cycle t, as follows.
+
+* In mode Regulate with u' >= 1, the count is 255 in cycle t+1 and the core
+  stays in regulation with its u and reference. ``hold`` is loaded with HOLD,
+  so the count stays at 255 in cycles t+1 to t+1+HOLD. The fast loop forms
+  the count of cycle t+2+HOLD from 255 and the code of cycle t+1+HOLD. A
+  further boost in cycle t+i restarts the hold, so the count is then 255
+  through cycle t+i+1+HOLD.
+* In mode Bypass the count is 255 already. If u rises in the same cycle, the
+  core enters regulation with ``hold`` loaded with HOLD, so it regulates at
+  255 legs for HOLD cycles before the fast loop starts.
+* In mode Ramp, and in mode Regulate when u' becomes zero, the boost ends the
+  ramp: the count is 255 and the mode Bypass in cycle t+1.
+* An emergency (X) wins over the boost: count 255, mode Bypass and ``hold``
+  zero, as without the boost.
+
+The hint's input flop takes the pin at the edge that ends cycle t-1 and the
+count flop takes 255 at the edge that ends cycle t, so a boost reaches
+``legs_o`` two edges after the hint's input flop, the same two edges as an
+emergency. A core whose hint leads its issue by L cycles has every leg on
+from L - 2 cycles before the issue rises.
+
+The boost changes no u, no hold-off, no window minimum and no reference, and
+it is neither a back-off nor counted as one. The interactions with the other
+rules follow from the count and hold rules and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case in cycle t
+     - Effect of a boost
+   * - emergency (X)
+     - none on the count, mode or hold, which go to 255, Bypass and 0; the
+       boost is counted
+   * - back-off by a warning edge
+     - u' is zero and the hold-off is loaded as before; the count goes to
+       255 and the mode to Bypass instead of ramping
+   * - hold of pmc_seq (``hold_i``: a transition to a faster entry, a
+       commit, the point not known or a timeout)
+     - u' is zero as before; the count goes to 255 and the mode to Bypass
+       instead of ramping
+   * - ramp
+     - the count goes to 255 and the mode to Bypass
+   * - fall of R_low, transfer to the rail
+     - u' = max(0, u - d) and the reference follow rule 5 as before; with
+       u' >= 1 the boost acts as in regulation, and with u' = 0 it ends the
+       ramp
+   * - rise of R_low
+     - the reference rises with the rail as before, and the boost acts as
+       in regulation
+   * - window end, trim rise or fall
+     - u moves as before; the boost acts on the count from the u' of the
+       cycle
+   * - fault set or clear, core not enabled
+     - no boost (B needs ``en``)
+   * - dropout
+     - the definition is unchanged, so a boosted or held cycle at 255 legs
+       with the supply below the band counts as dropout
+
+While the hold runs the core stays in regulation only as long as u' >= 1,
+and every rule that takes it out of regulation also clears the hold. A write
+of BOOST_ENABLE to 0 stops further boosts, and a hold that runs then counts
+down to zero. A change of HOLD acts at the next boost, and a change of Wb or
+THRESHOLD acts on the compare of the next cycle.
+
+``transfer_ok_o`` and ``bypass_o`` keep their definitions. A boosted core
+stays in mode Regulate with u >= 1, so it neither blocks a transfer nor
+counts as bypassed.
+
+Charged supply
+--------------
+
+``core_o[k].charge`` is the highest core supply, as a VID code, that the
+comparators leave possible for core k in a cycle. pmc_pwe charges the energy
+of a regulating core at it. The unit forms it in cycle t from the values of
+cycle t and registers it at the edge that ends cycle t, so ``charge`` in
+cycle t+1 describes cycle t. It is one cycle behind ``core_o[k].vid`` and
+``core_o[k].regulating``: ``charge`` in cycle t+1 is formed from the
+``vref`` and mode that ``core_o`` shows in cycle t.
+
+.. code-block:: text
+
+   R      = oppoint_i[c].vid_low in cycle t        as in section `Core state`_
+   high   = R                  if mode != Regulate or B or hold > 0 or dropout
+                                  or not thermo or cmp == 1111
+                                  or (count == FLOOR and cmp == 0111)
+          = vref + e(cmp)      otherwise
+
+   charge' = max(0, min(R, high))
+
+The table below gives e(cmp), the upper edge of the comparator zone in VID
+steps from the reference. The bench's near and far thresholds are 5 mV and
+20 mV, one and four VID steps (``LdoNearSteps`` and ``LdoFarSteps`` of
+``pmc_pkg``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Code
+     - Zone
+     - e(cmp), upper edge of the zone
+   * - 0000
+     - far below
+     - -4 (vref - LdoFarSteps)
+   * - 0001
+     - below
+     - -1 (vref - LdoNearSteps)
+   * - 0011
+     - in band
+     - +1 (vref + LdoNearSteps)
+   * - 0111
+     - above
+     - +4 (vref + LdoFarSteps), or R at count FLOOR
+   * - 1111
+     - far above
+     - none, R
+
+``mode``, ``count``, ``cmp``, ``vref`` and ``hold`` are the registers of
+cycle t, dropout is that of section `Fast loop`_, so ``cmp`` is the comparator code that the pin held in cycle t-1
+and FLOOR is that of the window copy in cycle t. The zone is unbounded above
+in the far-above zone and at the floor, where the loop cannot take legs off,
+so the rail's low end is charged there. Every mode other than Regulate,
+every boosted or held cycle, dropout and a code that is not a thermometer
+code are charged at R as well. The charge never exceeds R and never falls
+below VID 0, and it resets to 0 like ``vref``.
+
 Transfer to the rail
 --------------------
 
@@ -489,7 +699,7 @@ that pmc_seq drops changes no u, because R_low does not fall.
 Counts and clear
 ----------------
 
-Each cluster has five 32-bit counts that saturate at 2^32 - 1.
+Each cluster has six 32-bit counts that saturate at 2^32 - 1.
 
 .. list-table::
    :header-rows: 1
@@ -509,8 +719,10 @@ Each cluster has five 32-bit counts that saturate at 2^32 - 1.
      - 1 if ``window_i[c].transfer``
    * - LDO_DROPOUT
      - 1 if at least one core of the cluster is in dropout
+   * - LDO_BOOSTS
+     - the number of cores of the cluster with B, whatever their mode and X
 
-A pulse on ``clear_i[c]`` in cycle t restarts the five counts of the
+A pulse on ``clear_i[c]`` in cycle t restarts the six counts of the
 cluster, and the additions of cycle t count after the clear, as for the
 counts of pmc_vtr.
 
@@ -556,6 +768,41 @@ property of the RTL.
    * - recommended COARSE, RAMP, FLOOR
      - 4, 8, 32
      - the reset values
+   * - recommended boost
+     - ENABLE 1, Wb 2, THRESHOLD 4, HOLD 32
+     - the reset values with the boost enabled
+   * - hint lead
+     - 4 cycles
+     - from the hint pin to the issue that it announces
+   * - core load
+     - 0.75 A idle, 0.2 A per issue slot
+     - 3.75 A at full issue (15 slots), a conductance scaled to the
+       reference
+
+Load step with the boost
+------------------------
+
+With the boost at the recommended settings, the bench's idle-to-full step
+(hint 0 to 15 in one cycle) gives B in cycles p+1 and p+2, where p is the
+cycle in which the pin changes. The count is then 255 in cycles p+2 to p+35,
+from two cycles before the load rises to the end of the hold. At 255 legs and full load the
+time constant of the core is C / (G + L), about 0.1 ns against the 2.5 ns
+cycle, so in every cycle of the hold the supply is at or above the static
+supply S of 255 legs at full load on the lowest rail voltage of the hold.
+The legs then drop about 20 mV (20 mV at full-load current, scaled by the
+supply over the reference). The undershoot below the reference during the
+hold is therefore at most
+
+.. code-block:: text
+
+   B_hold = vref - S(255 legs, full load, lowest rail of the hold)
+
+which is about 20 mV - 5u mV when the rail sits at R_low, so a core at u = 5
+or more stays above the reference, against about 97 mV at u = 7 without the
+boost. The tests check this bound in every cycle of the hold, check that
+``ldo_legs_o`` is 255 in cycles p+2 to p+35, and after the hold apply the band check of the step
+without the boost (back in the near band or at 255 legs within the recovery
+of the bench's bound).
 
 LDO checks
 ----------
@@ -609,6 +856,23 @@ section `LDO proof`_ proves them at one core.
      - single
      - LOWER is at most UPPER and COARSE and RAMP are not zero, in the
        settings and in the window copy
+   * - ``BoostInRange``
+     - single
+     - Wb is 1 to 4 and THRESHOLD is not zero
+   * - ``HoldInRegulate``
+     - single
+     - ``hold`` is zero unless the core is in mode Regulate
+   * - ``BoostTo255``
+     - concurrent
+     - B without X in cycle t gives count 255 in cycle t+1, and the hold
+       HOLD if the mode is then Regulate
+   * - ``HoldAt255``
+     - concurrent
+     - ``hold`` > 0 without X and with mode' Regulate gives count 255 and
+       ``hold`` - 1 or HOLD in cycle t+1
+   * - ``ChargeAtMost``
+     - single
+     - ``charge`` is at most R_low of the cycle before
 
 LDO proof
 ---------
@@ -620,8 +884,15 @@ that the count stays between the floor and 255 in Regulate and is 255 in
 Bypass, that it moves only by the steps of section `Fast loop`_, that it is
 255 in the cycle after an emergency, that u stays within L_ldo, that
 ``vref_o`` equals R_low of the cycle before less u (so the clamp never acts),
-that ``NoFallWithRail`` holds, that each of the five counts adds its event
+that ``NoFallWithRail`` holds, that each of the six counts adds its event
 and saturates as in section `Counts and clear`_, and the single-expression
-assertions of section `LDO checks`_. A cover task of the same job reaches regulation below
-255 legs, a step onto the floor, an emergency from regulation, the ramp and
-a rail fall with the reference held.
+assertions of section `LDO checks`_. With the hint free it proves that a
+boost without an emergency gives count 255 in the next cycle and the hold
+HOLD in regulation, that the count stays 255 while the hold runs, that an
+emergency wins over a boost, that the hold is zero outside regulation, that
+a boost comes only from a rise of at least THRESHOLD over Wb cycles with
+the boost and the core enabled, and that the charge follows section
+`Charged supply`_. A cover task of the same job reaches regulation below
+255 legs, a step onto the floor, an emergency from regulation, the ramp, a
+rail fall with the reference held, a boost from regulation below 255 legs,
+a hold that runs out and the fast loop that resumes after it.

@@ -1056,9 +1056,11 @@ core, k = 0 to 63, core k in cluster k / 8 (section `Per-core LDO control
 zero, and every core is then in bypass. LIMIT counts VID steps of 5 mV, LOWER
 and UPPER are calibrated monitor codes compared like those of VTR_TARGET, and
 COARSE, RAMP and FLOOR count legs. Every setting reaches pmc_ldo in the cycle
-after the completion cycle of its write.
+after the completion cycle of its write. LDO_BOOST resets with the boost
+disabled, and the recommended setting is its reset value with ENABLE set
+(0x20040201).
 
-Three kinds of write are refused with PSLVERR and change nothing (section
+Four kinds of write are refused with PSLVERR and change nothing (section
 `Access rules`_):
 
 * a write to LDO_LIMIT[c] unless LDO_CTRL[c].ENABLE is 0 and every core of
@@ -1067,15 +1069,19 @@ Three kinds of write are refused with PSLVERR and change nothing (section
 * a write to LDO_TARGET[c] with LOWER (bits [7:0]) above UPPER (bits
   [15:8]);
 * a write to LDO_LOOP[c] with COARSE (bits [3:0]) or RAMP (bits [15:8])
-  equal to 0.
+  equal to 0;
+* a write to LDO_BOOST[c] with WINDOW (bits [10:8]) outside 1 to 4 or
+  THRESHOLD (bits [19:16]) equal to 0.
 
 LDO_CORE[k] reads the state of core k: its trim u, its live count, its mode
 (0 bypass, 1 regulation, 2 ramp) and its fault. The fault is sticky and
 cleared by writing 1 to its bit in LDO_FAULT[c], which stays writable under
-the lock. The five counts are 32 bits and saturate at 2^32 - 1, and LDO_CLEAR
+the lock. The six counts are 32 bits and saturate at 2^32 - 1, and LDO_CLEAR
 takes a clear vector like VTR_CLEAR: a write sends bits [7:0] to pmc_ldo as a
-one-cycle pulse per cluster, and every bit that is 1 restarts the five counts
-of its cluster.
+one-cycle pulse per cluster, and every bit that is 1 restarts the six counts
+of its cluster. LDO_BOOSTS[c] adds, in every cycle, the number of cores of
+cluster c that boost in that cycle, so a hint step of a core that qualifies
+adds WINDOW.
 
 .. list-table::
    :header-rows: 1
@@ -1118,6 +1124,12 @@ of its cluster.
      -
      - 0
      - cycles with at least one core of cluster c in dropout
+   * - 0xDE0 + 4c
+     - LDO_BOOSTS[c]
+     - RO
+     -
+     - 0
+     - core boosts in cluster c, one per core and cycle with a boost
    * - 0xE00 + 4k
      - LDO_CORE[k]
      - RO
@@ -1162,7 +1174,15 @@ of its cluster.
      - WO
      -
      -
-     - [c] restart the five counts of cluster c
+     - [c] restart the six counts of cluster c
+   * - 0xFC0 + 4c
+     - LDO_BOOST[c]
+     - RW
+     - yes
+     - 0x20040200
+     - [0] ENABLE (0), [10:8] WINDOW in cycles, 1 to 4 (2), [19:16]
+       THRESHOLD in issue slots, 1 to 15 (4), [31:24] HOLD in cycles,
+       0 to 255 (32)
 
 The other words of 0xE00 to 0xFFC are unmapped.
 
@@ -1249,6 +1269,8 @@ above. Every other address is unmapped, including the gaps inside a group
   cluster c is not in bypass;
 * a write to LDO_TARGET[c] with LOWER above UPPER;
 * a write to LDO_LOOP[c] with COARSE or RAMP equal to 0;
+* a write to LDO_BOOST[c] with WINDOW outside 1 to 4 or THRESHOLD equal
+  to 0;
 * a write to a shadow whose commit is pending (a P-state domain with its
   PST_COMMIT bit set, a coefficient word of a cluster with its COEF_COMMIT
   bit set, the leakage or budget table with its TBL_COMMIT bit set);
@@ -1267,8 +1289,8 @@ snapshots, operating system requests and counter clears (DDT_CLEAR and
 VTR_CLEAR among them) keep working while locked. The predictor settings
 DDT_CTRL, DDT_DETECT, DDT_RESPONSE and DDT_TIMING are locked, and so are the
 trimming settings VTR_CTRL, VTR_LIMIT, VTR_TARGET and VTR_WINDOW, and the
-LDO settings LDO_CTRL, LDO_LIMIT, LDO_TARGET and LDO_LOOP. LDO_FAULT and
-LDO_CLEAR are not locked.
+LDO settings LDO_CTRL, LDO_LIMIT, LDO_TARGET, LDO_LOOP and LDO_BOOST.
+LDO_FAULT and LDO_CLEAR are not locked.
 
 Lock and pending state are checked in the setup cycle of the access (section
 `APB timing`_). Neither can become set between the setup cycle and the end
