@@ -351,6 +351,7 @@
 #define PMC_LDO_BACKOFFS(c)       (0x0D80u + 4u * (c))
 #define PMC_LDO_TRANSFERS(c)      (0x0DA0u + 4u * (c))
 #define PMC_LDO_DROPOUT(c)        (0x0DC0u + 4u * (c))
+#define PMC_LDO_BOOSTS(c)         (0x0DE0u + 4u * (c))
 #define PMC_LDO_CORE(k)           (0x0E00u + 4u * (k))
 #define PMC_LDO_CTRL(c)           (0x0F00u + 4u * (c))
 #define PMC_LDO_LIMIT(c)          (0x0F20u + 4u * (c))
@@ -358,11 +359,13 @@
 #define PMC_LDO_LOOP(c)           (0x0F60u + 4u * (c))
 #define PMC_LDO_FAULT(c)          (0x0F80u + 4u * (c))
 #define PMC_LDO_CLEAR             0x0FA0u
+#define PMC_LDO_BOOST(c)          (0x0FC0u + 4u * (c))
 
 #define PMC_LDO_CTRL_RESET        0x0000FF00u
 #define PMC_LDO_LIMIT_RESET       0x0u
 #define PMC_LDO_TARGET_RESET      0x0000FF00u
 #define PMC_LDO_LOOP_RESET        0x04200804u
+#define PMC_LDO_BOOST_RESET       0x20040200u
 
 #define PMC_LDO_CTRL_ENABLE       (1u << 0)
 #define PMC_LDO_MASK_LSB          8
@@ -377,6 +380,10 @@
 #define PMC_LDO_CORE_COUNT_LSB    8
 #define PMC_LDO_CORE_MODE_LSB     16
 #define PMC_LDO_CORE_FAULT        (1u << 24)
+#define PMC_LDO_BOOST_ENABLE        (1u << 0)
+#define PMC_LDO_BOOST_WINDOW_LSB    8
+#define PMC_LDO_BOOST_THRESHOLD_LSB 16
+#define PMC_LDO_BOOST_HOLD_LSB      24
 
 #define PMC_LDO_MODE_BYPASS       0u
 #define PMC_LDO_MODE_REGULATE     1u
@@ -384,6 +391,9 @@
 
 #define PMC_LDO_COARSE_MIN        1u
 #define PMC_LDO_RAMP_MIN          1u
+#define PMC_LDO_BOOST_WINDOW_MIN    1u
+#define PMC_LDO_BOOST_WINDOW_MAX    4u
+#define PMC_LDO_BOOST_THRESHOLD_MIN 1u
 
 /* ========================================================================== */
 /* Tables                                                                     */

@@ -352,6 +352,7 @@ package pmc_reg_pkg;
   localparam reg_addr_t LdoBackoffs     = 16'h0D80;
   localparam reg_addr_t LdoTransfers    = 16'h0DA0;
   localparam reg_addr_t LdoDropout      = 16'h0DC0;
+  localparam reg_addr_t LdoBoosts       = 16'h0DE0;
   localparam reg_addr_t LdoCore         = 16'h0E00;
   localparam reg_addr_t LdoCtrl         = 16'h0F00;
   localparam reg_addr_t LdoLimit        = 16'h0F20;
@@ -359,13 +360,15 @@ package pmc_reg_pkg;
   localparam reg_addr_t LdoLoop         = 16'h0F60;
   localparam reg_addr_t LdoFault        = 16'h0F80;
   localparam reg_addr_t LdoClear        = 16'h0FA0;
+  localparam reg_addr_t LdoBoost        = 16'h0FC0;
 
   // control off with every core unmasked, no core trim, the widest band,
-  // recommended loop settings
+  // recommended loop settings, boost off with its recommended settings
   localparam logic [31:0] LdoCtrlReset      = 32'h0000_FF00;
   localparam logic [31:0] LdoLimitReset     = 32'h0000_0000;
   localparam logic [31:0] LdoTargetReset    = 32'h0000_FF00;
   localparam logic [31:0] LdoLoopReset      = 32'h0420_0804;
+  localparam logic [31:0] LdoBoostReset     = 32'h2004_0200;
 
   localparam int unsigned LdoEnableBit      = 0;
   localparam int unsigned LdoMaskLsb        = 8;
@@ -380,12 +383,22 @@ package pmc_reg_pkg;
   localparam int unsigned LdoCoreCountLsb   = 8;
   localparam int unsigned LdoCoreModeLsb    = 16;
   localparam int unsigned LdoCoreFaultBit   = 24;
+  localparam int unsigned LdoBoostEnableBit    = 0;
+  localparam int unsigned LdoBoostWindowLsb    = 8;
+  localparam int unsigned LdoBoostThresholdLsb = 16;
+  localparam int unsigned LdoBoostHoldLsb      = 24;
 
   // LDO_LOOP writes with COARSE or RAMP below these are refused, and so are
   // an LDO_TARGET write with LOWER above UPPER and an LDO_LIMIT write while
   // the cluster's control is on or a core regulates
   localparam int unsigned LdoCoarseMin      = 1;
   localparam int unsigned LdoRampMin        = 1;
+
+  // LDO_BOOST writes with WINDOW outside these or THRESHOLD below the minimum
+  // are refused
+  localparam int unsigned LdoBoostWindowMin    = 1;
+  localparam int unsigned LdoBoostWindowMax    = 4;
+  localparam int unsigned LdoBoostThresholdMin = 1;
 
   // ===========================================================================
   // Tables

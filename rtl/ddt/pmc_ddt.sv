@@ -33,6 +33,9 @@ module pmc_ddt
     // pre-skip in force, for the emergency load of pmc_drp
     output logic [NumClusters-1:0][    SkipW-1:0] pre_skip_in_force_o,
 
+    // captured hints, for the LDO boost
+    output logic [NumCores-1:0][HintW-1:0] hint_o,
+
     // state, levels and event counts in the layout of ddt_status_t
     output logic [StatusW-1:0] status_o
 );
@@ -63,7 +66,8 @@ module pmc_ddt
         .state_o         (state[c]),
         .level_skip_o    (level_skip[c]),
         .level_throttle_o(level_throttle[c]),
-        .events_o        (events[c])
+        .events_o        (events[c]),
+        .hint_o          (hint_o[c*CoresPerCluster+:CoresPerCluster])
     );
 
     assign active_o[c] = state[c] != DdtIdle;

@@ -41,7 +41,8 @@ module pmc_ddt_cluster
     output ddt_state_e                 state_o,
     output logic       [    SkipW-1:0] level_skip_o,
     output logic       [ThrottleW-1:0] level_throttle_o,
-    output logic       [EventCountW-1:0] events_o
+    output logic       [EventCountW-1:0] events_o,
+    output hint_t      [CoresPerCluster-1:0] hint_o
 );
 
   `include "pmc_assert.svh"
@@ -81,6 +82,9 @@ module pmc_ddt_cluster
       delay_q <= {delay_q[DdtDepth-2:0], sum_q};
     end
   end
+
+  // the input flops also feed the LDO boost
+  assign hint_o = hint_q;
 
   // ===========================================================================
   // Rise detection

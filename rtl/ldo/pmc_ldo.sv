@@ -5,6 +5,7 @@
 module pmc_ldo
   import pmc_pkg::MonitorsPerCore;
   import pmc_pkg::LdoCmpW;
+  import pmc_pkg::HintW;
   import pmc_pkg::LegW;
   import pmc_pkg::VidW;
   import pmc_pkg::mon_code_t;
@@ -20,7 +21,7 @@ module pmc_ldo
     localparam int unsigned NumMonitors     = NumCores * MonitorsPerCore,
     localparam int unsigned CountW          = 32,
     localparam int unsigned StatusW         = NumCores * $bits(ldo_core_status_t) +
-                                              5 * NumClusters * CountW + 1
+                                              6 * NumClusters * CountW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +30,7 @@ module pmc_ldo
     input ldo_cluster_t [NumClusters-1:0] cfg_i,
 
     input logic        [   NumCores-1:0][LdoCmpW-1:0] cmp_i,
+    input logic        [   NumCores-1:0][  HintW-1:0] hint_i,
     input mon_code_t   [   NumCores-1:0]              core_min_i,
     input logic        [NumMonitors-1:0]              warning_i,
     input logic        [   NumCores-1:0]              emergency_now_i,
@@ -60,6 +62,7 @@ module pmc_ldo
   logic             [NumClusters-1:0][CountW-1:0] backoffs;
   logic             [NumClusters-1:0][CountW-1:0] transfers;
   logic             [NumClusters-1:0][CountW-1:0] dropout;
+  logic             [NumClusters-1:0][CountW-1:0] boosts;
   logic             [NumClusters-1:0]             fault_set;
 
   for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
@@ -72,6 +75,7 @@ module pmc_ldo
         .rst_ni         (rst_ni),
         .cfg_i          (cfg_i[c]),
         .cmp_i          (cmp_i[First+:CoresPerCluster]),
+        .hint_i         (hint_i[First+:CoresPerCluster]),
         .core_min_i     (core_min_i[First+:CoresPerCluster]),
         .warning_i      (warning_i[First*MonitorsPerCore+:CoresPerCluster*MonitorsPerCore]),
         .emergency_now_i(emergency_now_i[First+:CoresPerCluster]),
@@ -91,6 +95,7 @@ module pmc_ldo
         .backoffs_o     (backoffs[c]),
         .transfers_o    (transfers[c]),
         .dropout_o      (dropout[c]),
+        .boosts_o       (boosts[c]),
         .fault_set_o    (fault_set[c])
     );
   end
@@ -109,7 +114,8 @@ module pmc_ldo
     end
   end
 
-  assign status_o = {core_status, lowered, raised, backoffs, transfers, dropout, fault_event_q};
+  assign status_o = {core_status, lowered, raised, backoffs, transfers, dropout, boosts,
+                     fault_event_q};
 
   // only R_low of each operating point is read
   logic unused_oppoint;

@@ -6,6 +6,7 @@ module pmc_ldo_cluster
   import pmc_pkg::MonitorsPerCore;
   import pmc_pkg::HoldoffW;
   import pmc_pkg::LdoCoarseW;
+  import pmc_pkg::hint_t;
   import pmc_pkg::mon_code_t;
   import pmc_pkg::vid_t;
   import pmc_pkg::ldo_cmp_t;
@@ -26,6 +27,7 @@ module pmc_ldo_cluster
 
     input ldo_cluster_t                              cfg_i,
     input ldo_cmp_t         [CoresPerCluster-1:0]    cmp_i,
+    input hint_t            [CoresPerCluster-1:0]    hint_i,
     input mon_code_t        [CoresPerCluster-1:0]    core_min_i,
     input logic             [    NumMonitors-1:0]    warning_i,
     input logic             [CoresPerCluster-1:0]    emergency_now_i,
@@ -46,6 +48,7 @@ module pmc_ldo_cluster
     output logic             [         CountW-1:0] backoffs_o,
     output logic             [         CountW-1:0] transfers_o,
     output logic             [         CountW-1:0] dropout_o,
+    output logic             [         CountW-1:0] boosts_o,
     output logic                                   fault_set_o
 );
 
@@ -119,46 +122,54 @@ module pmc_ldo_cluster
   logic [CoresPerCluster-1:0] raised;
   logic [CoresPerCluster-1:0] backoff;
   logic [CoresPerCluster-1:0] dropout;
+  logic [CoresPerCluster-1:0] boost;
   logic [CoresPerCluster-1:0] fault_set;
 
   for (genvar j = 0; j < CoresPerCluster; j++) begin : g_core
     pmc_ldo_core u_core (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .selected_i      (cfg_i.enable && cfg_i.mask[j]),
-        .limit_i         (cfg_i.limit),
-        .lower_i         (lower_q),
-        .upper_i         (upper_q),
-        .coarse_i        (coarse_q),
-        .ramp_i          (ramp_q),
-        .floor_i         (floor_q),
-        .holdoff_i       (holdoff_q),
-        .cmp_i           (cmp_i[j]),
-        .core_min_i      (core_min_i[j]),
-        .warning_i       (warning_i[j*MonitorsPerCore+:MonitorsPerCore]),
-        .emergency_now_i (emergency_now_i[j]),
-        .window_restart_i(window_i.restart),
-        .window_take_i   (window_i.take),
-        .window_last_i   (window_i.last),
-        .rail_lowered_i  (window_i.lower),
-        .rail_low_i      (rail_low_i),
-        .rail_fall_i     (rail_fall),
-        .rail_top_i      (rail_top),
-        .hold_i          (hold_i),
-        .fault_clear_i   (fault_clear_i[j]),
-        .count_o         (core_status_o[j].count),
-        .vref_o          (core_o[j].vid),
-        .mode_o          (core_status_o[j].mode),
-        .trim_o          (core_status_o[j].trim),
-        .fault_o         (core_status_o[j].fault),
-        .regulating_o    (regulating[j]),
-        .bypass_next_o   (bypass_next[j]),
-        .transfer_ok_o   (transfer_ok[j]),
-        .lowered_o       (lowered[j]),
-        .raised_o        (raised[j]),
-        .backoff_o       (backoff[j]),
-        .dropout_o       (dropout[j]),
-        .fault_set_o     (fault_set[j])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .selected_i       (cfg_i.enable && cfg_i.mask[j]),
+        .limit_i          (cfg_i.limit),
+        .lower_i          (lower_q),
+        .upper_i          (upper_q),
+        .coarse_i         (coarse_q),
+        .ramp_i           (ramp_q),
+        .floor_i          (floor_q),
+        .holdoff_i        (holdoff_q),
+        .boost_enable_i   (cfg_i.boost_enable),
+        .boost_window_i   (cfg_i.boost_window),
+        .boost_threshold_i(cfg_i.boost_threshold),
+        .boost_hold_i     (cfg_i.boost_hold),
+        .cmp_i            (cmp_i[j]),
+        .hint_i           (hint_i[j]),
+        .core_min_i       (core_min_i[j]),
+        .warning_i        (warning_i[j*MonitorsPerCore+:MonitorsPerCore]),
+        .emergency_now_i  (emergency_now_i[j]),
+        .window_restart_i (window_i.restart),
+        .window_take_i    (window_i.take),
+        .window_last_i    (window_i.last),
+        .rail_lowered_i   (window_i.lower),
+        .rail_low_i       (rail_low_i),
+        .rail_fall_i      (rail_fall),
+        .rail_top_i       (rail_top),
+        .hold_i           (hold_i),
+        .fault_clear_i    (fault_clear_i[j]),
+        .count_o          (core_status_o[j].count),
+        .vref_o           (core_o[j].vid),
+        .charge_o         (core_o[j].charge),
+        .mode_o           (core_status_o[j].mode),
+        .trim_o           (core_status_o[j].trim),
+        .fault_o          (core_status_o[j].fault),
+        .regulating_o     (regulating[j]),
+        .bypass_next_o    (bypass_next[j]),
+        .transfer_ok_o    (transfer_ok[j]),
+        .lowered_o        (lowered[j]),
+        .raised_o         (raised[j]),
+        .backoff_o        (backoff[j]),
+        .dropout_o        (dropout[j]),
+        .boost_o          (boost[j]),
+        .fault_set_o      (fault_set[j])
     );
 
     assign legs_o[j]            = core_status_o[j].count;
@@ -217,6 +228,7 @@ module pmc_ldo_cluster
   count_t backoffs_q;
   count_t transfers_q;
   count_t dropout_q;
+  count_t boosts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,12 +237,14 @@ module pmc_ldo_cluster
       backoffs_q  <= '0;
       transfers_q <= '0;
       dropout_q   <= '0;
+      boosts_q    <= '0;
     end else begin
       lowered_q   <= counted(lowered_q, ones(lowered), clear_i);
       raised_q    <= counted(raised_q, ones(raised), clear_i);
       backoffs_q  <= counted(backoffs_q, ones(backoff), clear_i);
       transfers_q <= counted(transfers_q, add_t'(window_i.transfer), clear_i);
       dropout_q   <= counted(dropout_q, add_t'(|dropout), clear_i);
+      boosts_q    <= counted(boosts_q, ones(boost), clear_i);
     end
   end
 
@@ -239,6 +253,7 @@ module pmc_ldo_cluster
   assign backoffs_o  = backoffs_q;
   assign transfers_o = transfers_q;
   assign dropout_o   = dropout_q;
+  assign boosts_o    = boosts_q;
 
   // ===========================================================================
   // Assertions
@@ -247,6 +262,8 @@ module pmc_ldo_cluster
   `PMC_ASSERT(SettingsInRange, cfg_i.lower <= cfg_i.upper && cfg_i.coarse != '0 &&
                                cfg_i.ramp != '0)
   `PMC_ASSERT(CopyInRange, lower_q <= upper_q && coarse_q != '0 && ramp_q != '0)
+  `PMC_ASSERT(BoostInRange, cfg_i.boost_window inside {[1:4]} && cfg_i.boost_threshold != '0)
+
   logic [CoresPerCluster-1:0] in_bypass;
 
   for (genvar j = 0; j < CoresPerCluster; j++) begin : g_in_bypass

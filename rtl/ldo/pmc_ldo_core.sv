@@ -5,8 +5,15 @@
 module pmc_ldo_core
   import pmc_pkg::MonitorsPerCore;
   import pmc_pkg::LegW;
+  import pmc_pkg::VidW;
   import pmc_pkg::HoldoffW;
   import pmc_pkg::LdoCoarseW;
+  import pmc_pkg::HintW;
+  import pmc_pkg::BoostWindowW;
+  import pmc_pkg::BoostHoldW;
+  import pmc_pkg::LdoNearSteps;
+  import pmc_pkg::LdoFarSteps;
+  import pmc_pkg::hint_t;
   import pmc_pkg::mon_code_t;
   import pmc_pkg::vid_t;
   import pmc_pkg::ldo_cmp_t;
@@ -17,8 +24,9 @@ module pmc_ldo_core
   import pmc_pkg::LdoRegulate;
   import pmc_pkg::LdoRamp;
 #(
-    localparam int unsigned StepW = LdoCoarseW + 1,
-    localparam int unsigned SumW  = LegW + 2
+    localparam int unsigned StepW      = LdoCoarseW + 1,
+    localparam int unsigned SumW       = LegW + 2,
+    localparam int unsigned BoostDepth = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,7 +41,14 @@ module pmc_ldo_core
     input legs_t                      floor_i,
     input logic      [  HoldoffW-1:0] holdoff_i,
 
+    // boost settings, used as presented
+    input logic                    boost_enable_i,
+    input logic [BoostWindowW-1:0] boost_window_i,
+    input hint_t                   boost_threshold_i,
+    input logic [  BoostHoldW-1:0] boost_hold_i,
+
     input ldo_cmp_t                        cmp_i,
+    input hint_t                           hint_i,
     input mon_code_t                       core_min_i,
     input logic      [MonitorsPerCore-1:0] warning_i,
     input logic                            emergency_now_i,
@@ -49,6 +64,7 @@ module pmc_ldo_core
 
     output legs_t     count_o,
     output vid_t      vref_o,
+    output vid_t      charge_o,
     output ldo_mode_e mode_o,
     output ldo_trim_t trim_o,
     output logic      fault_o,
@@ -61,14 +77,17 @@ module pmc_ldo_core
     output logic raised_o,
     output logic backoff_o,
     output logic dropout_o,
+    output logic boost_o,
     output logic fault_set_o
 );
 
   `include "pmc_assert.svh"
 
-  typedef logic [HoldoffW-1:0] holdoff_t;
+  typedef logic [HoldoffW-1:0]     holdoff_t;
+  typedef logic [BoostHoldW-1:0]   boost_hold_t;
   typedef logic signed [StepW-1:0] step_t;
   typedef logic signed [ SumW-1:0] sum_t;
+  typedef logic signed [VidW+1:0]  level_t;
 
   localparam legs_t     LegsMax = '1;
   localparam mon_code_t CodeMax = '1;
@@ -261,19 +280,53 @@ module pmc_ldo_core
   end
 
   // ===========================================================================
+  // Boost
+  // ===========================================================================
+
+  hint_t [BoostDepth:1] past_q;
+  hint_t                past;
+  logic  [   HintW:0]   past_plus_threshold;
+  logic                 boost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_q <= '0;
+    end else begin
+      past_q <= {past_q[BoostDepth-1:1], hint_i};
+    end
+  end
+
+  // WINDOW is 1 to 4 because the register block refuses other values
+  always_comb begin
+    unique case (boost_window_i)
+      BoostWindowW'(1): past = past_q[1];
+      BoostWindowW'(2): past = past_q[2];
+      BoostWindowW'(3): past = past_q[3];
+      default:          past = past_q[4];
+    endcase
+  end
+
+  // the rise compared as hint >= past + THRESHOLD, so a fall never boosts
+  assign past_plus_threshold = {1'b0, past} + {1'b0, boost_threshold_i};
+  assign boost               = boost_enable_i && enabled && {1'b0, hint_i} >= past_plus_threshold;
+
+  // ===========================================================================
   // Fast loop
   // ===========================================================================
 
-  legs_t     count_d;
-  legs_t     count_q;
-  legs_t     count_regulate;
-  legs_t     count_ramp;
-  ldo_mode_e mode_d;
-  logic      regulating_q;
-  step_t     step;
-  step_t     coarse;
-  sum_t      regulate_sum;
-  logic      [LegW:0] ramp_sum;
+  legs_t       count_d;
+  legs_t       count_q;
+  boost_hold_t hold_d;
+  boost_hold_t hold_q;
+  logic        held;
+  legs_t       count_regulate;
+  legs_t       count_ramp;
+  ldo_mode_e   mode_d;
+  logic        regulating_q;
+  step_t       step;
+  step_t       coarse;
+  sum_t        regulate_sum;
+  logic [LegW:0] ramp_sum;
 
   assign coarse = step_t'(coarse_i);
 
@@ -304,7 +357,9 @@ module pmc_ldo_core
   end
 
   assign count_ramp = ramp_sum[LegW] ? LegsMax : ramp_sum[LegW-1:0];
+  assign held       = boost || hold_q != '0;
 
+  // a boost holds a regulating core at 255 and ends a ramp at once
   always_comb begin
     if (emergency) begin
       count_d = LegsMax;
@@ -313,11 +368,26 @@ module pmc_ldo_core
       count_d = LegsMax;
       mode_d  = trim_kept ? LdoRegulate : LdoBypass;
     end else if (mode_q == LdoRegulate && trim_kept) begin
-      count_d = count_regulate;
+      count_d = held ? LegsMax : count_regulate;
       mode_d  = LdoRegulate;
+    end else if (boost) begin
+      count_d = LegsMax;
+      mode_d  = LdoBypass;
     end else begin
       count_d = count_ramp;
       mode_d  = (count_ramp == LegsMax) ? LdoBypass : LdoRamp;
+    end
+  end
+
+  always_comb begin
+    if (emergency || mode_d != LdoRegulate) begin
+      hold_d = '0;
+    end else if (boost) begin
+      hold_d = boost_hold_i;
+    end else if (hold_q != '0) begin
+      hold_d = hold_q - boost_hold_t'(1);
+    end else begin
+      hold_d = '0;
     end
   end
 
@@ -326,10 +396,56 @@ module pmc_ldo_core
       count_q      <= LegsMax;
       mode_q       <= LdoBypass;
       regulating_q <= 1'b0;
+      hold_q       <= '0;
     end else begin
       count_q      <= count_d;
       mode_q       <= mode_d;
       regulating_q <= mode_d == LdoRegulate;
+      hold_q       <= hold_d;
+    end
+  end
+
+  // ===========================================================================
+  // Charged supply
+  // ===========================================================================
+
+  vid_t   charge_d;
+  vid_t   charge_q;
+  level_t zone_top;
+  logic   at_rail;
+  logic   dropout;
+
+  assign dropout = (mode_q == LdoRegulate) && (count_q == LegsMax) &&
+                   !(cmp_q inside {CmpInBand, CmpAbove, CmpFarAbove});
+
+  // upper edge of the comparator zone; far above and bad codes take R below
+  always_comb begin
+    unique case (cmp_q)
+      CmpFarBelow: zone_top = level_t'(vref_q) - level_t'(LdoFarSteps);
+      CmpBelow:    zone_top = level_t'(vref_q) - level_t'(LdoNearSteps);
+      CmpInBand:   zone_top = level_t'(vref_q) + level_t'(LdoNearSteps);
+      default:     zone_top = level_t'(vref_q) + level_t'(LdoFarSteps);
+    endcase
+  end
+
+  assign at_rail = mode_q != LdoRegulate || held || dropout || !thermometer ||
+                   cmp_q == CmpFarAbove || (count_q == floor_i && cmp_q == CmpAbove);
+
+  always_comb begin
+    if (at_rail || zone_top > level_t'(rail_low_i)) begin
+      charge_d = rail_low_i;
+    end else if (zone_top < 0) begin
+      charge_d = '0;
+    end else begin
+      charge_d = vid_t'(zone_top);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q <= '0;
+    end else begin
+      charge_q <= charge_d;
     end
   end
 
@@ -339,6 +455,7 @@ module pmc_ldo_core
 
   assign count_o       = count_q;
   assign vref_o        = vref_q;
+  assign charge_o      = charge_q;
   assign mode_o        = mode_q;
   assign trim_o        = trim_q;
   assign fault_o       = fault_q;
@@ -349,8 +466,8 @@ module pmc_ldo_core
   assign lowered_o   = rise && !zero && !fall;
   assign raised_o    = fall && !zero;
   assign backoff_o   = enabled && (warning_edge || (emergency && mode_q != LdoBypass));
-  assign dropout_o   = (mode_q == LdoRegulate) && (count_q == LegsMax) &&
-                       !(cmp_q inside {CmpInBand, CmpAbove, CmpFarAbove});
+  assign dropout_o   = dropout;
+  assign boost_o     = boost;
   assign fault_set_o = bad && (!fault_q || fault_clear_i);
 
   // ===========================================================================
@@ -365,6 +482,8 @@ module pmc_ldo_core
   `PMC_ASSERT(ReferenceAboveZero, rail_low_i >= vid_t'(trim_d) &&
                                   vref_d == rail_low_i - vid_t'(trim_d))
   `PMC_ASSERT(RegulatingFlag, regulating_q == (mode_q == LdoRegulate))
+  `PMC_ASSERT(HoldInRegulate, hold_q == '0 || mode_q == LdoRegulate)
+  `PMC_ASSERT(ChargeAtMost, charge_d <= rail_low_i)
 
   // concurrent forms
   `PMC_ASSERT_SEQ(EmergencyTo255, emergency |=> count_q == LegsMax && mode_q == LdoBypass)
@@ -375,8 +494,13 @@ module pmc_ldo_core
                   count_q == $past(count_q) + legs_t'($past(coarse_i)) ||
                   count_q == $past(count_q) - legs_t'($past(coarse_i)) ||
                   count_q == $past(floor_i) || count_q == LegsMax)
+  `PMC_ASSERT_SEQ(BoostTo255, boost && !emergency |=>
+                  count_q == LegsMax && (mode_q != LdoRegulate || hold_q == $past(boost_hold_i)))
+  `PMC_ASSERT_SEQ(HoldAt255, hold_q != '0 && !emergency && mode_d == LdoRegulate |=>
+                  count_q == LegsMax && (hold_q == $past(hold_q) - boost_hold_t'(1) ||
+                                         hold_q == $past(boost_hold_i)))
   `PMC_ASSERT_SEQ(CountStepsRamp,
-                  mode_q != LdoBypass && !emergency && mode_d != LdoRegulate |=>
+                  mode_q != LdoBypass && !emergency && !boost && mode_d != LdoRegulate |=>
                   count_q == (({1'b0, $past(count_q)} + {1'b0, $past(ramp_i)} > 9'(LegsMax)) ?
                               LegsMax : $past(count_q) + $past(ramp_i)))
   `PMC_ASSERT_SEQ(NoFallWithRail, rail_fall_i != '0 && vid_t'(trim_q) >= rail_fall_i &&

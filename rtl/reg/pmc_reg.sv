@@ -199,15 +199,18 @@ module pmc_reg
   // and pmc_ldo reports every core of the cluster in bypass, both sampled in
   // the capture cycle. With ENABLE low a core can only ramp toward bypass, so
   // both still hold when the write lands.
-  logic [ClusterIdxW-1:0] ldo_cluster;
-  logic [            2:0] ldo_select;
-  logic                   ldo_limit_refused;
-  logic                   ldo_target_refused;
-  logic                   ldo_loop_refused;
-  mon_code_t              ldo_lower;
-  mon_code_t              ldo_upper;
-  logic [ LdoCoarseW-1:0] ldo_coarse;
-  legs_t                  ldo_ramp;
+  logic [ ClusterIdxW-1:0] ldo_cluster;
+  logic [             2:0] ldo_select;
+  logic                    ldo_limit_refused;
+  logic                    ldo_target_refused;
+  logic                    ldo_loop_refused;
+  logic                    ldo_boost_refused;
+  mon_code_t               ldo_lower;
+  mon_code_t               ldo_upper;
+  logic [  LdoCoarseW-1:0] ldo_coarse;
+  legs_t                   ldo_ramp;
+  logic [BoostWindowW-1:0] ldo_boost_window;
+  hint_t                   ldo_boost_threshold;
 
   assign ldo_cluster = decode.local_index[ClusterIdxW-1:0];
   assign ldo_select  = decode.local_index[LdoWordSelectLsb+:3];
@@ -216,14 +219,22 @@ module pmc_reg
   assign ldo_coarse  = pwdata_i[pmc_reg_pkg::LdoCoarseLsb+:LdoCoarseW];
   assign ldo_ramp    = pwdata_i[pmc_reg_pkg::LdoRampLsb+:LegW];
 
+  assign ldo_boost_window    = pwdata_i[pmc_reg_pkg::LdoBoostWindowLsb+:BoostWindowW];
+  assign ldo_boost_threshold = pwdata_i[pmc_reg_pkg::LdoBoostThresholdLsb+:HintW];
+
   assign ldo_limit_refused  = ldo_select == LdoLimitSelect &&
                               (cfg_ldo_o.cluster[ldo_cluster].enable || !ldo_bypass_i[ldo_cluster]);
   assign ldo_target_refused = ldo_select == LdoTargetSelect && ldo_lower > ldo_upper;
   assign ldo_loop_refused   = ldo_select == LdoLoopSelect &&
                               (ldo_coarse < LdoCoarseW'(pmc_reg_pkg::LdoCoarseMin) ||
                                ldo_ramp < LegW'(pmc_reg_pkg::LdoRampMin));
+  assign ldo_boost_refused  = ldo_select == LdoBoostSelect &&
+                              (ldo_boost_window < BoostWindowW'(pmc_reg_pkg::LdoBoostWindowMin) ||
+                               ldo_boost_window > BoostWindowW'(pmc_reg_pkg::LdoBoostWindowMax) ||
+                               ldo_boost_threshold < HintW'(pmc_reg_pkg::LdoBoostThresholdMin));
   assign ldo_refused        = decode.block == BlockLdo &&
-                              (ldo_limit_refused || ldo_target_refused || ldo_loop_refused);
+                              (ldo_limit_refused || ldo_target_refused || ldo_loop_refused ||
+                               ldo_boost_refused);
 
   // Lock and pending are sampled here, in the capture cycle. Only an APB
   // write can set either, so they cannot rise before this access ends.

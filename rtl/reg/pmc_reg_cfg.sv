@@ -83,6 +83,7 @@ module pmc_reg_cfg
   localparam int unsigned LdoLimitWord = 8;
   localparam int unsigned LdoTargetWord = 16;
   localparam int unsigned LdoLoopWord = 24;
+  localparam int unsigned LdoBoostWord = 48;
 
   localparam int unsigned NumLimWords = 17;
   localparam int unsigned BudWords = 4;
@@ -493,18 +494,23 @@ module pmc_reg_cfg
   // LDO settings
   // ===========================================================================
 
-  // The write checks in pmc_reg keep COARSE and RAMP above zero and LOWER at
-  // or below UPPER. LDO_FAULT and LDO_CLEAR only send pulses from pmc_reg.
+  // The write checks in pmc_reg keep COARSE, RAMP and the boost THRESHOLD
+  // above zero, the boost WINDOW at 1 to 4 and LOWER at or below UPPER.
+  // LDO_FAULT and LDO_CLEAR only send pulses from pmc_reg.
   localparam ldo_cluster_t LdoClusterReset = '{
-      enable:  LdoCtrlReset[LdoEnableBit],
-      mask:    LdoCtrlReset[LdoMaskLsb+:CoresPerCluster],
-      limit:   LdoLimitReset[LdoLimitLsb+:LdoTrimW],
-      lower:   LdoTargetReset[LdoLowerLsb+:MonCodeW],
-      upper:   LdoTargetReset[LdoUpperLsb+:MonCodeW],
-      coarse:  LdoLoopReset[LdoCoarseLsb+:LdoCoarseW],
-      ramp:    LdoLoopReset[LdoRampLsb+:LegW],
-      floor:   LdoLoopReset[LdoFloorLsb+:LegW],
-      holdoff: LdoLoopReset[LdoHoldoffLsb+:HoldoffW]
+      enable:          LdoCtrlReset[LdoEnableBit],
+      mask:            LdoCtrlReset[LdoMaskLsb+:CoresPerCluster],
+      limit:           LdoLimitReset[LdoLimitLsb+:LdoTrimW],
+      lower:           LdoTargetReset[LdoLowerLsb+:MonCodeW],
+      upper:           LdoTargetReset[LdoUpperLsb+:MonCodeW],
+      coarse:          LdoLoopReset[LdoCoarseLsb+:LdoCoarseW],
+      ramp:            LdoLoopReset[LdoRampLsb+:LegW],
+      floor:           LdoLoopReset[LdoFloorLsb+:LegW],
+      holdoff:         LdoLoopReset[LdoHoldoffLsb+:HoldoffW],
+      boost_enable:    LdoBoostReset[LdoBoostEnableBit],
+      boost_window:    LdoBoostReset[LdoBoostWindowLsb+:BoostWindowW],
+      boost_threshold: LdoBoostReset[LdoBoostThresholdLsb+:HintW],
+      boost_hold:      LdoBoostReset[LdoBoostHoldLsb+:BoostHoldW]
   };
 
   cfg_ldo_t   ldo_q;
@@ -533,6 +539,12 @@ module pmc_reg_cfg
               ldo_q.cluster[c].ramp    <= wdata[LdoRampLsb+:LegW];
               ldo_q.cluster[c].floor   <= wdata[LdoFloorLsb+:LegW];
               ldo_q.cluster[c].holdoff <= wdata[LdoHoldoffLsb+:HoldoffW];
+            end
+            LdoBoostSelect: begin
+              ldo_q.cluster[c].boost_enable    <= wdata[LdoBoostEnableBit];
+              ldo_q.cluster[c].boost_window    <= wdata[LdoBoostWindowLsb+:BoostWindowW];
+              ldo_q.cluster[c].boost_threshold <= wdata[LdoBoostThresholdLsb+:HintW];
+              ldo_q.cluster[c].boost_hold      <= wdata[LdoBoostHoldLsb+:BoostHoldW];
             end
             default: ;
           endcase
@@ -697,6 +709,11 @@ module pmc_reg_cfg
       ldo_words[LdoLoopWord+c][LdoRampLsb+:LegW]         = ldo_q.cluster[c].ramp;
       ldo_words[LdoLoopWord+c][LdoFloorLsb+:LegW]        = ldo_q.cluster[c].floor;
       ldo_words[LdoLoopWord+c][LdoHoldoffLsb+:HoldoffW]  = ldo_q.cluster[c].holdoff;
+
+      ldo_words[LdoBoostWord+c][LdoBoostEnableBit]               = ldo_q.cluster[c].boost_enable;
+      ldo_words[LdoBoostWord+c][LdoBoostWindowLsb+:BoostWindowW] = ldo_q.cluster[c].boost_window;
+      ldo_words[LdoBoostWord+c][LdoBoostThresholdLsb+:HintW]     = ldo_q.cluster[c].boost_threshold;
+      ldo_words[LdoBoostWord+c][LdoBoostHoldLsb+:BoostHoldW]     = ldo_q.cluster[c].boost_hold;
     end
   end
 
@@ -745,6 +762,10 @@ module pmc_reg_cfg
     `PMC_ASSERT(LdoCoarseInRange, ldo_q.cluster[c].coarse >= LdoCoarseW'(LdoCoarseMin))
     `PMC_ASSERT(LdoRampInRange, ldo_q.cluster[c].ramp >= LegW'(LdoRampMin))
     `PMC_ASSERT(LdoTargetOrdered, ldo_q.cluster[c].lower <= ldo_q.cluster[c].upper)
+    `PMC_ASSERT(LdoBoostInRange,
+                ldo_q.cluster[c].boost_window >= BoostWindowW'(LdoBoostWindowMin) &&
+                ldo_q.cluster[c].boost_window <= BoostWindowW'(LdoBoostWindowMax) &&
+                ldo_q.cluster[c].boost_threshold >= HintW'(LdoBoostThresholdMin))
   end
 
 endmodule

@@ -241,7 +241,7 @@ module pmc_reg_decode
     unique case (page)
       8'h0D: begin
         ldo_decode.block     = BlockLdoCount;
-        ldo_decode.mapped    = word >= 6'd16 && word <= 6'd55;
+        ldo_decode.mapped    = word >= 6'd16;
         ldo_decode.read_only = 1'b1;
       end
       8'h0E: begin
@@ -251,8 +251,8 @@ module pmc_reg_decode
       end
       8'h0F: begin
         ldo_decode.block    = BlockLdo;
-        ldo_decode.mapped   = word <= 6'd40;
-        ldo_decode.lockable = word <= 6'd31;
+        ldo_decode.mapped   = word <= 6'd40 || (word >= 6'd48 && word <= 6'd55);
+        ldo_decode.lockable = word <= 6'd31 || word >= 6'd48;
       end
       default: ;
     endcase

@@ -66,11 +66,12 @@ package pmc_reg_map_pkg;
   localparam logic [2:0] LdoTargetSelect = 3'd2;
   localparam logic [2:0] LdoLoopSelect = 3'd3;
   localparam logic [2:0] LdoFaultSelect = 3'd4;
+  localparam logic [2:0] LdoBoostSelect = 3'd6;
   localparam logic [5:0] LdoClearWord = 6'd40;
 
-  // count page: the five counts from word 16, eight words each
+  // count page: the six counts from word 16, eight words each
   localparam int unsigned LdoCountWord = 16;
-  localparam int unsigned NumLdoCounts = 5;
+  localparam int unsigned NumLdoCounts = 6;
 
   // ===========================================================================
   // Shadow groups

@@ -225,6 +225,7 @@ module pmc_reg_status
       ldo_count_words[LdoCountWord+2*NumClusters+c] = ldo_status_i.backoffs[c];
       ldo_count_words[LdoCountWord+3*NumClusters+c] = ldo_status_i.transfers[c];
       ldo_count_words[LdoCountWord+4*NumClusters+c] = ldo_status_i.dropout[c];
+      ldo_count_words[LdoCountWord+5*NumClusters+c] = ldo_status_i.boosts[c];
       for (int j = 0; j < CoresPerCluster; j++) begin
         ldo_fault_words[LdoFaultWord+c][j] = ldo_status_i.core[c*CoresPerCluster+j].fault;
       end

@@ -165,6 +165,7 @@ module pmc_top
   logic [NumClusters-1:0][SkipW-1:0]   pre_skip_in_force;
   logic [NumClusters-1:0][ThrottleW-1:0] pre_throttle;
   logic [NumClusters-1:0]              predict_active;
+  logic [NumCores-1:0][HintW-1:0]      hint_captured;
 
   evt_status_t                         evt_status;
   pwe_status_t                         pwe_status;
@@ -567,6 +568,7 @@ module pmc_top
     .pre_throttle_o      (pre_throttle),
     .active_o            (predict_active),
     .pre_skip_in_force_o (pre_skip_in_force),
+    .hint_o              (hint_captured),
     .status_o            (ddt_status)
   );
 
@@ -602,6 +604,7 @@ module pmc_top
     .rst_ni              (rst_n),
     .cfg_i               (cfg_ldo.cluster),
     .cmp_i               (ldo_cmp_i),
+    .hint_i              (hint_captured),
     .core_min_i          (cpm_status.core_live),
     .warning_i           (mon_warning),
     .emergency_now_i     (core_emergency_now),
