@@ -582,7 +582,7 @@ module seq_vsafe_harness
 
 `ifdef LDO_PROOF
   localparam int unsigned Cores = 2;
-  localparam int unsigned LdoW  = $bits(ldo_core_status_t) * Domains * Cores + 5 * Domains * 32 + 1;
+  localparam int unsigned LdoW  = $bits(ldo_core_status_t) * Domains * Cores + 6 * Domains * 32 + 1;
 
   logic             [Domains*Cores-1:0][LegW-1:0] ldo_legs;
   logic             [Domains*Cores-1:0][VidW-1:0] ldo_vref;
@@ -599,6 +599,7 @@ module seq_vsafe_harness
       .rst_ni         (rst_ni),
       .cfg_i          (ldo_cfg_i),
       .cmp_i          (ldo_cmp_i),
+      .hint_i         ('0),
       .core_min_i     (ldo_core_min_i),
       .warning_i      (ldo_warning_i),
       .emergency_now_i(ldo_emergency_i),
@@ -639,7 +640,8 @@ module seq_vsafe_harness
   always @(posedge clk_i) begin
     for (int d = 0; d < Domains; d++) begin
       assume (ldo_cfg_i[d].lower <= ldo_cfg_i[d].upper && ldo_cfg_i[d].coarse != '0 &&
-              ldo_cfg_i[d].ramp != '0);
+              ldo_cfg_i[d].ramp != '0 && ldo_cfg_i[d].boost_window inside {[1:4]} &&
+              ldo_cfg_i[d].boost_threshold != '0);
       if (initialized_q && ldo_cfg_i[d].limit != ldo_limit_q[d]) begin
         assume (reset_q || (!ldo_enable_q[d] && ldo_bypass_q[d]));
       end
