@@ -103,7 +103,8 @@ settings`_).
    * - ``core_o``
      - out
      - 64 x ``ldo_core_t``
-     - regulating flag and reference VID per core, to pmc_pwe
+     - regulating flag, reference VID and charged supply of the cycle
+       before (``charge``, a VID code) per core, to pmc_pwe
    * - ``status_o``
      - out
      - ``ldo_status_t``

@@ -55,7 +55,8 @@ and the table bus come from the register block.
    * - ``ldo_core_i``
      - in
      - 64 x ``ldo_core_t``
-     - regulating flag and reference VID per core from pmc_ldo, from flops
+     - regulating flag and charged supply of the cycle before per core from
+       pmc_ldo, from flops (``vid`` is not used)
    * - ``thermal_i``
      - in
      - ``thermal_t``
@@ -425,27 +426,113 @@ field of ``estimate_o`` and ``status_o.number``.
 Regulating cores
 ----------------
 
-A core that pmc_ldo reports as regulating runs at its own
-reference V_core below the rail V_rail and draws its current from the rail.
-Its dynamic energy is therefore charged at V_rail x V_core instead of V_rail
-squared, that is at the rail's V squared times the ratio V_core / V_rail, and
-its leakage is the domain table's value at its own VID, divided by eight,
-drawn from the rail at V_rail / V_core. A bypassed core is charged exactly as
-in the sections above. With every regulating flag low every result equals
-that of the estimator without LDO control.
+A core that pmc_ldo reports as regulating runs at its own supply V_core below
+the rail V_rail and draws its current from the rail. Its dynamic energy is
+therefore charged at V_rail x V_core instead of V_rail squared, that is at the
+rail's V squared times the ratio V_core / V_rail, and its leakage is the
+domain table's value at its own VID, divided by eight, drawn from the rail at
+V_rail / V_core. V_core is the mean over the interval of the supply that
+pmc_ldo charges in each cycle. A bypassed core is charged exactly as in the
+sections above. With every regulating flag low every result equals that of
+release 1.0, the estimator without LDO control, bit for bit.
 
-Core sample
-~~~~~~~~~~~
+Charged supply
+~~~~~~~~~~~~~~
 
-In the boundary cycle of interval n the unit takes ``ldo_core_i`` as the core
-sample of interval n. Core k is regulating in interval n if
-``ldo_core_i[k].regulating`` was high in that cycle, with vk =
-``ldo_core_i[k].vid``, and bypassed otherwise. The whole interval is charged
-at its core sample, so a change of u or of mode within the interval counts
-from the first interval whose boundary cycle sees it. The rail itself is
+``ldo_core_i[k].charge`` is the supply charged to core k in the cycle before,
+as a VID code, as pmc_ldo defines it. The charge of cycle t is therefore seen
+in cycle t+1, while ``ldo_core_i[k].regulating`` shows the mode of the cycle
+itself. For interval n, with first cycle f and boundary cycle b, the unit
+forms for every core k
+
+.. code-block:: text
+
+   SC[k]  = sum of ldo_core_i[k].charge over cycles f+1 to b+1     24 bits
+   G[k]   = OR of ldo_core_i[k].regulating over cycles f to b
+   vk     = (SC[k] * Q + 2^46) >> 47                              U8, VID
+
+so SC[k] holds the charges of the N cycles f to b of the interval and G[k]
+is set if the core regulated in at least one of them. Q is the factor in
+force during interval n (section `Interval length and reciprocal`_), the
+same that gives the rail means, and vk is the mean charged code rounded half
+up. A core charged at the same code v in all N cycles has SC = Nv and
+vk = v exactly, because Nv < 2^46. The charge seen in cycle 0 after reset
+belongs to no interval and is dropped, so the first interval also sums
+exactly N charges.
+
+Core k is regulating in interval n if G[k] is set, with its mean code vk, and
+bypassed otherwise. A bypassed core is charged as in release 1.0 whatever
+its charges were. ``ldo_core_i[k].vid`` is not used. The rail itself is
 charged at the means VSQ[d], VID[d] and VINV[d] of the interval as before.
-Because a fall of R_low lowers u by the same steps, a transfer or any other
-fall of the rail leaves vk unchanged while the rail mean falls.
+
+pmc_ldo charges the rail's low end R_low in every cycle out of regulation,
+boosted, in dropout or at the count floor with the supply above the band,
+and otherwise the upper edge of the comparator zone of the cycle, never more
+than R_low. A core that leaves regulation or is forced to 255 legs for part
+of an interval is therefore charged near the rail for those cycles only.
+
+Sums, flags and means
+~~~~~~~~~~~~~~~~~~~~~
+
+SC and G are kept per core in two sets, one per interval parity, like the
+core energies. The first charge of an interval (cycle f+1) replaces the sum
+of its parity, and its first flag (cycle f) replaces the flag, so the sum and
+flag of interval n are held until interval n+2 begins.
+
+A mean unit reads the set of interval n one core per cycle, core k in cycle
+b+2+k, and writes vk and G[k] into a result slot of parity n mod 2, where
+they are valid from cycle b+8+k. Every result of interval n is therefore in
+its slot from cycle b+71, and it is held until the mean unit of interval n+2
+overwrites it, more than 2 x 256 cycles later. The domain pass and the core
+leakage run read the result slots only. The pass of interval n runs after the
+next boundary and reads the slot of parity n mod 2, and the core leakage run
+of interval n reads the same slot in cycles b+21 to b+95.
+
+Largest over-charge
+~~~~~~~~~~~~~~~~~~~
+
+The table below gives the charge that pmc_ldo uses in each comparator zone of
+a cycle in regulation, in VID steps of 5 mV from the reference vref, with
+the near threshold of 1 step and the far threshold of 4 steps. The supply is
+the core's true supply in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 20 38
+
+   * - Zone
+     - Supply
+     - Charge
+     - Largest over-charge
+   * - far below
+     - below vref - 4
+     - vref - 4
+     - vref - 4 less the supply, not bounded by the comparators
+   * - below
+     - vref - 4 to vref - 1
+     - vref - 1
+     - 3 steps (15 mV)
+   * - in band
+     - vref - 1 to vref + 1
+     - vref + 1
+     - 2 steps (10 mV)
+   * - above
+     - vref + 1 to vref + 4
+     - vref + 4
+     - 3 steps (15 mV)
+   * - far above
+     - above vref + 4
+     - R_low
+     - less than R_low - vref - 4 steps, that is u - 4
+
+Every charge is then limited to R_low, which can only lower it. A cycle
+charged at R_low for another reason is over-charged by R_low less the
+supply. The mean code vk over-charges the interval by at most the mean of
+the over-charges of its cycles plus half a step from the rounding. A core
+that stays in band for a whole interval is therefore charged at most
+2.5 steps (12.5 mV) above its true mean supply, and one that stays within
+the below and above zones at most 3.5 steps (17.5 mV). At 0.45 V this is
+2.8 % and 3.9 % of its dynamic energy.
 
 Voltage tables
 ~~~~~~~~~~~~~~
@@ -464,7 +551,7 @@ as the table of pmc_seq_vid_pkg.
 Dynamic energy
 ~~~~~~~~~~~~~~
 
-For domain d < 8 of cluster c, interval m and its core sample:
+For domain d < 8 of cluster c, interval m and its flags and mean codes:
 
 .. code-block:: text
 
@@ -491,7 +578,9 @@ those of the pass that starts in cycle b+9 when there is one. The pass of
 interval n then uses the result. The core leakage therefore lags the rail
 leakage by one interval in temperature, scale, axis and table, and the first
 pass after a leakage commit still charges regulating cores with the old
-table.
+table. The run takes the flags G and mean codes vk of interval n itself. It
+reads core k's code in cycle b+21+k and its flag and VT(vk) in cycle b+32+k,
+thirteen cycles after the mean unit has written them.
 
 For every regulating core k of cluster c, PK[k] is Pleak of section `Domain
 pass`_ evaluated with the temperature and scale of domain c and with VID vk
@@ -502,7 +591,7 @@ in place of VID[d], and the cluster total is
    LR[c]  = sum over regulating cores k of c of PK[k] * VT(vk)   2^-54 W/V, 70 bits
 
 In the pass of interval n, for domain d < 8 of cluster c, with nb[d] the
-number of bypassed cores of c in the core sample of interval n (0 to 8) and
+number of bypassed cores of c in interval n (0 to 8) and
 Pleak[d] the released leakage of the domain at VID[d]:
 
 .. code-block:: text
@@ -527,7 +616,9 @@ Pass timing
 
 Regulating cores add no cycle to the pass. The products E[k] * VV(vk) are
 formed for one cluster per cycle on eight lanes from cycle P+1, cluster 0
-first, while the released datapath forms SB[d] * VSQ[d]. The regulating term
+first, while the released datapath forms SB[d] * VSQ[d]. The lanes read the
+flags and mean codes of cluster c in cycle P+1+c, and the flags of interval m
+also select the cores of SB[d] in cycle P. The regulating term
 is added in the stage that registers D[d], four cycles after the product
 SB[d] * VSQ[d] and inside the slack of the dynamic power ahead of the power
 sum. PB[d] and PC[d] are added in one stage before the power sum, and the
@@ -559,7 +650,9 @@ formula above with the same integer inputs.
 
 For a regulating core k the two terms of the formula become the ones below,
 with V_core = 0.45 + 0.005 vk and V_rail = 0.45 + 0.005 VID[d] exactly and
-with the temperature, scale and table of the core leakage run.
+with the temperature, scale and table of the core leakage run. vk is the mean
+code of section `Charged supply`_, whose rounding is part of the charging
+rule and is not counted as an error here.
 
 .. code-block:: text
 
@@ -677,7 +770,8 @@ Reset
 -----
 
 Reset clears the timer, the number, the tick and thermal counts, the divider,
-the core samples, the core leakage totals LR,
+the charge sums and flags of both parities, the result slots of the mean
+unit (every core bypassed), the core leakage totals LR,
 the operating point sums, the per-interval slots, the bank and valid bits,
 the copy state, the core energies and fresh bits, the leakage valid bit and
 every output. It does not clear the coefficient RAM. After reset N = 400,
