@@ -22,6 +22,7 @@ rtl/evt/pmc_evt.sv
 rtl/pwe/pmc_pwe_mul.sv
 rtl/pwe/pmc_pwe_recip.sv
 rtl/pwe/pmc_pwe_point.sv
+rtl/pwe/pmc_pwe_charge.sv
 rtl/pwe/pmc_pwe_timer.sv
 rtl/pwe/pmc_pwe_mac.sv
 rtl/pwe/pmc_pwe_coef.sv

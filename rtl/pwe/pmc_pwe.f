@@ -8,6 +8,7 @@ rtl/seq/pmc_seq_vid_pkg.sv
 rtl/pwe/pmc_pwe_mul.sv
 rtl/pwe/pmc_pwe_recip.sv
 rtl/pwe/pmc_pwe_point.sv
+rtl/pwe/pmc_pwe_charge.sv
 rtl/pwe/pmc_pwe_timer.sv
 rtl/pwe/pmc_pwe_mac.sv
 rtl/pwe/pmc_pwe_coef.sv

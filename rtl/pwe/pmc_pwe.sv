@@ -176,26 +176,32 @@ module pmc_pwe
   );
 
   // ===========================================================================
-  // Core samples, taken in every boundary cycle
+  // Charged supply per core and interval
   // ===========================================================================
 
-  ldo_core_t [NumCores-1:0] core_sample_q;
-  ldo_core_t [NumCores-1:0] pass_sample_q;
-  logic      [NumCores-1:0] pass_regulating;
+  core_charge_t [1:0][NumCores-1:0] charge_result;
+  core_charge_t [NumCores-1:0]      pass_core;
+  core_charge_t [NumCores-1:0]      run_core;
+  logic         [NumCores-1:0]      pass_regulating;
+  logic                             charge_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_sample_q <= '0;
-      pass_sample_q <= '0;
-    end else if (timebase.boundary) begin
-      core_sample_q <= ldo_core_i;
-      pass_sample_q <= core_sample_q;
-    end
-  end
+  pmc_pwe_charge u_charge (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ldo_core_i(ldo_core_i),
+      .boundary_i(timebase.boundary),
+      .factor_i  (factor),
+      .result_o  (charge_result),
+      .busy_o    (charge_busy)
+  );
+
+  // the pass sums interval m while the run takes interval m+1
+  assign pass_core = charge_result[pass_number_q[0]];
+  assign run_core  = charge_result[!pass_number_q[0]];
 
   always_comb begin
     for (int k = 0; k < NumCores; k++) begin
-      pass_regulating[k] = pass_sample_q[k].regulating;
+      pass_regulating[k] = pass_core[k].regulating;
     end
   end
 
@@ -231,8 +237,8 @@ module pmc_pwe
       .enable_i    (enable_i),
       .sum_i       (cluster_sum),
       .energy_i    (core_energy),
-      .pass_core_i (pass_sample_q),
-      .run_core_i  (core_sample_q),
+      .pass_core_i (pass_core),
+      .run_core_i  (run_core),
       .point_i     (point),
       .rate_i      (rate_q[pass_number_q[0]]),
       .temp_i      (temp),
@@ -260,6 +266,7 @@ module pmc_pwe
   `PMC_ASSERT(PassOncePerInterval, !(pass_start && delay_q[PassStartDelay-2:0] != '0))
   `PMC_ASSERT(RecordForCollectedInterval,
               !energy_write.valid || !pass_start || energy_write.parity != pass_number_q[0])
+  `PMC_ASSERT(MeansAheadOfRun, !point_start || charge_busy)
   `PMC_ASSERT_KNOWN(BoundaryKnown, timebase.boundary)
   `PMC_ASSERT_KNOWN(RecordReadyKnown, record_ready_o)
 

@@ -24,9 +24,9 @@ module pmc_pwe_pass
     // core energies, valid from cycle P+1
     input core_energy_t    [   NumCores-1:0] energy_i,
 
-    // core samples of the summed interval and of the interval of the run
-    input ldo_core_t [NumCores-1:0] pass_core_i,
-    input ldo_core_t [NumCores-1:0] run_core_i,
+    // flags and mean codes of the summed interval and of the run's interval
+    input core_charge_t [NumCores-1:0] pass_core_i,
+    input core_charge_t [NumCores-1:0] run_core_i,
 
     // interval values, taken in cycle P
     input interval_point_t [NumDomains-1:0] point_i,

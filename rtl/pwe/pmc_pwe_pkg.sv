@@ -88,6 +88,14 @@ package pmc_pwe_pkg;
     recip_t        recip;
   } interval_rate_t;
 
+  // charged supply of a core per interval, 255 x 65,536 cycles at most
+  localparam int unsigned ChargeSumW = 24;
+
+  typedef struct packed {
+    logic regulating;
+    vid_t vid;
+  } core_charge_t;
+
   // energy slot write from the MAC lanes
   typedef struct packed {
     logic                valid;
