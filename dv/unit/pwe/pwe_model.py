@@ -126,6 +126,11 @@ def interval_mean(total: int, q: int) -> int:
     return (total * q + (1 << FACTOR_SHIFT)) >> (FACTOR_SHIFT + 1)
 
 
+def charge_mean(total: int, q: int) -> int:
+    """Mean charged VID of a core from the sum of its N charges."""
+    return (total * q + (1 << (FACTOR_SHIFT - 1))) >> FACTOR_SHIFT
+
+
 # ---- Domain pass arithmetic ---------------------------------------------------
 
 
@@ -156,7 +161,7 @@ def leak_power(temp: int, vid: int, axis: LeakAxis, table: list[int], scale: int
 class RunInputs:
     """Core sample and leakage inputs of one core leakage run."""
 
-    cores: list[tuple[int, int]]  # (regulating, vid) per core
+    cores: list[tuple[int, int]]  # (regulating, mean code) per core
     temps: list[int]
     axis: LeakAxis
     scales: list[int]
@@ -390,9 +395,17 @@ class PweModel:
         self.slots = [[0] * NUM_CORES, [0] * NUM_CORES]
         self.fresh = [[False] * NUM_CORES, [False] * NUM_CORES]
         self.writes: list[tuple[int, int, int, int]] = []
-        # core samples and the core leakage run
-        self.core_sample = list(BYPASSED)
-        self.pass_sample = list(BYPASSED)
+        # charged supply: flags of cycles f..b, charges seen in f+1..b+1
+        self.flags = [[False] * NUM_CORES, [False] * NUM_CORES]
+        self.charge_sums = [[0] * NUM_CORES, [0] * NUM_CORES]
+        self.flag_parity = 0
+        self.sum_parity = 0
+        self.flag_first = False
+        self.sum_first = False
+        self.sum_last = False
+        self.charge_q = self.q
+        self.results = [list(BYPASSED), list(BYPASSED)]
+        self.run_parity = 0
         self.run_at = None
         self.run: RunInputs | None = None
         # pass
@@ -430,7 +443,7 @@ class PweModel:
         leak_commit: int,
         leak_table: list[int],
         record: tuple[int, int, list[int]] | None,
-        cores: list[tuple[int, int]] | None = None,
+        cores: list[tuple[int, int, int]] | None = None,
     ) -> Outputs:
         """Apply cycle t and return the outputs expected in cycle t."""
         t = self.cycle
@@ -455,7 +468,7 @@ class PweModel:
             self._start_pass(cfg, temps)
         if self.run_at == t:
             self.run = RunInputs(
-                cores=list(self.core_sample),
+                cores=list(self.results[self.run_parity]),
                 temps=list(temps),
                 axis=LeakAxis(**vars(cfg.axis)),
                 scales=list(cfg.leak_scale),
@@ -499,6 +512,27 @@ class PweModel:
         for entry in self.publish:
             if entry["cycle"] == t + 1:
                 entry["enable"] = int(bool(enable))
+
+        # flags of this cycle's mode, the charge of the cycle before
+        driven = cores if cores is not None else [(0, 0, 0)] * NUM_CORES
+        flags = self.flags[self.flag_parity]
+        for k in range(NUM_CORES):
+            flags[k] = (False if self.flag_first else flags[k]) or bool(driven[k][0])
+        self.flag_first = False
+        if t > 0:
+            sums_k = self.charge_sums[self.sum_parity]
+            for k in range(NUM_CORES):
+                sums_k[k] = (0 if self.sum_first else sums_k[k]) + driven[k][2]
+        self.sum_first = False
+        if self.sum_last:
+            parity = self.sum_parity
+            self.results[parity] = [
+                (int(self.flags[parity][k]), charge_mean(self.charge_sums[parity][k], self.charge_q))
+                for k in range(NUM_CORES)
+            ]
+            self.sum_parity ^= 1
+            self.sum_first = True
+            self.sum_last = False
 
         # operating point sums, boundary cycle included
         sums = []
@@ -555,8 +589,11 @@ class PweModel:
                 self.leak_table = list(leak_table)
                 self.leak_valid = True
                 self.leak_done_at = t + 1
-            self.pass_sample = self.core_sample
-            self.core_sample = list(cores) if cores is not None else list(BYPASSED)
+            self.flag_parity ^= 1
+            self.flag_first = True
+            self.sum_last = True
+            self.charge_q = self.q
+            self.run_parity = out.number & 1
             self.run_at = t + PASS_START
             if self.started:
                 self.pass_at = t + PASS_START
@@ -595,7 +632,7 @@ class PweModel:
             scales=list(cfg.leak_scale),
             table=list(self.leak_table),
             table_valid=self.leak_valid,
-            cores=list(self.pass_sample),
+            cores=list(self.results[parity]),
             run=self.run,
         )
         self.publish.append(

@@ -112,8 +112,10 @@ def pack_thermal(temps: list[int]) -> int:
     return pack_array(temps, 12) << 120
 
 
-def pack_cores(cores: list[tuple[int, int]]) -> int:
-    return pack_array([pack([(regulating, 1), (vid, 8)]) for regulating, vid in cores], 9)
+def pack_cores(cores: list[tuple[int, int, int]]) -> int:
+    return pack_array(
+        [pack([(regulating, 1), (vid, 8), (charge, 8)]) for regulating, vid, charge in cores], 17
+    )
 
 
 def pack_table(valid: int, write: int, address: int, data: int) -> int:
@@ -155,6 +157,10 @@ class Bench:
         self.oppoints = [OpPoint.settled(1, 150, VSQ_120, VINV_120) for _ in range(NUM_DOMAINS)]
         self.temps = [0] * NUM_DOMAINS
         self.cores = list(BYPASSED)
+        # charge driven per core, None for the VID driven in the cycle before
+        self.charges: list[int | None] = [None] * NUM_CORES
+        self.previous_vids = [0] * NUM_CORES
+        self.driven_cores = [(0, 0, 0)] * NUM_CORES
         self.core_rate = 0.0
         self.core_hook = None
         self.leak_shadow = [0] * 64
@@ -228,7 +234,7 @@ class Bench:
             dut.record_i.value = 0
         dut.oppoint_i.value = pack_oppoints(self.oppoints)
         dut.thermal_i.value = pack_thermal(self.temps)
-        dut.ldo_core_i.value = pack_cores(self.cores)
+        dut.ldo_core_i.value = pack_cores([(0, 0, 0)] * NUM_CORES)
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
         dut.leak_commit_i.value = 0
         dut.coef_commit_i.value = 0
@@ -365,12 +371,17 @@ class Bench:
                 record = self.record_queue.pop(0)
                 self.record_gap = self.record_spacing
         table_valid, table_write, table_address, table_data = self.next_table_request()
+        self.driven_cores = [
+            (regulating, vid, self.previous_vids[k] if self.charges[k] is None else self.charges[k])
+            for k, (regulating, vid) in enumerate(self.cores)
+        ]
+        self.previous_vids = [vid for _, vid in self.cores]
 
         dut.enable_i.value = self.enable
         dut.cfg_i.value = pack_cfg(self.cfg)
         dut.oppoint_i.value = pack_oppoints(self.oppoints)
         dut.thermal_i.value = pack_thermal(self.temps)
-        dut.ldo_core_i.value = pack_cores(self.cores)
+        dut.ldo_core_i.value = pack_cores(self.driven_cores)
         dut.leak_table_i.value = pack_array(self.leak_shadow, 16)
         dut.leak_commit_i.value = self.leak_commit
         dut.coef_commit_i.value = pack_array(self.coef_commit, 1)
@@ -418,7 +429,7 @@ class Bench:
             self.leak_commit,
             self.leak_shadow,
             record if (record is not None and ready) else None,
-            self.cores,
+            self.driven_cores,
         )
 
         # time base and status
