@@ -454,9 +454,13 @@ forms for every core k
 so SC[k] holds the charges of the N cycles f to b of the interval and G[k]
 is set if the core regulated in at least one of them. Q is the factor in
 force during interval n (section `Interval length and reciprocal`_), the
-same that gives the rail means, and vk is the mean charged code rounded half
-up. A core charged at the same code v in all N cycles has SC = Nv and
-vk = v exactly, because Nv < 2^46. The charge seen in cycle 0 after reset
+same that gives the rail means, and vk is the mean charged code rounded to
+the nearest code. A mean exactly halfway between two codes gives the upper
+code when N is a power of two and the lower code otherwise, because Q is
+then below 2^47 / N. Every other mean is at least 1 / 2N of a code away from
+a half, far more than the error of Q, which is below 2^-23 of a code. A core
+charged at the same code v in all N cycles has SC = Nv and vk = v exactly,
+because Nv < 2^46. The charge seen in cycle 0 after reset
 belongs to no interval and is dropped, so the first interval also sums
 exactly N charges.
 
