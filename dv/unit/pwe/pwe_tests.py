@@ -4,8 +4,10 @@
 
 from __future__ import annotations
 
+import dataclasses
 import os
 import random
+from fractions import Fraction
 from pathlib import Path
 
 import cocotb
@@ -22,6 +24,7 @@ from pwe_model import (
     OpPoint,
     PweConfig,
     PweModel,
+    domain_pass,
     factor,
     float_power,
     interval_mean,
@@ -1154,9 +1157,12 @@ async def bypassed_matches_released(dut):
     bench.point_rate = 0.02
     await load_everything(bench)
 
+    # bypassed cores show any VID and charge
     def bypassed_cores(b: Bench) -> None:
         if b.rng.random() < 0.2:
             b.cores[b.rng.randrange(NUM_CORES)] = (0, b.rng.randint(0, 255))
+        if b.rng.random() < 0.5:
+            b.charges[b.rng.randrange(NUM_CORES)] = b.rng.randint(0, 255)
 
     bench.core_hook = bypassed_cores
     for length in (256, 700):
@@ -1246,3 +1252,187 @@ async def regulating_accuracy(dut):
     )
     dut._log.info(report.read_text())
     assert worst < 0.0025, f"regulating accuracy missed: worst relative error {worst:.3e}"
+
+
+# ---- Charged supply within the interval ---------------------------------------------
+
+
+def nearest_code(total: int, n: int) -> int:
+    """Mean code of N charges by the rule of the specification, from exact fractions."""
+    mean = Fraction(total, n)
+    low = mean.numerator // mean.denominator
+    half = mean - low
+    if half != Fraction(1, 2):
+        return low + int(half > Fraction(1, 2))
+    return low + int(n & (n - 1) == 0)
+
+
+class ChargePlan:
+    """Per-core plans for each interval, driven with the charge one cycle late,
+    and the flags and charge totals of every completed interval."""
+
+    KINDS = ("ramp", "partial", "zones", "half", "constant", "bypass")
+
+    def __init__(self, bench: Bench, kinds: tuple[str, ...] = KINDS) -> None:
+        self.bench = bench
+        self.kinds = kinds
+        self.plans: list[tuple] | None = None
+        self.number = 0
+        self.flags = [0] * NUM_CORES
+        self.totals = [0] * NUM_CORES
+        self.last = [0] * NUM_CORES
+        self.previous = [0] * NUM_CORES
+        self.history: dict[int, tuple] = {}
+
+    def plan(self, n: int) -> tuple:
+        rng = self.bench.rng
+        kind = rng.choice(self.kinds)
+        rail = rng.randint(5, 150)
+        vref = rail - rng.randint(1, min(15, rail))
+        start, end = sorted(rng.sample(range(n + 1), 2))
+        return kind, rail, vref, start, end, rng.randint(0, 255), rng.randint(0, 255)
+
+    def state(self, plan: tuple, position: int, n: int) -> tuple[int, int, int]:
+        """Regulating flag, reference VID and charged code of one cycle."""
+        kind, rail, vref, start, end, first, last = plan
+        if kind == "ramp":
+            return 1, vref, first + (last - first) * position // (n - 1)
+        if kind == "partial":
+            if start <= position < end:
+                return 1, vref, min(vref + 1, rail)
+            return 0, rail, rail
+        if kind == "zones":
+            edge = self.bench.rng.choice([vref - 4, vref - 1, vref + 1, vref + 4, rail])
+            return 1, vref, min(max(edge, 0), rail)
+        if kind == "half":
+            return 1, vref, vref + position % 2
+        if kind == "constant":
+            return 1, first, first
+        return 0, first, self.bench.rng.randint(0, 255)
+
+    def __call__(self, bench: Bench) -> None:
+        model = bench.model
+        n = model.n
+        position = n - 1 - model.remaining
+        if position == 0:
+            self.plans = [self.plan(n) for _ in range(NUM_CORES)]
+            self.number = model.current
+            self.flags = [0] * NUM_CORES
+            self.totals = [0] * NUM_CORES
+        if self.plans is None:
+            return
+        for k in range(NUM_CORES):
+            regulating, vid, charge = self.state(self.plans[k], position, n)
+            bench.cores[k] = (regulating, vid)
+            bench.charges[k] = self.previous[k]
+            self.previous[k] = charge
+            self.flags[k] |= regulating
+            self.totals[k] += charge
+            self.last[k] = charge
+        if position == n - 1:
+            self.history[self.number] = (
+                n,
+                [(self.flags[k], self.totals[k]) for k in range(NUM_CORES)],
+                [plan[0] for plan in self.plans],
+                list(self.last),
+                list(bench.cores),
+            )
+
+    def check(self, bench: Bench) -> dict[str, int]:
+        """Compare the flags and mean codes of every summed interval with the rule."""
+        counts = {"passes": 0, "moved": 0, "ties_upper": 0, "ties_lower": 0, "partial": 0, "changed": 0}
+        for estimate, inputs in bench.model.passes:
+            if inputs.number not in self.history:
+                continue
+            n, cores, kinds, last, boundary_state = self.history[inputs.number]
+            assert n == inputs.n, f"interval {inputs.number}: N {inputs.n} != {n}"
+            expected = [(flag, nearest_code(total, n)) for flag, total in cores]
+            assert inputs.cores == expected, f"interval {inputs.number}: flags or mean codes differ from the rule"
+            counts["passes"] += 1
+            for k, (flag, code) in enumerate(expected):
+                if not flag:
+                    continue
+                counts["moved"] += int(code != last[k])
+                counts["partial"] += int(kinds[k] == "partial")
+                if kinds[k] == "half" and n % 2 == 0:
+                    counts["ties_upper" if n & (n - 1) == 0 else "ties_lower"] += 1
+            # the state of the boundary cycle alone, as released, charges another estimate
+            released = domain_pass(dataclasses.replace(inputs, cores=boundary_state))
+            counts["changed"] += int(released != estimate)
+        return counts
+
+
+@cocotb.test()
+async def charge_within_interval(dut):
+    """Ramps, zone edges, exact halves and part-time regulation, summed and averaged per interval."""
+    bench = Bench(dut, seed_of("charge_within_interval"))
+    await bench.start()
+    bench.random_config()
+    bench.record_rate = 1.0
+    bench.point_rate = 0.01
+    await load_everything(bench)
+    plan = ChargePlan(bench)
+    bench.core_hook = plan
+    for length in (300, 256, 1000, 257):
+        bench.cfg.interval_len = length
+        await bench.run_until(lambda: bench.model.n == length, 4000)
+        await bench.run(4 * length + 100)
+    counts = plan.check(bench)
+    dut._log.info(f"charge counts {counts}")
+    assert counts["passes"] >= 12, f"only {counts['passes']} passes checked"
+    for key in ("moved", "ties_upper", "ties_lower", "partial", "changed"):
+        assert counts[key] > 0, f"nothing covered for {key}: {counts}"
+    assert not bench.errors, "\n".join(bench.errors)
+
+    # a charge of 255 in the first cycle after reset belongs to no interval
+    bench.core_hook = None
+    bench.cores = [(1, 255)] * NUM_CORES
+    bench.charges = [255] * NUM_CORES
+    await bench.run(50)
+    await bench.reset(3)
+    plan = ChargePlan(bench, kinds=("constant", "ramp"))
+    plan.previous = [255] * NUM_CORES
+    bench.core_hook = plan
+    await bench.run(3 * 400 + 100)
+    counts = plan.check(bench)
+    assert 0 in plan.history and counts["passes"] >= 2, f"after reset: {counts}"
+    assert not bench.errors, "\n".join(bench.errors)
+
+
+@cocotb.test()
+async def constant_charge_matches_sample(dut):
+    """A core held at one state for a whole interval, charged at its VID, gives the released result."""
+    bench = Bench(dut, seed_of("constant_charge_matches_sample"))
+    await bench.start()
+    rng = bench.rng
+    bench.random_config()
+    bench.record_rate = 1.0
+    bench.point_rate = 0.02
+    await load_everything(bench)
+    held: dict[int, list[tuple[int, int]]] = {}
+
+    # one state per core and interval, changed in the first cycle of each interval
+    def hold(b: Bench) -> None:
+        if b.model.remaining == b.model.n - 1:
+            for k in range(NUM_CORES):
+                if rng.random() < 0.5:
+                    b.cores[k] = (int(rng.random() < 0.7), rng.choice([0, 255, rng.randint(0, 255)]))
+            held[b.model.current] = list(b.cores)
+
+    for length in (256, 300, 1000):
+        bench.cfg.interval_len = length
+        await bench.run_until(lambda: bench.model.n == length, 4000)
+        await next_interval(bench)
+        bench.core_hook = hold
+        await bench.run(5 * length)
+        bench.core_hook = None
+    compared = 0
+    for estimate, inputs in bench.model.passes:
+        if inputs.number not in held:
+            continue
+        sample = held[inputs.number]
+        assert inputs.cores == sample, f"interval {inputs.number}: charged state differs from the held state"
+        assert estimate == domain_pass(dataclasses.replace(inputs, cores=sample))
+        compared += 1
+    assert compared >= 10, f"only {compared} passes compared"
+    assert not bench.errors, "\n".join(bench.errors)

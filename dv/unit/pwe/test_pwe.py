@@ -30,6 +30,8 @@ TESTS = [
     "regulating_changes_within_interval",
     "bypassed_matches_released",
     "regulating_accuracy",
+    "charge_within_interval",
+    "constant_charge_matches_sample",
 ]
 
 
