@@ -159,7 +159,7 @@ def leak_power(temp: int, vid: int, axis: LeakAxis, table: list[int], scale: int
 
 @dataclass
 class RunInputs:
-    """Core sample and leakage inputs of one core leakage run."""
+    """Flags, mean codes and leakage inputs of one core leakage run."""
 
     cores: list[tuple[int, int]]  # (regulating, mean code) per core
     temps: list[int]
