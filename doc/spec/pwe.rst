@@ -460,9 +460,8 @@ code when N is a power of two and the lower code otherwise, because Q is
 then below 2^47 / N. Every other mean is at least 1 / 2N of a code away from
 a half, far more than the error of Q, which is below 2^-23 of a code. A core
 charged at the same code v in all N cycles has SC = Nv and vk = v exactly,
-because Nv < 2^46. The charge seen in cycle 0 after reset
-belongs to no interval and is dropped, so the first interval also sums
-exactly N charges.
+because Nv < 2^46. The charge seen in cycle 0 after reset belongs to no
+interval and is dropped, so the first interval also sums exactly N charges.
 
 Core k is regulating in interval n if G[k] is set, with its mean code vk, and
 bypassed otherwise. A bypassed core is charged as in release 1.0 whatever
@@ -473,7 +472,7 @@ pmc_ldo charges the rail's low end R_low in every cycle out of regulation,
 boosted, in dropout or at the count floor with the supply above the band,
 and otherwise the upper edge of the comparator zone of the cycle, never more
 than R_low. A core that leaves regulation or is forced to 255 legs for part
-of an interval is therefore charged near the rail for those cycles only.
+of an interval is therefore charged at R_low for those cycles only.
 
 Sums, flags and means
 ~~~~~~~~~~~~~~~~~~~~~
@@ -527,7 +526,7 @@ the core's true supply in that cycle.
    * - far above
      - above vref + 4
      - R_low
-     - less than R_low - vref - 4 steps, that is u - 4
+     - less than R_low - vref - 4 steps (u - 4)
 
 Every charge is then limited to R_low, which can only lower it. A cycle
 charged at R_low for another reason is over-charged by R_low less the
