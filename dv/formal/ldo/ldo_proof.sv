@@ -11,12 +11,13 @@ module ldo_proof
     localparam int unsigned NumMonitors     = NumCores * MonitorsPerCore,
     localparam int unsigned CountW          = 32,
     localparam int unsigned StatusW         = NumCores * $bits(ldo_core_status_t) +
-                                              5 * NumClusters * CountW + 1
+                                              6 * NumClusters * CountW + 1
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
     input ldo_cluster_t [NumClusters-1:0]                  cfg_i,
     input logic         [   NumCores-1:0][LdoCmpW-1:0]     cmp_i,
+    input logic         [   NumCores-1:0][  HintW-1:0]     hint_i,
     input mon_code_t    [   NumCores-1:0]                  core_min_i,
     input logic         [NumMonitors-1:0]                  warning_i,
     input logic         [   NumCores-1:0]                  emergency_now_i,
@@ -42,6 +43,7 @@ module ldo_proof
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .cmp_i          (cmp_i),
+      .hint_i         (hint_i),
       .core_min_i     (core_min_i),
       .warning_i      (warning_i),
       .emergency_now_i(emergency_now_i),
@@ -92,6 +94,8 @@ module ldo_proof
     assume (cfg_i[0].lower <= cfg_i[0].upper);
     assume (cfg_i[0].coarse != '0);
     assume (cfg_i[0].ramp != '0);
+    assume (cfg_i[0].boost_window >= 3'd1 && cfg_i[0].boost_window <= 3'd4);
+    assume (cfg_i[0].boost_threshold != '0);
     // an LDO_LIMIT write is refused unless ENABLE is 0
     if (!first_q && cfg_i[0].limit != limit_q1) begin
       assume (!enable_q1 && !cfg_i[0].enable);
@@ -109,8 +113,11 @@ module ldo_proof
   vid_t             rail_fall;
   logic             lowered;
   logic             enabled;
-  logic [4:0]       adds;
-  logic [4:0][CountW-1:0] counts;
+  logic [5:0]       adds;
+  logic [5:0][CountW-1:0] counts;
+  logic             boost;
+  logic [BoostHoldW-1:0] hold;
+  ldo_cmp_t         cmp_flop;
 
   assign state       = status[StatusW-1-:$bits(ldo_core_status_t)];
   assign floor_copy  = u_ldo.g_cluster[0].u_cluster.floor_q;
@@ -123,8 +130,12 @@ module ldo_proof
                         u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.raised_o,
                         u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.backoff_o,
                         window_i[0].transfer,
-                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.dropout_o};
-  assign counts      = status[5*CountW:1];
+                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.dropout_o,
+                        u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.boost_o};
+  assign counts      = status[6*CountW:1];
+  assign boost       = u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.boost;
+  assign hold        = u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.hold_q;
+  assign cmp_flop    = u_ldo.g_cluster[0].u_cluster.g_core[0].u_core.cmp_q;
 
   ldo_core_status_t      state_q1;
   legs_t                 floor_q1;
@@ -137,9 +148,15 @@ module ldo_proof
   logic                  lowered_q1;
   logic                  enabled_q1;
   logic                  reset_q1;
-  logic [4:0]            adds_q1;
-  logic [4:0][CountW-1:0] counts_q1;
+  logic [5:0]            adds_q1;
+  logic [5:0][CountW-1:0] counts_q1;
   logic                  clear_q1;
+  logic                  boost_q1;
+  logic [BoostHoldW-1:0] hold_q1;
+  logic [BoostHoldW-1:0] hold_q2;
+  logic [BoostHoldW-1:0] hold_setting_q1;
+  ldo_cmp_t              cmp_flop_q1;
+  logic                  boosted_q1;
 
   always_ff @(posedge clk_i) begin
     state_q1     <= state;
@@ -156,6 +173,57 @@ module ldo_proof
     adds_q1      <= adds;
     counts_q1    <= counts;
     clear_q1     <= clear_i[0];
+    boost_q1     <= boost;
+    hold_q1      <= hold;
+    hold_q2      <= hold_q1;
+    hold_setting_q1 <= cfg_i[0].boost_hold;
+    cmp_flop_q1  <= cmp_flop;
+    boosted_q1   <= first_q ? 1'b0 : (boosted_q1 || boost);
+  end
+
+  // hints of the four cycles before, cleared by the reset like the unit's
+  hint_t [4:1] past_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      past_q <= '0;
+    end else begin
+      past_q <= {past_q[3:1], hint_i[0]};
+    end
+  end
+
+  hint_t                   past;
+  logic signed [HintW+1:0] rise;
+  logic                    boost_expected;
+
+  assign past           = past_q[cfg_i[0].boost_window];
+  assign rise           = $signed({2'b00, hint_i[0]}) - $signed({2'b00, past});
+  assign boost_expected = cfg_i[0].boost_enable && enabled &&
+                          rise >= $signed({2'b00, cfg_i[0].boost_threshold});
+
+  // charged supply of the cycle before
+  logic signed [VidW+1:0] zone_top;
+  logic                   at_rail;
+  vid_t                   charge_expected;
+
+  always_comb begin
+    unique case (cmp_flop_q1)
+      4'b0000: zone_top = $signed({2'b00, vref_q1}) - 10'sd4;
+      4'b0001: zone_top = $signed({2'b00, vref_q1}) - 10'sd1;
+      4'b0011: zone_top = $signed({2'b00, vref_q1}) + 10'sd1;
+      default: zone_top = $signed({2'b00, vref_q1}) + 10'sd4;
+    endcase
+    at_rail = state_q1.mode != LdoRegulate || boost_q1 || hold_q1 != '0 ||
+              (state_q1.count == 8'd255 && !(cmp_flop_q1 inside {4'b0011, 4'b0111, 4'b1111})) ||
+              !(cmp_flop_q1 inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111}) ||
+              cmp_flop_q1 == 4'b1111 || (state_q1.count == floor_q1 && cmp_flop_q1 == 4'b0111);
+    if (at_rail || zone_top > $signed({2'b00, rail_low_q1})) begin
+      charge_expected = rail_low_q1;
+    end else if (zone_top < 0) begin
+      charge_expected = '0;
+    end else begin
+      charge_expected = vid_t'(zone_top);
+    end
   end
 
   // ===========================================================================
@@ -175,6 +243,8 @@ module ldo_proof
       RegulateCount : assert (state.mode != LdoRegulate ||
                               (state.trim != '0 && (reset_q1 || state.count >= floor_q1)));
       TrimLimit : assert (state.trim <= limit_q1 && (enabled_q1 || reset_q1 || state.trim == '0));
+      BoostExact : assert (boost == boost_expected);
+      HoldOnlyInRegulate : assert (hold == '0 || state.mode == LdoRegulate);
       ReferenceExact : assert (reset_q1 || vid_t'(state.trim) <= rail_low_q1 &&
                                vref[0] == rail_low_q1 - vid_t'(state.trim));
 
@@ -183,6 +253,9 @@ module ldo_proof
           EmergencyCount : assert (state.count == 8'd255 && state.mode == LdoBypass);
         end else if (state_q1.mode == LdoBypass) begin
           FromBypass : assert (state.count == 8'd255 && state.mode != LdoRamp);
+        end else if (state_q1.mode == LdoRegulate && state.mode == LdoRegulate &&
+                     (boost_q1 || hold_q1 != '0)) begin
+          BoostOrHoldAt255 : assert (state.count == 8'd255);
         end else if (state_q1.mode == LdoRegulate && state.mode == LdoRegulate) begin
           RegulateStep : assert (state.count == state_q1.count ||
                                  state.count == state_q1.count + 8'd1 ||
@@ -190,10 +263,22 @@ module ldo_proof
                                  state.count == state_q1.count + legs_t'(coarse_q1) ||
                                  state.count == state_q1.count - legs_t'(coarse_q1) ||
                                  state.count == floor_q1 || state.count == 8'd255);
+        end else if (boost_q1) begin
+          BoostEndsRamp : assert (state.count == 8'd255 && state.mode == LdoBypass);
         end else begin
           RampStep : assert (state.count == (ramp_sum[LegW] ? 8'd255 : ramp_sum[LegW-1:0]) &&
                              state.mode == ((state.count == 8'd255) ? LdoBypass : LdoRamp));
         end
+
+        if (boost_q1 && !emergency_q1) begin
+          BoostTo255 : assert (state.count == 8'd255 &&
+                               (state.mode != LdoRegulate || hold == hold_setting_q1));
+        end
+
+        HoldRule : assert (hold == ((emergency_q1 || state.mode != LdoRegulate) ? '0 :
+                                    boost_q1 ? hold_setting_q1 :
+                                    (hold_q1 != '0) ? hold_q1 - 1'b1 : '0));
+        ChargeExact : assert (core[0].charge == charge_expected);
 
         if (rail_fall_q1 != '0 && vid_t'(state_q1.trim) >= rail_fall_q1 && !lowered_q1) begin
           NoFallWithRail : assert (vref[0] >= vref_q1);
@@ -202,8 +287,8 @@ module ldo_proof
     end
   end
 
-  // counts in the order lowered, raised, back-offs, transfers, dropout
-  for (genvar i = 0; i < 5; i++) begin : g_count
+  // counts in the order lowered, raised, back-offs, transfers, dropout, boosts
+  for (genvar i = 0; i < 6; i++) begin : g_count
     always_ff @(posedge clk_i) begin
       if (rst_ni && !first_q && !reset_q1) begin
         CountsAdd : assert (counts[i] == (clear_q1 ? CountW'(adds_q1[i]) :
@@ -227,7 +312,12 @@ module ldo_proof
       RampUp : cover (state_q1.mode == LdoRamp && state.mode == LdoRamp);
       RailFallHeld : cover (rail_fall_q1 != '0 && state_q1.trim != '0 && state.mode == LdoRegulate &&
                             vref[0] == vref_q1);
-      ClearWithAdd : cover (clear_q1 && adds_q1[4] && counts[4] == CountW'(1));
+      ClearWithAdd : cover (clear_q1 && adds_q1[5] && counts[5] == CountW'(1));
+      BoostFromRegulate : cover (boost_q1 && state_q1.mode == LdoRegulate && state_q1.count < 8'd200 &&
+                                 state.count == 8'd255);
+      HoldResumes : cover (boosted_q1 && hold_q2 == 8'd1 && hold_q1 == '0 && state_q1.mode == LdoRegulate &&
+                           state.mode == LdoRegulate && state.count != 8'd255);
+      BoostDuringRamp : cover (boost_q1 && state_q1.mode == LdoRamp && state.mode == LdoBypass);
     end
   end
 
