@@ -627,8 +627,8 @@ Charged supply
 --------------
 
 ``core_o[k].charge`` is the highest core supply, as a VID code, that the
-comparators leave possible for core k in a cycle. pmc_pwe charges the energy
-of a regulating core at it. The unit forms it in cycle t from the values of
+comparators leave possible for core k in a cycle, and it goes to pmc_pwe
+beside the reference. The unit forms it in cycle t from the values of
 cycle t and registers it at the edge that ends cycle t, so ``charge`` in
 cycle t+1 describes cycle t. It is one cycle behind ``core_o[k].vid`` and
 ``core_o[k].regulating``: ``charge`` in cycle t+1 is formed from the
