@@ -5,15 +5,23 @@
 from __future__ import annotations
 
 import logging
+import sys
 from collections import deque
 from dataclasses import dataclass
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge
 from cocotbext.apb import ApbHost
 from cocotbext.apb.apb_bus import Apb4Bus
 
-TABLE_WAIT_MAX = 96
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from pmc_model import apb_timing  # noqa: E402
+
+TABLE_WAIT_MAX = apb_timing.TABLE_WAIT_MAX
 
 
 def as_int(handle) -> int:
@@ -49,6 +57,18 @@ class Completion:
     error: bool
     rdata: int
     waits: int
+    access: int = -1
+    leftover: bool = False
+
+    @property
+    def capture(self) -> int:
+        """Cycle in which the slave captured the access, S or cycle 0 after reset."""
+        return self.access if self.leftover else self.access - 1
+
+    @property
+    def sample(self) -> int:
+        """Cycle whose value a register read returns."""
+        return apb_timing.sample_cycle(self.capture)
 
 
 class ApbPort:
@@ -57,6 +77,8 @@ class ApbPort:
     The host's own PSLVERR check is turned off, so an error reaches the test
     as data and never kills the host's task. Blocking reads and writes from
     several coroutines are served one at a time, in the order they were called.
+    The sampler checks the wait states of every transfer against the rules of
+    the register block.
     """
 
     def __init__(self, dut, clock_reset, wait_limit: int = TABLE_WAIT_MAX) -> None:
@@ -72,24 +94,38 @@ class ApbPort:
         self.violations: list[str] = []
         self._done = Event()
         self._lock = Lock()
+        self._access_start: int | None = None
+        self._leftover = False
+        clock_reset.on_reset(self._on_reset)
         self._sampler = cocotb.start_soon(self._sample())
 
     def _value(self, name: str) -> int:
         return as_int(getattr(self.dut, name))
 
+    def _on_reset(self, asserted: bool) -> None:
+        # an access cut by reset restarts in cycle 0 if the master still holds it
+        self._access_start = None
+
+    def expected_waits(self, address: int, write: bool, error: bool, leftover: bool) -> apb_timing.Waits:
+        """Wait states the register block must take; a read is refused only on an unmapped word."""
+        refused = error if write else apb_timing.read_refused(address)
+        return apb_timing.wait_states(address, write, refused, leftover)
+
     async def _sample(self) -> None:
-        access_start = None
         while True:
             await FallingEdge(self.dut.clk_i)
-            if self._value("psel_i") != 1:
-                access_start = None
-                continue
-            if self._value("penable_i") != 1:
-                access_start = None
-                continue
             cycle = self.clock_reset.cycle
-            if access_start is None:
-                access_start = cycle
+            if self.clock_reset.in_reset:
+                self._access_start = None
+                if self._value("pready_o") == 1:
+                    self.violations.append(f"cycle {cycle}: pready_o high in reset")
+                continue
+            if self._value("psel_i") != 1 or self._value("penable_i") != 1:
+                self._access_start = None
+                continue
+            if self._access_start is None:
+                self._access_start = cycle
+                self._leftover = cycle == self.clock_reset.release_cycle
             ready = self._value("pready_o")
             if ready == -1:
                 self.violations.append(f"cycle {cycle}: pready_o unknown in an access phase")
@@ -111,11 +147,17 @@ class ApbPort:
                 strobe=self._value("pstrb_i"),
                 error=error == 1,
                 rdata=rdata,
-                waits=cycle - access_start,
+                waits=cycle - self._access_start,
+                access=self._access_start,
+                leftover=self._leftover,
             )
-            if completion.waits > self.wait_limit:
-                self.violations.append(f"cycle {cycle}: {completion.waits} wait states at 0x{completion.address:04X}")
-            access_start = None
+            expected = self.expected_waits(completion.address, write, completion.error, completion.leftover)
+            if not expected.allows(completion.waits):
+                kind = "write" if write else "read"
+                self.violations.append(f"cycle {cycle}: {kind} of 0x{completion.address:04X} took "
+                                       f"{completion.waits} wait states, expected {expected}"
+                                       + (" (left over from reset)" if completion.leftover else ""))
+            self._access_start = None
             self.completions.append(completion)
             self.history.append(completion)
             self._done.set()
