@@ -19,6 +19,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
+from pmc_model import apb_timing  # noqa: E402
 from env import TopConfig, TopEnv, as_int  # noqa: E402
 
 FIRST_INTERVAL = regmap.PMC_PWE_INTERVAL_RESET
@@ -86,9 +87,7 @@ class Checker:
         name = self.label(offset)
         if seen.error != predicted.error:
             self.fail(f"read {name}: PSLVERR {int(seen.error)}, expected {int(predicted.error)}")
-        reg = model.BY_OFFSET.get(offset & ~0x3)
-        if reg is not None and reg.table is None and seen.waits:
-            self.fail(f"read {name}: {seen.waits} wait states on a register")
+        self.check_waits(f"read {name}", seen, offset, False, predicted.error)
         expected = predicted.data if expect is None else expect
         if expected is None:
             self.unpredicted.add(name)
@@ -104,10 +103,14 @@ class Checker:
         if seen.error != predicted.error:
             self.fail(f"write {self.label(offset)} = 0x{data & MASK32:08X} strobe {strobe:X}: "
                       f"PSLVERR {int(seen.error)}, expected {int(predicted.error)} {reason}")
-        reg = model.BY_OFFSET.get(offset & ~0x3)
-        if reg is not None and reg.table is None and seen.waits:
-            self.fail(f"write {self.label(offset)}: {seen.waits} wait states on a register")
+        self.check_waits(f"write {self.label(offset)}", seen, offset, True, predicted.error)
         return seen
+
+    def check_waits(self, text: str, seen, offset: int, write: bool, error: bool) -> None:
+        """Wait states of a completed transfer against the rules for the predicted outcome."""
+        expected = apb_timing.wait_states(offset, write, error, seen.leftover)
+        if not expected.allows(seen.waits):
+            self.fail(f"{text}: {seen.waits} wait states, expected {expected}")
 
     async def write_expect(self, target, data: int, error: bool, strobe: int = 0xF):
         """Write whose error outcome the test states, then apply it to the model."""
@@ -376,12 +379,12 @@ async def lock_refuses_configuration(dut):
 
 
 async def poll_until(env: TopEnv, check: Checker, name: str, mask: int, value: int, limit: int) -> int:
-    """Read a register until (read & mask) == value; return the completion cycle."""
+    """Read a register until (read & mask) == value; return the cycle whose value that read returned."""
     start = env.cycle
     while env.cycle - start < limit:
         seen = await env.apb.read(model.BY_NAME[name].offset)
         if not seen.error and (seen.rdata & mask) == value:
-            return seen.cycle
+            return seen.sample
     raise AssertionError(f"{name} & 0x{mask:X} never read 0x{value:X} within {limit} cycles")
 
 
@@ -940,7 +943,7 @@ async def reset_in_mid_traffic(dut):
 async def raw_apb(env: TopEnv, setup_cycle: int, address: int, write: bool, data: int = 0) -> tuple[int, int, int]:
     """Drive one APB transfer by hand with its setup phase in the given cycle.
 
-    Returns the access-phase cycle that completed, PSLVERR and PRDATA.
+    Returns the completion cycle, PSLVERR and PRDATA.
     """
     dut = env.dut
     await env.clock_reset.to_cycle(setup_cycle)
@@ -964,7 +967,7 @@ async def raw_apb(env: TopEnv, setup_cycle: int, address: int, write: bool, data
     raise AssertionError("raw APB transfer never completed")
 
 
-async def first_cycle_access(dut, phase: int, completion: int) -> None:
+async def first_cycle_access(dut, phase: int) -> None:
     env, check, _ = await bring_up(dut)
     traces = {name: env.trace(name) for name in ("tlm_tready_o", "ths_tready_o", "pready_o")}
 
@@ -979,10 +982,14 @@ async def first_cycle_access(dut, phase: int, completion: int) -> None:
         env.telemetry.send_nowait(1, 0, [1] * 16)
         env.thermal.send_nowait(3, 0x280)
 
-        access_cycle, error, data = await raw_apb(env, cycle0 + phase, regmap.PMC_GLB_ID, write=False)
-        if access_cycle != cycle0 + completion or error != 0 or data != regmap.PMC_GLB_ID_VALUE:
-            check.fail(f"APB with setup in cycle {phase}: completed in cycle {access_cycle - cycle0}, "
-                       f"PSLVERR {error}, data 0x{data & MASK32:08X}, expected cycle {completion}")
+        # a setup phase inside reset is not seen, so cycle 0 is the capture cycle
+        capture = max(phase, 0)
+        completion = apb_timing.completion(capture, regmap.PMC_GLB_ID, write=False, error=False)
+        done, error, data = await raw_apb(env, cycle0 + phase, regmap.PMC_GLB_ID, write=False)
+        if not completion.allows(done - cycle0) or error != 0 or data != regmap.PMC_GLB_ID_VALUE:
+            check.fail(f"APB read with setup in cycle {phase}: completed in cycle {done - cycle0}, "
+                       f"PSLVERR {error}, data 0x{data & MASK32:08X}, expected cycle {completion}, "
+                       f"no error, 0x{regmap.PMC_GLB_ID_VALUE:08X}")
         if traces["pready_o"].values.get(cycle0 - 1) != 0:
             check.fail(f"pready_o {traces['pready_o'].values.get(cycle0 - 1)} in the last reset cycle")
         for name in ("tlm_tready_o", "ths_tready_o"):
@@ -998,14 +1005,13 @@ async def first_cycle_access(dut, phase: int, completion: int) -> None:
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     # setup phase in cycle 0, access phase in cycle 1
-    await first_cycle_access(dut, 0, 1)
+    await first_cycle_access(dut, 0)
 
 
 @cocotb.test()
 async def access_phase_in_cycle_zero(dut):
-    # A setup phase in the last reset cycle is not seen, so cycle 0 is taken as
-    # the capture cycle and the access completes in cycle 1 (APB timing).
-    await first_cycle_access(dut, -1, 1)
+    # setup phase in the last reset cycle, access phase from cycle 0
+    await first_cycle_access(dut, -1)
 
 
 # =============================================================================
@@ -1366,3 +1372,4 @@ async def ldo_limit_refused_out_of_bypass(dut):
     await check.write_expect(f"LDO_LIMIT[{cluster}]", 1, error=False)
     await check.read(f"LDO_LIMIT[{cluster}]")
     check.finish()
+
