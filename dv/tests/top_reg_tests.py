@@ -1373,3 +1373,497 @@ async def ldo_limit_refused_out_of_bypass(dut):
     await check.read(f"LDO_LIMIT[{cluster}]")
     check.finish()
 
+
+# =============================================================================
+# APB timing
+# =============================================================================
+
+READ_TIMING_SEEDS = (31, 32, 33)
+RANDOM_TRANSFERS = 300
+IDLE_GAP_MAX = 6
+ENABLE_BITS = ("LDO_CTRL[", "VTR_CTRL[", "DDT_CTRL[")
+
+
+class Transfer:
+    """One APB transfer driven by hand, after gap idle cycles with PSEL low."""
+
+    def __init__(self, write: bool, address: int, data: int = 0, strobe: int = 0xF, gap: int = 0) -> None:
+        self.write = write
+        self.address = address
+        self.data = data & MASK32
+        self.strobe = strobe
+        self.gap = gap
+        self.setup = -1
+        self.done = -1
+        self.error = -1
+        self.rdata = -1
+
+    def __str__(self) -> str:
+        if self.write:
+            return f"write {Checker.label(self.address)} = 0x{self.data:08X} strobe {self.strobe:X}"
+        return f"read {Checker.label(self.address)}"
+
+
+async def drive_transfers(env: TopEnv, transfers: list[Transfer], first_setup: int | None = None) -> None:
+    """Drive the transfers in order; a zero gap keeps PSEL high into the next setup cycle."""
+    dut = env.dut
+    async with env.apb.reserved():
+        await env.apb.idle()
+        await Timer(1, unit="ps")
+        setup = env.cycle + 1 + transfers[0].gap if first_setup is None else first_setup
+        for index, transfer in enumerate(transfers):
+            await env.clock_reset.to_cycle(setup)
+            dut.psel_i.value = 1
+            dut.penable_i.value = 0
+            dut.pwrite_i.value = int(transfer.write)
+            dut.paddr_i.value = transfer.address
+            dut.pwdata_i.value = transfer.data if transfer.write else 0
+            dut.pstrb_i.value = transfer.strobe if transfer.write else 0
+            await env.clock_reset.to_cycle(setup + 1)
+            dut.penable_i.value = 1
+            while True:
+                await FallingEdge(dut.clk_i)
+                if as_int(dut.pready_o) == 1:
+                    break
+                if env.cycle - setup > apb_timing.TABLE_WAIT_MAX + 8:
+                    raise AssertionError(f"{transfer} set up in cycle {setup} never completed")
+            transfer.setup, transfer.done = setup, env.cycle
+            transfer.error, transfer.rdata = as_int(dut.pslverr_o), as_int(dut.prdata_o)
+
+            following = transfers[index + 1] if index + 1 < len(transfers) else None
+            await env.clock_reset.to_cycle(transfer.done + 1)
+            if following is None or following.gap:
+                dut.psel_i.value = 0
+                dut.penable_i.value = 0
+                dut.pwrite_i.value = 0
+            if following is not None:
+                setup = transfer.done + 1 + following.gap
+        await env.clock_reset.to_cycle(env.cycle + 1)
+
+
+def expect_transfer(check: Checker, transfer: Transfer, label: str) -> None:
+    """Error, read data and completion cycle of a driven transfer against the model, in order."""
+    registers = check.registers
+    if transfer.write:
+        predicted = registers.write(transfer.address, transfer.data, transfer.strobe)
+        expected_data = 0
+    else:
+        predicted = registers.read(transfer.address)
+        expected_data = predicted.data
+    completion = apb_timing.completion(transfer.setup, transfer.address, transfer.write, predicted.error)
+    where = f"{label}: {transfer} set up in cycle {transfer.setup}"
+    if transfer.error != int(predicted.error):
+        check.fail(f"{where}: PSLVERR {transfer.error}, expected {int(predicted.error)}")
+    if not completion.allows(transfer.done):
+        check.fail(f"{where}: completed in cycle {transfer.done}, expected {completion} "
+                   f"({transfer.done - transfer.setup - 1} wait states)")
+    if expected_data is None:
+        check.unpredicted.add(Checker.label(transfer.address))
+    elif transfer.rdata != expected_data:
+        check.fail(f"{where}: PRDATA 0x{transfer.rdata & MASK32:08X}, expected 0x{expected_data:08X}")
+
+
+async def run_transfers(env: TopEnv, check: Checker, transfers: list[Transfer], label: str) -> None:
+    await drive_transfers(env, transfers)
+    for transfer in transfers:
+        expect_transfer(check, transfer, label)
+    if check.unpredicted:
+        check.fail(f"{label}: read data not predicted for {sorted(check.unpredicted)[:8]}")
+        check.unpredicted.clear()
+    held = sum(1 for before, after in zip(transfers, transfers[1:]) if after.setup == before.done + 1)
+    wanted = sum(1 for transfer in transfers[1:] if transfer.gap == 0)
+    if held != wanted:
+        check.fail(f"{label}: {held} setups right after a completion, {wanted} asked for")
+
+
+def quiet_value(generator: random.Random, reg: model.Register) -> int:
+    """Random data that leaves every unit idle: the enable bits stay low."""
+    value = random_value(generator, reg)
+    if reg.name.startswith(ENABLE_BITS):
+        value &= ~1
+    return value
+
+
+def quiet_registers() -> list[model.Register]:
+    """RW words whose value only an APB write moves, with the controller off and no traffic."""
+    chosen = []
+    for reg in model.REGISTERS:
+        if reg.access != model.RW or reg.live or reg.name == "CTRL" or reg.name.startswith("CPM_THRESHOLD"):
+            continue
+        if reg.table in ("coef", "pstate") or reg.name.startswith(BOUNDARY_PREFIXES):
+            continue
+        chosen.append(reg)
+    return chosen
+
+
+def still_registers() -> list[model.Register]:
+    """Read-only and write-only words that hold their reset value while every unit is idle."""
+    return [reg for reg in model.REGISTERS
+            if reg.name == "ID" or reg.name.startswith("LDO_") and reg.access in (model.RO, model.WO)]
+
+
+async def fill_table_words(check: Checker, generator: random.Random) -> list[model.Register]:
+    """Write a sample of coefficient and P-state words, so their reads are predicted."""
+    words = [reg for reg in model.REGISTERS if reg.table in ("coef", "pstate")]
+    sample = [words[0], words[-1]] + generator.sample(words, 40)
+    for reg in sample:
+        await check.write(reg.offset, generator.getrandbits(32))
+    return sample
+
+
+@cocotb.test()
+async def back_to_back_reads(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(READ_TIMING_SEEDS[0])
+    await set_interval(env, check, 65536)
+
+    # distinct values, so a read that returned its neighbour's data is seen
+    quiet = quiet_registers()
+    for reg in quiet:
+        await check.write(reg.offset, quiet_value(generator, reg))
+    tables = await fill_table_words(check, generator)
+
+    # every quiet word and every LDO word in map order, PSEL held throughout
+    ordered = sorted(quiet + still_registers(), key=lambda reg: reg.offset)
+    await run_transfers(env, check, [Transfer(False, reg.offset) for reg in ordered], "reads in map order")
+    ldo_pages = [reg for reg in ordered if 0x0D00 <= reg.offset <= 0x0FFC]
+    if len(ldo_pages) < 100:
+        check.fail(f"only {len(ldo_pages)} LDO words in the sequence")
+
+    # shuffled across blocks, with table-bus words mixed in
+    mixed = ordered + tables + [reg for reg in model.REGISTERS if reg.table in ("monitor", "sensor")][::17]
+    for _ in range(3):
+        generator.shuffle(mixed)
+        await run_transfers(env, check, [Transfer(False, reg.offset) for reg in mixed], "shuffled reads")
+
+    # the same word over and over, and pairs that alternate
+    for name in ("LIM_PL1", "LEAK[7]", "BUD_FLOOR[8]", "LDO_LOOP[6]", "LDO_CORE[63]", "ID"):
+        await run_transfers(env, check, [Transfer(False, model.BY_NAME[name].offset) for _ in range(6)],
+                            f"repeated reads of {name}")
+    pairs = [("LIM_PL1", "LIM_PL2"), ("LEAK[0]", "BUD_CAP[0]"), ("LDO_TARGET[1]", "TSN_SLOPE")]
+    for first, second in pairs:
+        offsets = [model.BY_NAME[first].offset, model.BY_NAME[second].offset] * 4
+        await run_transfers(env, check, [Transfer(False, offset) for offset in offsets], f"{first} and {second}")
+    check.finish()
+
+
+@cocotb.test()
+async def write_read_same_register(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(READ_TIMING_SEEDS[1])
+    await set_interval(env, check, 65536)
+    names = ["INT_ENABLE", "PWE_LEAK_AXIS", "TSN_HOT_SET", "LIM_PL1", "LIM_THERMAL_KI", "SEQ_REQUEST[4]",
+             "SEQ_ACK_TIMEOUT", "DRP_HOLD", "DDT_TIMING[3]", "DDT_DETECT[2]", "VTR_TARGET[5]", "VTR_WINDOW[0]",
+             "LDO_CTRL[2]", "LDO_LIMIT[7]", "LDO_TARGET[0]", "LDO_LOOP[4]", "LEAK[0]", "LEAK[63]",
+             "BUD_WEIGHT[3]", "BUD_CAP[8]", "BUD_FLOOR[0]", "PWE_INTERVAL", "PWE_TICK"]
+    names = [name for name in names if name in model.BY_NAME]
+    if len(names) < 20:
+        check.fail(f"only {len(names)} of the chosen registers are in the map")
+
+    for name in names:
+        reg = model.BY_NAME[name]
+        first, second = quiet_value(generator, reg), quiet_value(generator, reg)
+        await check.write(reg.offset, quiet_value(generator, reg))
+
+        # write then read, read then write, read after a refused write
+        transfers = [
+            Transfer(True, reg.offset, first),
+            Transfer(False, reg.offset),
+            Transfer(False, reg.offset),
+            Transfer(True, reg.offset, second),
+            Transfer(False, reg.offset),
+            Transfer(True, reg.offset, first, strobe=0x7),
+            Transfer(False, reg.offset),
+            Transfer(True, reg.offset, MASK32 ^ second, strobe=0x0),
+            Transfer(False, reg.offset),
+        ]
+        await run_transfers(env, check, transfers, f"{name} back to back")
+
+    # range checks refuse a write on its data, and the read after it returns the old value
+    refused = [("DDT_DETECT[1]", 0x0000_0009), ("VTR_TARGET[3]", 0x0000_10FF), ("VTR_WINDOW[6]", 0x0000_0000),
+               ("LDO_TARGET[5]", ldo_target(0x81, 0x80)), ("LDO_LOOP[2]", ldo_loop(0, 8, 32, 4))]
+    for name, value in refused:
+        if name not in model.BY_NAME:
+            continue
+        reg = model.BY_NAME[name]
+        if check.registers.write_error(reg.offset, 0xF, value) is None:
+            check.fail(f"the model accepts 0x{value:08X} in {name}, so the refused case is lost")
+        await run_transfers(env, check, [Transfer(False, reg.offset), Transfer(True, reg.offset, value),
+                                         Transfer(False, reg.offset)], f"{name} refused on range")
+
+    # a refused write to a read-only word between two reads
+    for name in ("ID", "LDO_CORE[9]", "LDO_BACKOFFS[3]"):
+        reg = model.BY_NAME[name]
+        await run_transfers(env, check, [Transfer(False, reg.offset), Transfer(True, reg.offset, MASK32),
+                                         Transfer(False, reg.offset)], f"{name} refused as read-only")
+
+    # the same pairs with an idle cycle between them
+    for name in names[::3]:
+        reg = model.BY_NAME[name]
+        transfers = [Transfer(True, reg.offset, quiet_value(generator, reg), gap=1), Transfer(False, reg.offset, gap=1),
+                     Transfer(True, reg.offset, quiet_value(generator, reg), gap=2), Transfer(False, reg.offset, gap=1)]
+        await run_transfers(env, check, transfers, f"{name} with idle cycles")
+    check.finish()
+
+
+@cocotb.test()
+async def refused_reads(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(READ_TIMING_SEEDS[2])
+    await set_interval(env, check, 65536)
+    await check.write("LIM_PL1", 0x4321)
+    await check.write("LDO_LOOP[3]", 0x1020_3045)
+
+    spares = sorted(set(SPEC_HOLES) | set(holes(generator, 24)))
+    mapped = [address for address in spares if model.is_mapped(address)]
+    if mapped:
+        check.fail(f"holes mapped by the model: {[hex(address) for address in mapped]}")
+
+    # through the port driver
+    for address in spares:
+        seen = await check.read(address)
+        if not seen.error or seen.rdata != 0 or seen.waits != 0:
+            check.fail(f"read of hole 0x{address:04X}: PSLVERR {int(seen.error)}, 0x{seen.rdata & MASK32:08X}, "
+                       f"{seen.waits} wait states; expected an error, zero and no wait state")
+
+    # back to back between register reads, and with unaligned addresses
+    transfers = []
+    for address in spares:
+        transfers += [Transfer(False, regmap.PMC_LIM_PL1), Transfer(False, address | generator.randrange(4)),
+                      Transfer(False, model.BY_NAME["LDO_LOOP[3]"].offset)]
+    transfers += [Transfer(False, address) for address in spares]
+    await run_transfers(env, check, transfers, "refused reads back to back")
+    for transfer in transfers:
+        if transfer.error == 1 and transfer.done != transfer.setup + 1:
+            check.fail(f"refused {transfer} set up in cycle {transfer.setup} completed in {transfer.done}")
+    check.finish()
+
+
+@cocotb.test()
+async def table_bus_reads(dut):
+    env, check, _ = await bring_up(dut)
+    generator = random.Random(READ_TIMING_SEEDS[0] + 10)
+    await set_interval(env, check, 65536)
+
+    # P-state table of one domain and the coefficients of one cluster, no commit
+    domain, cluster = 3, 5
+    for entry in range(regmap.NUM_PSTATES):
+        await check.write(regmap.PMC_PSTATE_W0(domain, entry), generator.getrandbits(32))
+        await check.write(regmap.PMC_PSTATE_W1(domain, entry), generator.getrandbits(32))
+    coefficients = [regmap.PMC_COEF(core, event) for core in range(8 * cluster, 8 * cluster + 8)
+                    for event in range(0, regmap.NUM_EVENTS, 3)]
+    for address in coefficients:
+        await check.write(address, generator.getrandbits(32))
+    monitors = [regmap.PMC_MON_OFFSET(m) for m in range(0, regmap.NUM_MONITORS, 9)]
+    sensors = [regmap.PMC_SENSOR_CAL(s) for s in range(0, regmap.NUM_SENSORS, 11)]
+    for address in monitors + sensors:
+        await check.write(address, generator.getrandbits(32))
+    for point in range(regmap.NUM_LEAK_POINTS):
+        await check.write(f"LEAK[{point}]", generator.getrandbits(16))
+
+    # through the port driver, one at a time
+    pstate = [regmap.PMC_PSTATE_W0(domain, entry) + 4 * word
+              for entry in range(regmap.NUM_PSTATES) for word in (0, 1)]
+    for address in pstate + coefficients + monitors + sensors:
+        await check.read(address)
+
+    # back to back, alone and between register reads
+    table_words = pstate[:16] + coefficients[:16] + monitors + sensors
+    generator.shuffle(table_words)
+    await run_transfers(env, check, [Transfer(False, address) for address in table_words], "table words back to back")
+    transfers = []
+    for address in table_words:
+        transfers += [Transfer(False, address), Transfer(False, regmap.PMC_LEAK(address >> 2 & 0x3F)),
+                      Transfer(False, regmap.PMC_GLB_ID)]
+    await run_transfers(env, check, transfers, "table words between registers")
+
+    # the wait states of every table read, against the window of the specification
+    waits = [transfer.done - transfer.setup - 1 for transfer in transfers if apb_timing.over_table_bus(transfer.address)]
+    LOG.info("table-bus reads: %d, wait states %d to %d", len(waits), min(waits), max(waits))
+
+    # a refused table write never reaches the bus and ends in its first access cycle
+    refused = [Transfer(True, pstate[5], 0x1234, strobe=0x3), Transfer(False, pstate[5]),
+               Transfer(True, coefficients[2], 0x55, strobe=0xE), Transfer(False, coefficients[2]),
+               Transfer(True, regmap.PMC_PSTATE_W0(9, 0), 0x77), Transfer(False, regmap.PMC_PSTATE_W0(9, 0))]
+    await run_transfers(env, check, refused, "refused table accesses")
+    check.finish()
+
+
+async def reset_kind(env: TopEnv, kind: str, in_reset=None) -> int:
+    """Run one of the testbench's resets; in_reset() is called once rst_ni is low. Returns cycle 0."""
+    clock_reset = env.clock_reset
+    if kind == "reset":
+        fired = [False]
+
+        def listener(asserted: bool) -> None:
+            if asserted and not fired[0] and in_reset is not None:
+                fired[0] = True
+                in_reset()
+        clock_reset.on_reset(listener)
+        cycle0 = await clock_reset.reset()
+        fired[0] = True
+        return cycle0
+
+    phase = {"release_reset": None, "begin_release": 2200, "begin_release_early": 150}.get(kind)
+    await clock_reset.assert_reset(phase)
+    if in_reset is not None:
+        in_reset()
+    await env.cycles(5)
+    if kind == "release_reset":
+        return await clock_reset.release_reset()
+    await RisingEdge(env.dut.clk_i)
+    await Timer(200 if kind == "begin_release_early" else 2000, unit="ps")
+    cycle0 = clock_reset.begin_release()
+    await clock_reset.to_cycle(cycle0)
+    return cycle0
+
+
+def hold_access(dut, address: int, write: bool, data: int = 0) -> None:
+    """PSEL and PENABLE high, so the access is still there when reset ends."""
+    dut.psel_i.value = 1
+    dut.penable_i.value = 1
+    dut.pwrite_i.value = int(write)
+    dut.paddr_i.value = address
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF if write else 0
+
+
+async def finish_held(env: TopEnv, limit: int = 16) -> tuple[int, int, int]:
+    """Wait for PREADY on the access held through reset; returns completion cycle, PSLVERR and PRDATA."""
+    dut = env.dut
+    for _ in range(limit):
+        await FallingEdge(dut.clk_i)
+        if not env.clock_reset.in_reset and as_int(dut.pready_o) == 1:
+            result = (env.cycle, as_int(dut.pslverr_o), as_int(dut.prdata_o))
+            await RisingEdge(dut.clk_i)
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            dut.pwrite_i.value = 0
+            return result
+    raise AssertionError("access held through reset never completed")
+
+
+def expect_first_access(check: Checker, label: str, transfer: Transfer, result: tuple[int, int, int],
+                        cycle0: int) -> None:
+    """An access captured in cycle 0 after reset against the model."""
+    transfer.done, transfer.error, transfer.rdata = result
+    transfer.setup = cycle0
+    expect_transfer(check, transfer, label)
+
+
+WRITE_IN_CYCLE0 = 0x0000_2468
+RESET_KINDS = ("reset", "release_reset", "begin_release", "begin_release_early")
+FIRST_CASES = ("setup in cycle 0", "read held", "write held")
+
+
+def first_transfer(case: str) -> Transfer:
+    if case == "write held":
+        return Transfer(True, regmap.PMC_LIM_PL2, WRITE_IN_CYCLE0)
+    return Transfer(False, regmap.PMC_LIM_PL1)
+
+
+async def first_access_after_bring_up(dut, case: str) -> None:
+    env = TopEnv(dut)
+    check = Checker(env, model.RegisterModel())
+    transfer = first_transfer(case)
+    if case == "setup in cycle 0":
+        cycle0 = await env.start()
+        result = await raw_apb(env, cycle0, transfer.address, transfer.write, transfer.data)
+    else:
+        # held from time zero, so cycle 0 is the capture cycle
+        hold_access(dut, transfer.address, transfer.write, transfer.data)
+        cycle0 = await env.start()
+        result = await finish_held(env)
+    expect_first_access(check, f"bring-up reset, {case}", transfer, result, cycle0)
+    await env.cycles(4)
+    await check.read("LIM_PL1")
+    await check.read("LIM_PL2")
+    check.finish()
+
+
+@cocotb.test()
+async def bring_up_read_in_cycle_zero(dut):
+    await first_access_after_bring_up(dut, "setup in cycle 0")
+
+
+@cocotb.test()
+async def bring_up_read_held(dut):
+    await first_access_after_bring_up(dut, "read held")
+
+
+@cocotb.test()
+async def bring_up_write_held(dut):
+    await first_access_after_bring_up(dut, "write held")
+
+
+@cocotb.test()
+async def first_access_after_every_reset(dut):
+    env, check, _ = await bring_up(dut)
+    for kind in RESET_KINDS:
+        for case in FIRST_CASES:
+            # move both words off their reset values first
+            await check.write("LIM_PL1", 0x1357)
+            await check.write("LIM_PL2", 0x0ACE)
+            await check.read("LIM_PL1")
+            transfer = first_transfer(case)
+            async with env.apb.reserved():
+                await env.apb.idle()
+                if case == "setup in cycle 0":
+                    cycle0 = await reset_kind(env, kind)
+                    result = await raw_apb(env, cycle0, transfer.address, transfer.write, transfer.data)
+                else:
+                    cycle0 = await reset_kind(env, kind, lambda: hold_access(dut, transfer.address, transfer.write,
+                                                                             transfer.data))
+                    result = await finish_held(env)
+                check.registers.reset()
+                expect_first_access(check, f"{kind}, {case}", transfer, result, cycle0)
+            await env.cycles(4)
+            await check.read("LIM_PL1")
+            await check.read("LIM_PL2")
+    check.finish()
+
+
+def random_transfer(generator: random.Random, pool: list[model.Register], spares: list[int]) -> Transfer:
+    gap = 0 if generator.random() < 0.4 else generator.randint(1, IDLE_GAP_MAX)
+    choice = generator.random()
+    if choice < 0.08:
+        return Transfer(generator.random() < 0.5, generator.choice(spares) | generator.randrange(4),
+                        generator.getrandbits(32), gap=gap)
+    reg = generator.choice(pool)
+    if choice < 0.5:
+        return Transfer(False, reg.offset | generator.randrange(4), gap=gap)
+    strobe = 0xF if generator.random() < 0.85 else generator.randrange(0xF)
+    return Transfer(True, reg.offset, quiet_value(generator, reg), strobe=strobe, gap=gap)
+
+
+@cocotb.test()
+async def random_spacing(dut):
+    env, check, _ = await bring_up(dut)
+    await set_interval(env, check, 65536)
+    filler = random.Random(READ_TIMING_SEEDS[1] + 10)
+    tables = await fill_table_words(check, filler)
+    for point in range(regmap.NUM_LEAK_POINTS):
+        await check.write(f"LEAK[{point}]", filler.getrandbits(16))
+    pool = quiet_registers() + still_registers() + tables
+    spares = sorted(set(SPEC_HOLES) | set(holes(filler, 32)))
+
+    total = 0
+    for seed in READ_TIMING_SEEDS:
+        generator = random.Random(seed)
+        for block in range(4):
+            transfers = [random_transfer(generator, pool, spares) for _ in range(RANDOM_TRANSFERS // 4)]
+            await run_transfers(env, check, transfers, f"seed {seed} block {block}")
+            total += len(transfers)
+        kinds = {"reads": 0, "writes": 0, "refused": 0, "held": 0}
+        for transfer in transfers:
+            kinds["writes" if transfer.write else "reads"] += 1
+            kinds["refused"] += transfer.error == 1
+            kinds["held"] += transfer.gap == 0
+        LOG.info("seed %d, last block: %s", seed, kinds)
+    if total < 600:
+        check.fail(f"only {total} random transfers")
+
+    # every quiet word once more after the traffic
+    for reg in quiet_registers():
+        await check.read(reg.offset)
+    check.finish()
