@@ -15,7 +15,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 import common.regmap as regmap
 
-from .apb import as_int
+from .apb import apb_timing, as_int
 
 REGISTERS_RST = Path(__file__).resolve().parents[3] / "doc" / "spec" / "registers.rst"
 
@@ -143,7 +143,7 @@ class SelectionMonitor:
         self.grant: list[tuple[int, int] | None] = [None] * domains
         self.held = [False] * domains
 
-    def completion(self, completion, setup: int) -> None:
+    def completion(self, completion, cycle: int) -> None:
         address, data = completion.address, completion.wdata if completion.write else completion.rdata
         base = regmap.PMC_PSTATE_W0(0, 0)
         offset = address - base
@@ -153,7 +153,7 @@ class SelectionMonitor:
         if completion.write:
             self._write(address, data)
         else:
-            self._read(address, data, setup)
+            self._read(address, data, cycle)
 
     def _write(self, address: int, data: int) -> None:
         if address == regmap.PMC_GLB_CTRL:
@@ -169,7 +169,7 @@ class SelectionMonitor:
             if address == regmap.PMC_SEQ_REQUEST(domain):
                 self.requests[domain] = data & 0x1F
 
-    def _read(self, address: int, data: int, setup: int) -> None:
+    def _read(self, address: int, data: int, cycle: int) -> None:
         if address == regmap.PMC_GLB_PST_COMMIT:
             for domain in range(regmap.NUM_DOMAINS):
                 if self.pending[domain] is not None and not data >> domain & 1:
@@ -187,15 +187,15 @@ class SelectionMonitor:
             if address == regmap.PMC_SEQ_REQUEST(domain):
                 self.requests[domain] = data & 0x1F
             elif address == regmap.PMC_BUD_GRANT(domain):
-                self.grant[domain] = (setup, data & 0xFFFF)
+                self.grant[domain] = (cycle, data & 0xFFFF)
             elif address == regmap.PMC_SEQ_STATE(domain):
-                self._goal(domain, data >> regmap.PMC_SEQ_STATE_TARGET_LSB & 0x1F, setup)
+                self._goal(domain, data >> regmap.PMC_SEQ_STATE_TARGET_LSB & 0x1F, cycle)
 
-    def _goal(self, domain: int, goal: int, setup: int) -> None:
+    def _goal(self, domain: int, goal: int, cycle: int) -> None:
         previous, grant, table = self.goal[domain], self.grant[domain], self.active[domain]
         self.goal[domain] = goal
         self.grant[domain] = None
-        if (grant is None or setup - grant[0] < self.GRANT_LEAD or not self.enabled or table is None
+        if (grant is None or cycle - grant[0] < self.GRANT_LEAD or not self.enabled or table is None
                 or self.pending[domain] is not None):
             return
         request, value = self.requests[domain], grant[1]
@@ -378,7 +378,7 @@ class CoverageMonitor:
         address, data = completion.address, completion.rdata
         word = self.words.get(address)
         hit("top.register.access", "write" if completion.write else "read")
-        if completion.waits:
+        if completion.waits and apb_timing.over_table_bus(address):
             hit("top.register.access", "table_wait")
 
         if completion.error:
@@ -396,7 +396,7 @@ class CoverageMonitor:
                 cause = "pending"
             hit("top.register.error", cause)
             return
-        self.selection.completion(completion, completion.cycle - completion.waits - 1)
+        self.selection.completion(completion, completion.sample)
 
         if completion.write:
             if address == regmap.PMC_GLB_CTRL and completion.wdata & regmap.PMC_CTRL_LOCK:
