@@ -19,7 +19,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import regmap as R  # noqa: E402
 from env import TopConfig, TopEnv, as_int, pack_record  # noqa: E402
-from pmc_model import INT  # noqa: E402
+from pmc_model import INT, apb_timing  # noqa: E402
 from pmc_model.estimator import (  # noqa: E402
     COPY_FIRST_FREE, INTERVAL_MAX, INTERVAL_MIN, NUM_CLUSTERS, NUM_DOMAINS, VSQ_UNKNOWN, CappingInputModel, clamp,
     copy_done_window, core_energy, domain_result, reciprocal)
@@ -32,7 +32,6 @@ LOG.setLevel(logging.INFO)
 
 MASK32 = 0xFFFF_FFFF
 SHORT = 256
-TABLE_WAIT_MAX = R.PMC_TABLE_WAIT_MAX
 TEMP_MIN = -2048
 MAX_FAILURES = 100
 
@@ -268,8 +267,8 @@ class Harness:
         self.advance()
         values = {}
         for name, kind, index, completion in reads:
-            setup = self.model_cycle(completion) - 1
-            counters, stale, collecting, view = self.model.view_at(setup)
+            sample = completion.sample - self.cycle0
+            counters, stale, collecting, view = self.model.view_at(sample)
             if kind == "counter":
                 expected = counters[index]
             elif kind == "stale":
@@ -280,7 +279,7 @@ class Harness:
                 expected = (view.power[index[0]] >> index[1]) & MASK32
             values[name] = completion.rdata
             if completion.rdata != expected:
-                self.fail(f"cycle {setup}: {name} 0x{completion.rdata & MASK32:08X}, expected 0x{expected:08X}")
+                self.fail(f"cycle {sample}: {name} 0x{completion.rdata & MASK32:08X}, expected 0x{expected:08X}")
         return values
 
     def finish(self) -> None:
@@ -578,19 +577,19 @@ async def quiet_after_reset(harness: Harness, label: str, boundaries: int = 2) -
 
 
 async def check_done_times(harness: Harness, boundary: int, clusters: int, label: str) -> None:
-    """Poll COEF_DONE with the port free; a read set up in cycle s shows every answer given before s."""
+    """Poll COEF_DONE with the port free; a read of the value of cycle s shows every answer given before s."""
     answers = [copy_done_window(boundary, index)[0] for index in range(clusters)]
     await to_model_cycle(harness, answers[0] - 8)
     while True:
         completion = await harness.read(R.PMC_GLB_COEF_DONE)
-        setup = harness.model_cycle(completion) - 1
-        expected = sum(1 << index for index, answer in enumerate(answers) if answer < setup)
+        sample = completion.sample - harness.cycle0
+        expected = sum(1 << index for index, answer in enumerate(answers) if answer < sample)
         if completion.rdata != expected:
-            harness.fail(f"{label}: COEF_DONE 0x{completion.rdata:X} in cycle b+{setup - boundary}, expected "
+            harness.fail(f"{label}: COEF_DONE 0x{completion.rdata:X} in cycle b+{sample - boundary}, expected "
                          f"0x{expected:X} from answers in b+{[a - boundary for a in answers]}")
             return
-        if setup > answers[-1] + 2:
-            LOG.info("%s: COEF_DONE polled up to b+%d, answers in b+%s", label, setup - boundary,
+        if sample > answers[-1] + 2:
+            LOG.info("%s: COEF_DONE polled up to b+%d, answers in b+%s", label, sample - boundary,
                      [a - boundary for a in answers])
             return
 
@@ -613,10 +612,11 @@ async def cases_reset_in_coef_commit(dut):
     await harness.reset_assert()
     await harness.reset_release()
     drive_access(dut, R.PMC_GLB_COEF_COMMIT, False, 0, 0)
-    completed, error, data = await finish_access(harness, harness.cycle0, 4)
-    harness.expect((completed, error, data) == (1, 0, 0),
+    completion = apb_timing.completion(0, R.PMC_GLB_COEF_COMMIT, write=False, error=False)
+    completed, error, data = await finish_access(harness, harness.cycle0, completion.high + 2)
+    harness.expect(completion.allows(completed) and (error, data) == (0, 0),
                    f"COEF_COMMIT read set up in cycle 0: completed in {completed}, PSLVERR {error}, data 0x{data:X}; "
-                   "expected cycle 1, no error, 0")
+                   f"expected cycle {completion}, no error, 0")
     await commit_state(harness, "pending commit")
     await quiet_after_reset(harness, "pending commit", boundaries=1)
 
@@ -643,9 +643,12 @@ async def cases_reset_in_coef_commit(dut):
         # setup phase in the last reset cycle, so PENABLE is already high in cycle 0
         drive_access(dut, R.PMC_COEF(word // 16, word % 16), True, value, 1)
     cycle0 = await harness.reset_release(leftover=leftover)
-    completed, error, _ = await finish_access(harness, cycle0, TABLE_WAIT_MAX + 2)
-    harness.expect(error == 0 and 2 <= completed <= 1 + TABLE_WAIT_MAX,
-                   f"coefficient write in cycle 0 completed in cycle {completed} with PSLVERR {error}")
+    # cycle 0 is the capture cycle of an access left over from reset
+    completion = apb_timing.completion(0, R.PMC_COEF(word // 16, word % 16), write=True, error=False)
+    completed, error, _ = await finish_access(harness, cycle0, completion.high + 2)
+    harness.expect(error == 0 and completion.allows(completed),
+                   f"coefficient write in cycle 0 completed in cycle {completed} with PSLVERR {error}, "
+                   f"expected cycle {completion}")
     LOG.info("coefficient write left over from reset completed in cycle %d", completed)
     readback = (await harness.read(R.PMC_COEF(word // 16, word % 16))).rdata
     harness.expect(readback == value, f"COEF[{word // 16}][{word % 16}] 0x{readback:X} after the write in cycle 0")
@@ -804,7 +807,7 @@ class ThermalPeriodBench:
                 elif address in THERMAL_SETTINGS:
                     self.changes.setdefault(done.cycle + 1, []).append((THERMAL_SETTINGS[address], done.wdata))
             elif address in THERMAL_READS or address == R.PMC_GLB_INT_STATUS:
-                self.reads.setdefault(done.cycle - 1, []).append((address, done.rdata))
+                self.reads.setdefault(done.sample, []).append((address, done.rdata))
 
     def _process(self, u: int) -> None:
         valid, ready, data, strobe, irq, trip = self.samples.pop(u)
@@ -1214,17 +1217,17 @@ async def cases_copy_bound_under_table_traffic(dut):
             continue
         if address == R.PMC_GLB_COEF_DONE:
             counts["done"] += 1
-            setup = done.cycle - harness.cycle0 - 1
+            sample = done.sample - harness.cycle0
             for index, cluster in enumerate(committed):
                 earliest, latest = copy_done_window(boundary, index)
                 bit = done.rdata >> cluster & 1
                 if bit and cluster not in answers:
-                    answers[cluster] = setup - boundary
-                if setup <= earliest and bit:
-                    harness.fail(f"COEF_DONE bit {cluster} set in b+{setup - boundary}, before the copy can end "
+                    answers[cluster] = sample - boundary
+                if sample <= earliest and bit:
+                    harness.fail(f"COEF_DONE bit {cluster} set in b+{sample - boundary}, before the copy can end "
                                  f"(b+{earliest - boundary})")
-                if setup > latest and not bit:
-                    harness.fail(f"COEF_DONE bit {cluster} clear in b+{setup - boundary}, bound b+{latest - boundary}")
+                if sample > latest and not bit:
+                    harness.fail(f"COEF_DONE bit {cluster} clear in b+{sample - boundary}, bound b+{latest - boundary}")
             continue
         word = (address - R.PMC_TBL_COEF_BASE) >> 2
         kind = "write" if write else "read"
@@ -1421,13 +1424,19 @@ async def cases_errors_bad_ack(dut):
     env.regulator.inject_ack(5, 7)
     await RisingEdge(dut.clk_i)
     dut.penable_i.value = 1
-    await FallingEdge(dut.clk_i)
-    completed = env.cycle if as_int(dut.pready_o) == 1 else None
+    completion = apb_timing.completion(setup, R.PMC_SEQ_CLEAR, write=True, error=False)
+    completed = None
+    while completed is None and env.cycle <= completion.high:
+        await FallingEdge(dut.clk_i)
+        if as_int(dut.pready_o) == 1:
+            completed = env.cycle
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
     await env.cycles(4)
+    if completed is None or not completion.allows(completed):
+        problems.append(f"SEQ_CLEAR set up in cycle {setup} completed in {completed}, expected {completion}")
     stamp = env.regulator.acks[mark][0] if len(env.regulator.acks) > mark else None
     count = await apb_read(env, R.PMC_SEQ_BAD_ACK)
     LOG.info("SEQ_CLEAR completed in cycle %s with a drop in %s: SEQ_BAD_ACK %d", completed, stamp, count)

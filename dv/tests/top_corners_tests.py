@@ -21,7 +21,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import regmap as R  # noqa: E402
 from env import as_int  # noqa: E402
-from pmc_model import INT  # noqa: E402
+from pmc_model import INT, apb_timing  # noqa: E402
 from pmc_model.sequencer import make_table, select  # noqa: E402
 
 LOG = logging.getLogger("cocotb.top_corners")
@@ -168,8 +168,12 @@ class PinBench:
 
     # ---- APB ----------------------------------------------------------------------
 
-    async def access(self, address: int, write: bool, data: int = 0, setup: int | None = None) -> tuple[int, int, bool]:
-        """One transfer whose setup cycle is the given one; returns data, completion cycle and PSLVERR."""
+    async def access(self, address: int, write: bool, data: int = 0, setup: int | None = None,
+                     error: bool = False) -> tuple[int, int, bool]:
+        """One transfer whose setup cycle is the given one; returns data, completion cycle and PSLVERR.
+
+        The completion cycle is checked against the rules for the expected error.
+        """
         dut = self.dut
         setup = self.cycle() + 1 if setup is None else setup
         if int(get_sim_time("ps")) > self.edge0 + setup * PERIOD_PS + 1:
@@ -189,13 +193,16 @@ class PinBench:
                 break
             if self.cycle() - setup > 200:
                 raise AssertionError(f"no PREADY for 0x{address:04X} within 200 cycles")
-        completion, rdata, error = self.cycle(), as_int(dut.prdata_o), as_int(dut.pslverr_o) == 1
+        completion, rdata, refused = self.cycle(), as_int(dut.prdata_o), as_int(dut.pslverr_o) == 1
         await RisingEdge(dut.clk_i)
         await Timer(1, unit="ps")
         dut.psel_i.value = 0
         dut.penable_i.value = 0
         dut.pwrite_i.value = 0
-        return rdata, completion, error
+        expected = apb_timing.completion(setup, address, write, error)
+        self.expect(expected.allows(completion), f"{'write' if write else 'read'} 0x{address:04X} set up in cycle "
+                                                 f"{setup} completed in cycle {completion}, expected {expected}")
+        return rdata, completion, refused
 
     async def write(self, address: int, data: int, setup: int | None = None) -> int:
         _, completion, error = await self.access(address, True, data, setup)
@@ -207,7 +214,9 @@ class PinBench:
         self.expect(not error, f"read 0x{address:04X}: PSLVERR")
         return rdata
 
-    async def check_read(self, address: int, expected: int, label: str, setup: int | None = None) -> None:
+    async def check_read(self, address: int, expected: int, label: str, sample: int | None = None) -> None:
+        """Read that returns the value of the given cycle, or of the next free one."""
+        setup = None if sample is None else apb_timing.capture_for_sample(sample)
         seen = await self.read(address, setup)
         self.expect(seen == expected, f"{label}: 0x{address:04X} reads 0x{seen & MASK32:08X}, "
                                       f"expected 0x{expected:08X}")
@@ -289,10 +298,10 @@ async def divider_timeout_at_maximum(dut, preload: bool) -> None:
     jump = await advance_timer(bench, timer_handle(dut, domain, "div_timer_q"), start + 100) if preload else 0
     fire = start + TIMEOUT_MAX - jump
 
-    # clear before f, set after it (a read returns the value of its setup cycle)
-    await bench.check_read(R.PMC_SEQ_ERROR, 0, "SEQ_ERROR before the firing cycle", setup=fire - 1)
+    # clear before f, set from f + 1; reads sample at least three cycles apart
+    await bench.check_read(R.PMC_SEQ_ERROR, 0, "SEQ_ERROR before the firing cycle", sample=fire - 2)
     await bench.check_read(R.PMC_SEQ_ERROR, 1 << (ERROR_DIV + domain), "SEQ_ERROR after the firing cycle",
-                           setup=fire + 1)
+                           sample=fire + 1)
     await bench.to_cycle(fire + 8)
     bench.expect(bench.irq_rises == [fire + TIMEOUT_IRQ],
                  f"irq_o rose in cycles {bench.irq_rises}, expected {fire + TIMEOUT_IRQ} (timeout fires in {fire})")
@@ -368,9 +377,9 @@ async def corners_rail_timeout_at_maximum(dut):
 
     jump = await advance_timer(bench, timer_handle(dut, domain, "ack_timer_q"), start + 100)
     fire = start + TIMEOUT_MAX - jump
-    await bench.check_read(R.PMC_SEQ_ERROR, 0, "SEQ_ERROR before the firing cycle", setup=fire - 1)
+    await bench.check_read(R.PMC_SEQ_ERROR, 0, "SEQ_ERROR before the firing cycle", sample=fire - 2)
     await bench.check_read(R.PMC_SEQ_ERROR, 1 << (ERROR_ACK + domain), "SEQ_ERROR after the firing cycle",
-                           setup=fire + 1)
+                           sample=fire + 1)
     await bench.to_cycle(fire + 8)
     bench.expect(bench.irq_rises == [fire + TIMEOUT_IRQ],
                  f"irq_o rose in cycles {bench.irq_rises}, expected {fire + TIMEOUT_IRQ} (timeout fires in {fire})")

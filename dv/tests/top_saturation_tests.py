@@ -22,7 +22,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import regmap as R  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int, pack_record  # noqa: E402
 from env.margin import WARNING_CODE, MarginModel  # noqa: E402
-from pmc_model import INT, ldo  # noqa: E402
+from pmc_model import INT, apb_timing, ldo  # noqa: E402
 from pmc_model.ldo import BYPASS, REGULATE  # noqa: E402
 from top_droop_tests import read as read_register, write as write_register  # noqa: E402
 from top_ldo_tests import (ENTRY, LdoBench, enable_ldo, finish, members, prepare, run,  # noqa: E402
@@ -290,7 +290,7 @@ async def clear_meets(bench: Bench, clear: int, stimulus, lead: int, port_offset
     """Clear register written by hand, stimulus queued lead cycles before its setup cycle S.
 
     stimulus() returns a function that gives the port cycle of the event, which
-    must be port_offset cycles before the completion cycle A = S + 1.
+    must be port_offset cycles before the completion cycle of the clear.
     """
     dut = bench.dut
     await bench.env.apb.idle()
@@ -313,16 +313,23 @@ async def clear_meets(bench: Bench, clear: int, stimulus, lead: int, port_offset
     dut.pstrb_i.value = 0xF
     await RisingEdge(dut.clk_i)
     dut.penable_i.value = 1
-    await FallingEdge(dut.clk_i)
-    completed = bench.env.cycle if as_int(dut.pready_o) == 1 and as_int(dut.pslverr_o) == 0 else None
+    completion = apb_timing.completion(setup, clear, write=True, error=False)
+    completed = None
+    while completed is None and bench.env.cycle <= completion.high:
+        await FallingEdge(dut.clk_i)
+        if as_int(dut.pready_o) == 1 and as_int(dut.pslverr_o) == 0:
+            completed = bench.env.cycle
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
     await bench.env.cycles(4)
 
+    if completed is None or not completion.allows(completed):
+        raise AssertionError(f"clear 0x{clear:04X} set up in cycle {setup} completed in cycle {completed}, "
+                             f"expected {completion}")
     cycle = port_cycle()
-    if completed is None or cycle != completed - port_offset:
+    if cycle != completed - port_offset:
         raise AssertionError(f"clear 0x{clear:04X} completed in cycle {completed}, event on the port in {cycle}, "
                              f"expected {port_offset} cycles before; they do not meet")
     return cycle
