@@ -21,6 +21,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
         sys.path.insert(0, str(folder))
 
 import pmc_model as model  # noqa: E402
+from pmc_model import apb_timing  # noqa: E402
 import regmap  # noqa: E402
 from env import TopConfig, TopEnv  # noqa: E402
 from env.coverage import hit  # noqa: E402
@@ -116,7 +117,7 @@ class DdtBench(DroopBench):
         offset = done.address & ~0x3
         reg = model.BY_OFFSET.get(offset)
         release = self.env.clock_reset.release_cycle
-        if release is not None and done.cycle == release + 1:
+        if release is not None and done.capture == release:
             hit("top.ddt.reset", "first_cycle_access")
         if not done.write:
             predicted = self.registers.read(done.address)
@@ -131,7 +132,7 @@ class DdtBench(DroopBench):
                     self.fail(f"cycle {done.cycle}: read {reg.name} 0x{done.rdata & MASK32:08X}, "
                               f"expected 0x{predicted.data:08X}")
             if reg.name in (f"ACC_RESIDENCY_LO[{RESIDENCY}]", f"ACC_RESIDENCY_HI[{RESIDENCY}]"):
-                self.residency_reads[done.cycle - 1].append((reg.name, done.rdata))
+                self.residency_reads[done.sample].append((reg.name, done.rdata))
             return
 
         locked = self.registers.locked
@@ -1067,6 +1068,10 @@ async def first_cycle_after_reset(dut):
         dut.pstrb_i.value = 0xF
         await RisingEdge(dut.clk_i)
         dut.penable_i.value = 1
+        for _ in range(apb_timing.TABLE_WAIT_MAX + 2):
+            await FallingEdge(dut.clk_i)
+            if int(dut.pready_o.value) == 1:
+                break
         await RisingEdge(dut.clk_i)
         await Timer(1, unit="ps")
         dut.psel_i.value = 0
@@ -1075,10 +1080,11 @@ async def first_cycle_after_reset(dut):
         await bench.settle()
 
         done = env.apb.history[-1]
+        completion = apb_timing.completion(cycle0, done.address, done.write, error=False)
         LOG.info("round %d: %s access completed in cycle %d after reset", round_number, name, done.cycle - cycle0)
-        if done.cycle != cycle0 + 1 or done.error:
+        if not completion.allows(done.cycle) or done.error:
             bench.fail(f"round {round_number}: access set up in cycle 0 completed in cycle {done.cycle - cycle0}, "
-                       f"error {done.error}")
+                       f"error {done.error}, expected cycle {completion.shifted(-cycle0)} without error")
         if round_number == 0:
             # hints in the input flop in cycle 1, ENABLE from cycle 2, event in force in cycle 3
             before = throttles_of(bench.history[cycle0 + 3]["throttle"], 0)

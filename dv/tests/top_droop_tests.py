@@ -21,6 +21,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 
 import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
+from pmc_model import apb_timing  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
 from pmc_model.droop import (CLUSTERS, CORES, CORES_PER_CLUSTER, HOLD, IDLE, MONITORS,  # noqa: E402
@@ -240,7 +241,7 @@ class DroopBench:
                 elif reg.access == model.RW:
                     self.register_changes[done.cycle + 1].append((reg.name, done.wdata))
             elif reg.table is None:
-                self.reads[done.cycle - 1].append((reg.name, done.rdata))
+                self.reads[done.sample].append((reg.name, done.rdata))
 
     # ---- model side ---------------------------------------------------------
 
@@ -1225,6 +1226,10 @@ async def access_in_cycle_zero(env: TopEnv, name: str, write_data: int | None):
     dut.pstrb_i.value = 0xF
     await RisingEdge(dut.clk_i)
     dut.penable_i.value = 1
+    for _ in range(apb_timing.TABLE_WAIT_MAX + 2):
+        await FallingEdge(dut.clk_i)
+        if as_int(dut.pready_o) == 1:
+            break
     await RisingEdge(dut.clk_i)
     await Timer(1, unit="ps")
     # the host drives no PWRITE of its own for a read, so every pin goes back to idle
@@ -1267,14 +1272,17 @@ async def reset_in_mid_release(dut):
             done = await access_in_cycle_zero(env, name, write_data)
         await bench.settle()
 
-        if done.cycle != cycle0 + 1 or done.error:
+        completion = apb_timing.completion(cycle0, done.address, done.write, error=False)
+        if not completion.allows(done.cycle) or done.error:
             bench.fail(f"round {round_number}: {name} access set up in cycle 0 completed in cycle "
-                       f"{done.cycle - cycle0}, error {done.error}")
+                       f"{done.cycle - cycle0}, error {done.error}, expected cycle "
+                       f"{completion.shifted(-cycle0)} without error")
         if write_data is None and name.startswith("DRP_THROTTLE_STEP"):
             registers.reset()
             expected = registers.read(done.address).data
             if done.rdata != expected:
-                bench.fail(f"round {round_number}: {name} reads 0x{done.rdata:X} in cycle 1, expected 0x{expected:X}")
+                bench.fail(f"round {round_number}: {name} reads 0x{done.rdata:X} in cycle {done.cycle - cycle0}, "
+                           f"expected 0x{expected:X}")
         if write_data is not None:
             await bench.settle()
             value = await read(env, name)
