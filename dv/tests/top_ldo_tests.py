@@ -26,7 +26,7 @@ from env import TopConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
 from env.margin import CODES_PER_STEP, EMERGENCY_CODE, WARNING_CODE, MarginModel, MarginSettings  # noqa: E402
 from env.regulator import RegulatorConfig  # noqa: E402
-from pmc_model import ldo  # noqa: E402
+from pmc_model import apb_timing, ldo  # noqa: E402
 from pmc_model.ldo import BYPASS, CORES, CORES_PER_CLUSTER, LEGS_MAX, RAMP, REGULATE  # noqa: E402
 from pmc_model.sequencer import divider_raise_allowed  # noqa: E402
 from top_droop_tests import read, write  # noqa: E402
@@ -249,7 +249,7 @@ class LdoBench(VtrBench):
             super()._vtr_access(done)
             return
         name = reg.name
-        setup = self.ldo_samples.get(done.cycle - 1)
+        setup = self.ldo_samples.get(done.capture)
         if setup is not None:
             self.registers.ldo_bypass = [setup.bypass(c) for c in range(CLUSTERS)]
         if done.write:
@@ -259,13 +259,13 @@ class LdoBench(VtrBench):
             if done.write and not done.error:
                 self.int_clears[done.cycle] |= done.wdata
             elif not done.write:
-                self.ldo_reads[done.cycle - 1].append((name, done.rdata, done.error, None))
+                self.ldo_reads[done.sample].append((name, done.rdata, done.error, None))
             return
         if not name.startswith("LDO_"):
             return
         if not done.write:
-            self.ldo_reads[done.cycle - 1].append((name, done.rdata, done.error,
-                                                   self.registers.read(done.address)))
+            self.ldo_reads[done.sample].append((name, done.rdata, done.error,
+                                                self.registers.read(done.address)))
             return
         expected = reason is not None
         if name.startswith("LDO_LIMIT["):
@@ -970,6 +970,11 @@ async def timeouts_commits_and_reset(dut):
     if error or data != ldo.CORE_RESET or error2 or data2 != 0:
         problems.append(f"first reads after reset LDO_CORE 0x{data & MASK32:08X} PSLVERR {error}, "
                         f"LDO_LOWERED 0x{data2 & MASK32:08X} PSLVERR {error2}")
+    first = apb_timing.completion(cycle0, ldo.CORE_BASE + 4 * core, write=False, error=False)
+    second = apb_timing.completion(completion + 1, ldo.LOWERED_BASE + 4 * 6, write=False, error=False)
+    if not first.allows(completion) or not second.allows(completion2):
+        problems.append(f"first reads after reset completed in cycles {completion - cycle0} and "
+                        f"{completion2 - cycle0}, expected {first.shifted(-cycle0)} and {second.shifted(-cycle0)}")
     if legs != (1 << 512) - 1:
         problems.append("ldo_legs_o not all 255 after the reset")
     if not bench.history["reset_cycles"]:

@@ -127,7 +127,7 @@ class ThermalBench:
                 elif reg.access == model.RW:
                     self.register_changes[done.cycle + 1].append((reg.name, done.wdata))
             elif reg.table is None:
-                self.reads[done.cycle - 1].append((reg.name, done.rdata))
+                self.reads[done.sample].append((reg.name, done.rdata))
 
     def _process(self, u: int) -> None:
         in_reset, valid, ready, data, trip, strobe = self.samples.pop(u)

@@ -22,6 +22,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
+from pmc_model import apb_timing  # noqa: E402
 from pmc_model.sequencer import ENTRIES, Row, make_row, minimum_vid  # noqa: E402
 from pmc_model.vtr import backoff_trim as model_backoff_trim  # noqa: E402
 from pmc_model.vtr import implied_trim, slower_entry_trim, target_refused, window_refused  # noqa: E402
@@ -1098,10 +1099,11 @@ async def vtr_reset_mid_trim(dut):
     await Timer(200, unit="ps")
     cycle0 = env.clock_reset.begin_release()
     completion, error, data = await raw_apb(env, cycle0, R.PMC_VTR_STATUS(cluster), write=False)
-    bench.expect(completion == cycle0 + 1 and error == 0 and data == 0,
+    cycles = apb_timing.completion(0, R.PMC_VTR_STATUS(cluster), write=False, error=False)
+    bench.expect(cycles.allows(completion - cycle0) and error == 0 and data == 0,
                  f"first-cycle read of VTR_STATUS: completed in cycle {completion - cycle0}, PSLVERR {error}, "
-                 f"data 0x{data & MASK32:08X}, expected cycle 1, 0, 0")
-    if completion == cycle0 + 1:
+                 f"data 0x{data & MASK32:08X}, expected cycle {cycles}, 0, 0")
+    if cycles.allows(completion - cycle0):
         hit("top.vtr.reset", "first_cycle_access")
     await check_reset_values(bench, "after reset")
     state = await bench.seq_state(cluster)
@@ -1160,9 +1162,9 @@ class StrobeCounts:
             strobe = await bench.next_strobe()
             async with bench.lock:
                 completion = await bench.env.apb.read(R.PMC_VTR_LOWERED(self.cluster))
-            # the read returns the value of its setup cycle, which must follow the strobe
-            if completion.cycle - 1 <= strobe or completion.cycle - 1 > strobe + 64:
-                bench.fail(f"LOWERED read for strobe {strobe} set up in cycle {completion.cycle - 1}")
+            # the cycle whose value the read returns must follow the strobe
+            if completion.sample <= strobe or completion.sample > strobe + 64:
+                bench.fail(f"LOWERED read for strobe {strobe} returned the value of cycle {completion.sample}")
             self.counts[strobe] = completion.rdata & MASK32
 
     def decisions(self, since: int) -> list[int]:
@@ -1376,9 +1378,12 @@ async def vtr_narrow_band(dut):
 async def write_at_strobe(bench: TrimBench, offset: int, data: int, shift: int = 0) -> tuple[int, int, int]:
     """A write whose completion cycle is the next strobe plus shift; returns (completion, PSLVERR, strobe)."""
     strobe = bench.strobe_after(bench.now + 40)
-    completion, error, _ = await bench.raw(strobe + shift - 1, offset, True, data)
-    if completion != strobe + shift:
-        raise AssertionError(f"write completed in cycle {completion}, aimed at {strobe + shift}")
+    setup = strobe + shift - 1
+    completion, error, _ = await bench.raw(setup, offset, True, data)
+    expected = apb_timing.completion(setup, offset, write=True, error=bool(error))
+    if not expected.allows(completion) or completion != strobe + shift:
+        raise AssertionError(f"write completed in cycle {completion}, aimed at {strobe + shift}, "
+                             f"expected {expected}")
     return completion, error, strobe
 
 
@@ -1546,8 +1551,9 @@ async def limit_at_acknowledge(bench: TrimBench, cluster: int, offset: int, valu
         if bench.now > setup:
             raise AssertionError(f"acknowledge seen in cycle {acked}, setup {setup} already passed")
         completion, error, _ = await raw_apb(env, setup, R.PMC_VTR_LIMIT(cluster), True, value)
-    if completion != setup + 1:
-        raise AssertionError(f"VTR_LIMIT write set up in {setup} completed in {completion}")
+    expected = apb_timing.completion(setup, R.PMC_VTR_LIMIT(cluster), write=True, error=bool(error))
+    if not expected.allows(completion):
+        raise AssertionError(f"VTR_LIMIT write set up in {setup} completed in {completion}, expected {expected}")
     return acked, setup, error
 
 

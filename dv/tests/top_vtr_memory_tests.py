@@ -20,7 +20,7 @@ import regmap  # noqa: E402
 from env import RegulatorConfig, TopEnv, as_int  # noqa: E402
 from env.coverage import hit  # noqa: E402
 from env.margin import EMERGENCY_CODE, MarginSettings  # noqa: E402
-from pmc_model import vtr  # noqa: E402
+from pmc_model import apb_timing, vtr  # noqa: E402
 from pmc_model.droop import CLUSTERS, MONITORS_PER_CLUSTER  # noqa: E402
 from top_reg_tests import raw_apb  # noqa: E402
 from top_vtr_cases_tests import PortLog  # noqa: E402
@@ -227,9 +227,9 @@ async def arrive(env: TopEnv, bench: VtrBench, log: PortLog, c: int, entry: int,
     divider_acks = [cycle for cycle, domain, _ in log.div_acks if domain == c and cycle >= changed]
     lowers = [d for d in decisions_since(bench, c, changed, command=vtr.LOWER) if d[0] < landed]
     memory_steps = [d for d in lowers if d[2] == "memory_step"]
-    counted_since = counted_from[0] if counted_from else first.cycle - 1
+    counted_since = counted_from[0] if counted_from else first.sample
     base = 0 if counted_from else first.rdata
-    counted = [d for d in decisions_since(bench, c, counted_since, command=vtr.LOWER) if d[0] < last.cycle - 1]
+    counted = [d for d in decisions_since(bench, c, counted_since, command=vtr.LOWER) if d[0] < last.sample]
     vid = TABLES[c][entry].vid
     level = TABLES[c][old].vid - trim_before
     LOG.info("%s: entry %d to %d, t %d to %d, requests %s, dividers %s, %d memory steps, %d cycles", label, old,
@@ -589,9 +589,9 @@ async def no_climb(env: TopEnv, bench: VtrBench, c: int, entry: int, since: int,
     trim, memory = trim_field(done.rdata), memory_field(done.rdata)
     # the window loop may still lower t at the old entry before the goal changes
     goal = next((cycle for cycle, entry_seen, _ in bench.memories[c] if cycle >= since and entry_seen == entry), since)
-    lowers = [d for d in decisions_since(bench, c, goal, command=vtr.LOWER) if d[0] < done.cycle - 1]
+    lowers = [d for d in decisions_since(bench, c, goal, command=vtr.LOWER) if d[0] < done.sample]
     if trim != len(lowers) or memory != trim:
-        problems.append(f"{label}: VTR_STATUS TRIM {trim} MEMORY {memory} set up in cycle {done.cycle - 1} when "
+        problems.append(f"{label}: VTR_STATUS TRIM {trim} MEMORY {memory} read in cycle {done.sample} when "
                         f"settled at entry {entry}, expected {len(lowers)} from the window ends {lowers[:4]} "
                         f"(t since the cause {[item for item in bench.trims[c] if item[0] >= since][:6]})")
     await env.cycles(INTERVAL // 2)
@@ -917,11 +917,12 @@ async def vtr_memory_reset_mid_climb(dut):
     cycle0 = env.clock_reset.begin_release()
     completion, error, data = await raw_apb(env, cycle0, regmap.PMC_VTR_STATUS(c), write=False)
     expected = vtr.status_word(0, 0, 0)
+    cycles = apb_timing.completion(0, regmap.PMC_VTR_STATUS(c), write=False, error=False)
     LOG.info("reset in the climb %s: first-cycle VTR_STATUS completed in cycle %d with 0x%08X", climbed,
              completion - cycle0, data & MASK32)
-    if completion != cycle0 + 1 or error != 0 or data != expected:
+    if not cycles.allows(completion - cycle0) or error != 0 or data != expected:
         problems.append(f"first-cycle read of VTR_STATUS: completed in cycle {completion - cycle0}, PSLVERR {error}, "
-                        f"data 0x{data & MASK32:08X}, expected cycle 1, 0, 0x{expected:08X}")
+                        f"data 0x{data & MASK32:08X}, expected cycle {cycles}, 0, 0x{expected:08X}")
     elif len(climbed) >= 3:
         hit("top.vtr.memory", "first_cycle_access")
 

@@ -308,9 +308,9 @@ class VtrBench(DroopBench):
         trimming = reg.name.startswith("VTR_")
         if not done.write:
             if trimming:
-                self.vtr_reads[done.cycle - 1].append((reg.name, done.rdata, done.error))
+                self.vtr_reads[done.sample].append((reg.name, done.rdata, done.error))
             return
-        setup = self.vtr_samples.get(done.cycle - 1)
+        setup = self.vtr_samples.get(done.capture)
         if setup is not None:
             self.registers.untrimmed = [seq.untrimmed for seq in setup.seq]
         reason = self.registers.write_error(done.address, done.strobe, done.wdata)
