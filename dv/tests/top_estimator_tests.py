@@ -255,6 +255,10 @@ class Harness:
     def model_cycle(self, completion) -> int:
         return completion.cycle - self.cycle0
 
+    def read_cycle(self, completion) -> int:
+        """Cycle whose value a register read returned."""
+        return completion.sample - self.cycle0
+
     async def write(self, offset: int, data: int, error: bool = False):
         async with self.lock:
             completion = await self.env.apb.write(offset, data)
@@ -425,8 +429,8 @@ class Harness:
 
         names = ("accepted", "duplicate", "late", "gap", "malformed")
         for kind, index, shift, completion in reads:
-            setup = self.model_cycle(completion) - 1
-            counters, stale, collecting, view = self.model.view_at(setup)
+            sample = self.read_cycle(completion)
+            counters, stale, collecting, view = self.model.view_at(sample)
             seen = completion.rdata
             if kind == "power":
                 expected = (view.power[index] >> shift) & MASK32
@@ -437,8 +441,8 @@ class Harness:
                 label = f"PWE_PACKAGE_{'HI' if shift else 'LO'}"
             elif kind == "status":
                 lengths = {view.length}
-                if any(cycle == setup for cycle, _ in self.model.boundaries[-4:]):
-                    lengths.add(self.model.view_at(setup + 1)[3].length)
+                if any(cycle == sample for cycle, _ in self.model.boundaries[-4:]):
+                    lengths.add(self.model.view_at(sample + 1)[3].length)
                 if (seen >> 8) & 0x1FFFF in lengths:
                     expected = ((seen >> 8) & 0x1FFFF) << 8 | view.summed
                 else:
@@ -454,14 +458,14 @@ class Harness:
                 expected = collecting
                 label = "EVT_STATUS"
             elif kind == "interrupts":
-                expected = self.model.interrupt_bits(self.interrupt_since, setup)
+                expected = self.model.interrupt_bits(self.interrupt_since, sample)
                 seen &= TELEMETRY_INTERRUPTS
                 label = "INT_STATUS telemetry bits"
             elif kind == "table valid":
-                expected, seen = self.table_valid(setup, seen)
+                expected, seen = self.table_valid(sample, seen)
                 label = "TABLE_VALID leakage and coefficient bits"
             elif kind == "temperature":
-                expected = self.thermal_published_at(setup, index) & 0xFFF
+                expected = self.thermal_published_at(sample, index) & 0xFFF
                 seen &= 0xFFF
                 label = f"TSN_DOMAIN_TEMP[{index}] (estimator input)"
             else:
@@ -470,7 +474,7 @@ class Harness:
                 label = f"ACC_ENERGY_{'HI' if shift else 'LO'}[{index}]"
             self.stats[f"compared {kind}"] += 1
             if seen != expected:
-                self.fail(f"cycle {setup}: {label} 0x{seen & MASK32:08X}, expected 0x{expected:08X}")
+                self.fail(f"cycle {sample}: {label} 0x{seen & MASK32:08X}, expected 0x{expected:08X}")
         self.interrupt_since = self.model_cycle(clear) + 1
         self.env.watchdog.kick()
 
@@ -1042,8 +1046,8 @@ class AccuracyMeter:
             words.append((domain, low, high))
         harness.advance()
         for domain, low, high in words:
-            first = self.pass_at(harness.model_cycle(low) - 1)
-            second = self.pass_at(harness.model_cycle(high) - 1)
+            first = self.pass_at(harness.read_cycle(low))
+            second = self.pass_at(harness.read_cycle(high))
             if first is None or first is not second:
                 continue
             if any(start <= first.boundary and first.boundary - first.slot.length < end
@@ -1101,9 +1105,9 @@ class AccuracyMeter:
         harness = self.harness
         completion = await harness.read(R.PMC_LIM_CURRENT_NOW)
         harness.advance()
-        setup = harness.model_cycle(completion) - 1
-        inputs = self.pass_at(setup - CURRENT_DELAY)
-        if inputs is None or inputs is not self.pass_at(setup):
+        sample = harness.read_cycle(completion)
+        inputs = self.pass_at(sample - CURRENT_DELAY)
+        if inputs is None or inputs is not self.pass_at(sample):
             return
         if not all(self.tracker.exact(domain, inputs) for domain in range(NUM_DOMAINS)):
             return
@@ -1265,7 +1269,7 @@ async def settle(harness: Harness, entries: list[int], rows: list[Row] | None = 
                     and (value >> 16) & 0xFF == vid and (value >> 24) & 0xFF == vid):
                 settled = False
                 break
-            confirm = harness.model_cycle(state) - 1 if confirm is None else confirm
+            confirm = harness.read_cycle(state) if confirm is None else confirm
         harness.env.watchdog.kick()
         if settled:
             return confirm

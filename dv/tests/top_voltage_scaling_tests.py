@@ -193,8 +193,8 @@ class Scenario:
         harness.advance()
         kept = None
         for index, low, high in words:
-            first = self.meter.pass_at(harness.model_cycle(low) - 1)
-            second = self.meter.pass_at(harness.model_cycle(high) - 1)
+            first = self.meter.pass_at(harness.read_cycle(low))
+            second = self.meter.pass_at(harness.read_cycle(high))
             if first is None or first is not second:
                 if index == domain:
                     raise AssertionError(f"domain {domain} power read across a publication")
@@ -226,9 +226,9 @@ class Scenario:
         harness = self.harness
         completion = await harness.read(R.PMC_LIM_CURRENT_NOW)
         harness.advance()
-        setup = harness.model_cycle(completion) - 1
-        inputs = self.meter.pass_at(setup - CURRENT_DELAY)
-        if inputs is None or inputs is not self.meter.pass_at(setup) or not self.exact(inputs):
+        sample = harness.read_cycle(completion)
+        inputs = self.meter.pass_at(sample - CURRENT_DELAY)
+        if inputs is None or inputs is not self.meter.pass_at(sample) or not self.exact(inputs):
             return
         expected = interval_current(inputs)
         self.currents[inputs.interval] = completion.rdata & 0xFFFF
