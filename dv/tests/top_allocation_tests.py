@@ -21,6 +21,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 import regmap  # noqa: E402
 from env import RegulatorConfig, TopConfig, TopEnv, as_int  # noqa: E402
 from pmc_model.allocator import BudgetEntry, PassStart, Publication, pair_at, publications, water_fill  # noqa: E402
+from pmc_model import apb_timing  # noqa: E402
 from pmc_model.accounting import uncore_power  # noqa: E402
 from pmc_model.limiter import RESET_GAINS, RESET_PL2_ALPHA, LimiterConfig, LimiterModel  # noqa: E402
 from pmc_model.sequencer import Row, Selector, below_both, make_table, move_requests  # noqa: E402
@@ -41,6 +42,8 @@ ESTIMATE_DELAY = 39
 TICK_ISSUE_DELAY = ESTIMATE_DELAY + 19
 TICK_START_DELAY = ESTIMATE_DELAY + 20
 PASS_LENGTH = 100
+# back-to-back register reads return the values of cycles this far apart
+READ_PERIOD = 2 + apb_timing.REGISTER_READ_WAITS
 GOAL_DELAY = 3                    # grant pulse in t, goal entry in SEQ_STATE from t + 3
 FIRST_DIVIDER_DELAY = 6           # grant pulse in t, first divider request in t + 6
 
@@ -83,7 +86,7 @@ def target_of(word: int) -> int:
 
 @dataclass
 class Sample:
-    setup: int
+    cycle: int
     name: str
     value: int
 
@@ -179,26 +182,28 @@ class Bench:
         return completion.cycle
 
     async def read_at(self, offset: int) -> tuple[int, int]:
-        """Value and setup cycle of a register read, the cycle whose value it returns."""
+        """Value of a register read and the cycle whose value it returns."""
         completion = await self.env.apb.read(offset)
         self.expect(not completion.error, f"read 0x{offset:04X}: PSLVERR")
-        return completion.rdata, completion.cycle - completion.waits - 1
+        return completion.rdata, completion.sample
 
     async def read(self, offset: int) -> int:
         return (await self.read_at(offset))[0]
 
     async def calibrate(self) -> None:
-        """Cycles from a call to its setup cycle, so reads can sample a chosen cycle."""
+        """Cycles from a call to the cycle whose value the read returns, so reads can sample a chosen cycle."""
         call = self.cycle + 4
         await self.to_cycle(call)
-        _, setup = await self.read_at(regmap.PMC_GLB_CTRL)
-        self.read_lead = setup - call
-        self.expect(0 <= self.read_lead <= 2, f"read setup {self.read_lead} cycles after the call")
+        _, seen = await self.read_at(regmap.PMC_GLB_CTRL)
+        self.read_lead = seen - call
+        earliest, latest = apb_timing.sample_cycle(0), apb_timing.sample_cycle(2)
+        self.expect(earliest <= self.read_lead <= latest, f"read returned the value of {self.read_lead} cycles "
+                                                          f"after the call, expected {earliest} to {latest}")
 
-    async def sample(self, name: str, offset: int, setup: int | None = None) -> Sample:
-        """Read a register, at a chosen setup cycle when it still lies ahead."""
-        if setup is not None and setup - self.read_lead > self.cycle:
-            await self.to_cycle(setup - self.read_lead)
+    async def sample(self, name: str, offset: int, cycle: int | None = None) -> Sample:
+        """Read a register, returning the value of a chosen cycle when it still lies ahead."""
+        if cycle is not None and cycle - self.read_lead > self.cycle:
+            await self.to_cycle(cycle - self.read_lead)
         value, seen = await self.read_at(offset)
         entry = Sample(seen, name, value)
         self.samples.append(entry)
@@ -354,14 +359,14 @@ def compare_samples(bench: Bench, samples: list[Sample], timeline: list[Publicat
     """BUD_BUDGET and BUD_GRANT samples against the published pair of the model."""
     mismatches = 0
     for sample in samples:
-        if sample.setup < after or not (sample.name == "budget" or sample.name.startswith("grant")):
+        if sample.cycle < after or not (sample.name == "budget" or sample.name.startswith("grant")):
             continue
-        pair = pair_at(timeline, sample.setup)
+        pair = pair_at(timeline, sample.cycle)
         expected = pair.budget if sample.name == "budget" else pair.grants[int(sample.name[5:])]
         if sample.value != expected:
             mismatches += 1
             if mismatches <= 6:
-                bench.fail(f"{label}: BUD_{sample.name.upper()} read 0x{sample.value:X} in cycle {sample.setup}, "
+                bench.fail(f"{label}: BUD_{sample.name.upper()} read 0x{sample.value:X} in cycle {sample.cycle}, "
                            f"model 0x{expected:X} (pair of cycle {pair.cycle}, {'drop' if pair.drop else 'publish'})")
     return mismatches
 
@@ -387,8 +392,9 @@ SETTLE_TICK = 50
 REQUESTS_PER_TICK = 1.0
 ALERT_HOLD = 100
 # tick index, alert start offset from its boundary, the SEQ_STATE sample delay;
-# the alert of tick 120 has its edge in the tick issue cycle
-HELD_ALERTS = ((90, 205, ALERT_GOAL_DELAY - 1), (120, TICK_START_DELAY, ALERT_GOAL_DELAY),
+# the alert of tick 90 starts once the register samples of its tick are done,
+# and the alert of tick 120 has its edge in the tick issue cycle
+HELD_ALERTS = ((90, 210, ALERT_GOAL_DELAY - 1), (120, TICK_START_DELAY, ALERT_GOAL_DELAY),
                (150, 100, ALERT_GOAL_DELAY))
 FLOOR = 2 * WATTS
 
@@ -569,7 +575,7 @@ async def allocation_held_pl1(dut):
 
     ticks: list[tuple[int, int]] = []
     alerts: list[Alert] = []
-    goal_reads: list[tuple[int, int, int, int]] = []      # alert index, domain, setup, target
+    goal_reads: list[tuple[int, int, int, int]] = []      # alert index, domain, cycle read, target
     known_word = None
     for index in range(HELD_TICKS):
         b = first + index * INTERVAL
@@ -614,16 +620,16 @@ async def allocation_held_pl1(dut):
     goal_checks = 0
     held_raises = 0
     for sample in bench.samples:
-        if not sample.name.startswith("state") or sample.setup < check_from:
+        if not sample.name.startswith("state") or sample.cycle < check_from:
             continue
-        if any(alert.pin <= sample.setup <= alert.release + PASS_LENGTH for alert in alerts):
+        if any(alert.pin <= sample.cycle <= alert.release + PASS_LENGTH for alert in alerts):
             continue
         domain = int(sample.name[5:])
-        selection = selection_at(chosen, sample.setup)
+        selection = selection_at(chosen, sample.cycle)
         expected = selection.entries[domain] if selection is not None else 0
         goal_checks += 1
         bench.expect(target_of(sample.value) == expected,
-                     f"SEQ_STATE[{domain}].target {target_of(sample.value)} in cycle {sample.setup}, model {expected}")
+                     f"SEQ_STATE[{domain}].target {target_of(sample.value)} in cycle {sample.cycle}, model {expected}")
     for before, after in zip(chosen, chosen[1:]):
         if after.drop or before.drop or after.cycle < check_from:
             continue
@@ -642,8 +648,8 @@ async def allocation_held_pl1(dut):
     compare_samples(bench, bench.samples, timeline, "held PL1")
     for sample in bench.samples:
         if sample.name == "lim_budget":
-            expected = next((b for c, b, _ in reversed(lim_starts) if c <= sample.setup), 0)
-            bench.expect(sample.value == expected, f"LIM_BUDGET 0x{sample.value:X} in cycle {sample.setup}, "
+            expected = next((b for c, b, _ in reversed(lim_starts) if c <= sample.cycle), 0)
+            bench.expect(sample.value == expected, f"LIM_BUDGET 0x{sample.value:X} in cycle {sample.cycle}, "
                                                    f"model 0x{expected:X}")
 
     # alert drop latency, SEQ_STATE and the first divider requests
@@ -656,10 +662,10 @@ async def allocation_held_pl1(dut):
             bench.fail(f"alert {number}: the model has no drop in cycle {alert.start + 1}")
             continue
         before, after = chosen[drop - 1].entries, chosen[drop].entries
-        for which, domain, setup, target in goal_reads:
+        for which, domain, cycle, target in goal_reads:
             if which != number:
                 continue
-            delay = setup - alert.pin
+            delay = cycle - alert.pin
             expected = after[domain] if delay >= ALERT_GOAL_DELAY else before[domain]
             bench.expect(target == expected, f"alert {number}: SEQ_STATE[{domain}].target {target} in cycle "
                                              f"pin + {delay}, expected {expected} (goal from pin + {ALERT_GOAL_DELAY})")
@@ -736,9 +742,9 @@ async def allocation_held_pl1(dut):
             bench.expect(not fallen, f"pulse {selection.pulse}: domains {fallen} fall from "
                                      f"{chosen[index - 1].entries} to {selection.entries} while the budget recovers")
     for sample in bench.samples:
-        if not sample.name.startswith("state") or sample.setup < settled_from:
+        if not sample.name.startswith("state") or sample.cycle < settled_from:
             continue
-        index = next((i for i in range(len(chosen) - 1, -1, -1) if chosen[i].cycle <= sample.setup), None)
+        index = next((i for i in range(len(chosen) - 1, -1, -1) if chosen[i].cycle <= sample.cycle), None)
         if index is not None and index not in recovering:
             visited[int(sample.name[5:])].add(target_of(sample.value))
     for domain in range(DOMAINS):
@@ -765,11 +771,11 @@ async def held_alert(bench: Bench, alerts: list[Alert], start: int, goal_delay: 
     await bench.to_cycle(pin)
     reads = []
     order = list(range(DOMAINS))
-    setup = pin + goal_delay
+    wanted = pin + goal_delay
     for domain in order:
-        sample = await bench.sample(f"state{domain}", regmap.PMC_SEQ_STATE(domain), setup)
-        reads.append((len(alerts), domain, sample.setup, target_of(sample.value)))
-        setup = sample.setup + 2
+        sample = await bench.sample(f"state{domain}", regmap.PMC_SEQ_STATE(domain), wanted)
+        reads.append((len(alerts), domain, sample.cycle, target_of(sample.value)))
+        wanted = sample.cycle + READ_PERIOD
     bench.expect(reads[0][2] == pin + goal_delay, f"SEQ_STATE read in cycle {reads[0][2]}, planned {pin + goal_delay}")
     set_cycle, release = await task
     bench.expect(set_cycle == pin, f"alert pin set in cycle {set_cycle}, planned {pin}")
@@ -823,9 +829,9 @@ def phase_schedule(offset_to_alert: int) -> list[tuple[int, str]]:
     rotation = ("grant0", "budget", "grant0", "grant1", "grant0", "grant2", "grant0", "grant3")
     schedule = []
     first = min(-24, offset_to_alert - 10)
-    first -= first % 2
+    first -= (first - PASS_LENGTH) % READ_PERIOD
     last = max(offset_to_alert, 0) + PASS_LENGTH + 24
-    for step, offset in enumerate(range(first, last, 2)):
+    for step, offset in enumerate(range(first, last, READ_PERIOD)):
         name = "grant0" if offset == PASS_LENGTH else rotation[step % len(rotation)]
         schedule.append((offset, name))
     return schedule
@@ -893,28 +899,28 @@ async def allocation_alert_every_phase(dut):
     for k, direction, s, before, new in case_log:
         alert_start = s + k
         low, high = min(s, alert_start) - 30, max(s, alert_start) + PASS_LENGTH + 30
-        window = [x for x in bench.samples if low <= x.setup <= high]
+        window = [x for x in bench.samples if low <= x.cycle <= high]
         label = f"phase {k} {direction} (tick 0x{new:X} over 0x{before:X})"
         compare_samples(bench, window, timeline, label)
 
         # a tick pass that the alert aborts never shows its pair
-        bench.expect(any(x.setup == s + PASS_LENGTH and x.name == "grant0" for x in window),
+        bench.expect(any(x.cycle == s + PASS_LENGTH and x.name == "grant0" for x in window),
                      f"{label}: no sample of cycle s + {PASS_LENGTH}")
         if 1 <= k < PASS_LENGTH:
             tick_budget = next(budget for c, budget, alert in lim_starts if c == s and not alert)
             tick_budget = max(tick_budget, floor_sum)
             tick_grants = water_fill(tick_budget, entries, demand, [False] * DOMAINS)
             for x in window:
-                if not s + PASS_LENGTH <= x.setup < alert_start + PASS_LENGTH:
+                if not s + PASS_LENGTH <= x.cycle < alert_start + PASS_LENGTH:
                     continue
-                pair = pair_at(timeline, x.setup)
+                pair = pair_at(timeline, x.cycle)
                 if x.name == "budget":
                     stale, expected = tick_budget, pair.budget
                 else:
                     stale, expected = tick_grants[int(x.name[5:])], pair.grants[int(x.name[5:])]
                 if x.value == stale and x.value != expected:
                     bench.fail(f"{label}: the tick pass started in cycle {s} published its pre-alert pair, "
-                               f"{x.name} 0x{x.value:X} in cycle {x.setup} after the alert pass started in "
+                               f"{x.name} 0x{x.value:X} in cycle {x.cycle} after the alert pass started in "
                                f"cycle {alert_start}, expected 0x{expected:X}")
         if k == 0:
             # one alert pass: a drop from the pair in force, then the lower of the two budgets
@@ -923,11 +929,11 @@ async def allocation_alert_every_phase(dut):
             tick_budget = max(tick_budget, floor_sum)
             tick_grants = water_fill(tick_budget, entries, demand, [False] * DOMAINS)
             for x in window:
-                if not s + 1 <= x.setup < s + PASS_LENGTH + 30:
+                if not s + 1 <= x.cycle < s + PASS_LENGTH + 30:
                     continue
-                pair = pair_at(timeline, x.setup)
+                pair = pair_at(timeline, x.cycle)
                 index = None if x.name == "budget" else int(x.name[5:])
-                if x.setup < s + PASS_LENGTH:
+                if x.cycle < s + PASS_LENGTH:
                     stale = held.budget if index is None else held.grants[index]
                     text = "dropped no grant"
                 else:
@@ -936,7 +942,7 @@ async def allocation_alert_every_phase(dut):
                 expected = pair.budget if index is None else pair.grants[index]
                 if x.value == stale and x.value != expected:
                     bench.fail(f"{label}: the pass with the alert edge in its issue cycle {text}, {x.name} "
-                               f"0x{x.value:X} in cycle {x.setup}, expected 0x{expected:X}")
+                               f"0x{x.value:X} in cycle {x.cycle}, expected 0x{expected:X}")
         drop = next((p for p in timeline if p.drop and p.start == alert_start), None)
         bench.expect(drop is not None, f"{label}: the model has no alert drop for the pass of cycle {alert_start}")
         if drop is not None:

@@ -157,12 +157,12 @@ class Bench:
         return completion.rdata
 
     async def read_at(self, offset: int) -> tuple[int, int]:
-        """Value and setup cycle of a read (the value the register held in that cycle)."""
+        """Value of a read and the cycle whose value it returns."""
         async with self.apb_lock:
             completion = await self.env.apb.read(offset)
         if completion.error:
             self.fail(f"read 0x{offset:04X}: PSLVERR")
-        return completion.rdata, completion.cycle - completion.waits - 1
+        return completion.rdata, completion.sample
 
     # ---- tables and commits ------------------------------------------------------
 
@@ -578,12 +578,12 @@ async def after_next_pass(bench: Bench) -> None:
 
 
 async def wait_error(bench: Bench, bit: int, limit: int = 5_000) -> int | None:
-    """Poll SEQ_ERROR until the bit is set; returns the setup cycle of the first read that saw it."""
+    """Poll SEQ_ERROR until the bit is set; returns the cycle whose value the first read that saw it returned."""
     start = bench.cycle
     while bench.cycle - start < limit:
-        value, setup = await bench.read_at(regmap.PMC_SEQ_ERROR)
+        value, cycle = await bench.read_at(regmap.PMC_SEQ_ERROR)
         if value >> bit & 1:
-            return setup
+            return cycle
     bench.fail(f"SEQ_ERROR bit {bit} not set within {limit} cycles")
     return None
 
@@ -641,10 +641,12 @@ async def capping_ack_timeout(dut):
     # clear, a newer request, then the late acknowledge of the old one
     await bench.set_timeouts(ack=0xFFFF)
     bad_before = await bench.read(regmap.PMC_SEQ_BAD_ACK)
+
+    # the retry can be accepted before the read of SEQ_ERROR completes, so count from the clear
+    accepted_before = len(log.rail_accepts)
     await bench.write(regmap.PMC_SEQ_ERROR, 1 << (ERROR_ACK + 0))
     error = await bench.read(regmap.PMC_SEQ_ERROR)
     bench.expect(not error & 1, f"SEQ_ERROR 0x{error:X} after the W1C clear")
-    accepted_before = len(log.rail_accepts)
     await wait_for(bench, lambda: len(log.rail_accepts) > accepted_before, 3_000, "rail 0 request after the clear")
     bench.env.regulator.inject_ack(0, timed_tag)
     await bench.cycles(10)
@@ -931,7 +933,7 @@ def alert_request(bench: Bench, floor_sum: int) -> int:
 
 
 class Poller:
-    """Back-to-back reads of BUD_BUDGET and the grants, with their setup cycles."""
+    """Back-to-back reads of BUD_BUDGET and the grants, with the cycles whose values they return."""
 
     def __init__(self, bench: Bench, domains: list[int]) -> None:
         self.bench = bench
@@ -944,8 +946,8 @@ class Poller:
         index = 0
         while self.running:
             name, offset = self.targets[index % len(self.targets)]
-            value, setup = await self.bench.read_at(offset)
-            self.samples.append((setup, name, value))
+            value, cycle = await self.bench.read_at(offset)
+            self.samples.append((cycle, name, value))
             index += 1
 
     async def stop(self) -> None:
@@ -954,15 +956,15 @@ class Poller:
 
 
 def compare(bench: Bench, samples, timeline: list[Publication], label: str) -> int:
-    """Every sample against the pair in force in its setup cycle."""
+    """Every sample against the pair in force in the cycle whose value it returned."""
     mismatches = 0
-    for setup, name, value in samples:
-        state = pair_at(timeline, setup)
+    for cycle, name, value in samples:
+        state = pair_at(timeline, cycle)
         expected = state.budget if name == "budget" else state.grants[name]
         if value != expected:
             mismatches += 1
             if mismatches <= 4:
-                bench.fail(f"{label}: {name} read 0x{value:X} with setup cycle {setup}, expected 0x{expected:X}")
+                bench.fail(f"{label}: {name} read 0x{value:X} in cycle {cycle}, expected 0x{expected:X}")
     return mismatches
 
 

@@ -135,12 +135,12 @@ class Bench:
         return completion.rdata
 
     async def read_at(self, offset: int) -> tuple[int, int]:
-        """Value and setup cycle of a read."""
+        """Value of a read and the cycle whose value it returns."""
         async with self.apb_lock:
             completion = await self.env.apb.read(offset)
         if completion.error:
             self.fail(f"read 0x{offset:04X}: PSLVERR")
-        return completion.rdata, completion.cycle - completion.waits - 1
+        return completion.rdata, completion.sample
 
     # ---- tables -----------------------------------------------------------------
 
