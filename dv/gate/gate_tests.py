@@ -451,8 +451,9 @@ class LdoGateBench(DroopBench):
         while self.ldo_seen < len(history):
             done = history[self.ldo_seen]
             self.ldo_seen += 1
-            # refusals of LDO_LIMIT depend on bypass_o in the setup cycle
-            self.accesses[done.cycle - 1].append(done)
+            # refusals of LDO_LIMIT depend on bypass_o in the setup cycle, and a read
+            # returns the value of its first access cycle
+            self.accesses[done.capture if done.write else done.sample].append(done)
         super()._collect_apb()
 
     def _access(self, done) -> None:
