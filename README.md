@@ -135,7 +135,8 @@ hints ---->|pmc_ddt|-------------------+   LDO comparators, core minima, emergen
 - Accounting: 64-bit energy per domain and nine residency counters (the
   ninth counts cycles with any cluster in pre-throttle) with a one-cycle
   snapshot.
-- Register block: APB4 with table wait states, lock covering configuration
+- Register block: APB4 with one wait state on every register read and
+  table wait states on the table bus, lock covering configuration
   only, shadows and commits with pending, done, refused and failed status,
   write-one-to-clear interrupts, C header in `include/pmc_regs.h`.
 
@@ -212,12 +213,12 @@ the CI run.
 | Branch coverage | 90 % | 100.00 % (1,008 of 1,008 branch arms), same run and exclusions | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 201 of 201 bins hit, none listed as unreachable, in the same run | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 50 rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 765,478 cells, 104,334.9 um2 including the five RAM macros, at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
+| Synthesis of `pmc_top`, cells and area | | 766,724 cells, 104,484.3 um2 including the five RAM macros, at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,134.7 ps at commit 50d67c6, +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (295 s of simulation, netlist of commit b96679b with LDO control; 266 s at commit 32e3ce6) | `make gatesim` |
-| Netlist functional tests | pass | pass on the netlist of commit b96679b in Verilator: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
+| Netlist functional tests | pass | pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, four cores | about 30 minutes | 45 min 46 s for `.ci/run` on a clean clone of main at commit b96679b with an empty home folder, pinned to four cores (`taskset -c 0-3`) while layouts, a full-size synthesis and a target 3 set ran on the other two: lint clean, 880 tests passed and 1 skipped with its reason (18 min 33 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. Eight cores: 34 min 19 s at commit a4e27cf, before the trim memory and LDO control | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | 79 min 13 s for `.ci/run` on a clean clone of main at commit 375b5ec with an empty home folder, pinned to two cores (`taskset -c 0,1`) while layouts and netlist simulations ran on other cores: lint clean, 885 tests passed and 1 skipped with its reason (38 min 9 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. 64 min 27 s at commit 4bad081 in two parts, before LDO control (known issue 20) | `bash .ci/run` |
 
@@ -296,7 +297,7 @@ need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
 parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
 with 32 sensors in two domains, `pmc_ldo` with four clusters) or module by module (`pmc_lim` and `pmc_pwe`,
 whose size comes from their datapaths, not from a count). The register
-block's 7,321 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
+block's 12,273 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
 because a unit's inputs reach its flops through little logic. RAM macros are
 placed with a 2 um halo. At most two layouts ran at a time, except where
@@ -330,7 +331,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_cpm`, two clusters, per-core same-cycle emergency | 4afdd7f | 13,562 | 1,795.2 | 44.1 % | 0 | 0 | +998.4 / +39.1 | +1,496.6 / +18.0 |
 | `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
-| `pmc_reg`, full size, 20 % utilization, ports not buffered | a60bf62 | 37,465 | 4,312.9 | 22.6 % | 0 | 0 | **-120.7** / +36.6 | +510.5 / +15.1 |
+| `pmc_reg`, full size, register read wait state, 16 % utilization, ports not buffered | e576816 | 45,566 | 5,216.2 | 17.8 % | 0 | 0 | +224.2 / +28.9 | +774.4 / +17.4 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
 | `pmc_tsn`, 32 sensors in two domains, 40 ps hold margin | c32df51 | 26,399 | 4,495.9 | 46.2 % | 0 | 0 | +1,054.7 / +70.1 | +1,362.3 / +14.1 |
 | `pmc_lim_pi` | e717ef8 | 11,051 | 1,335.6 | 42.9 % | 0 | 0 | +121.2 / +44.6 | +1,060.0 / +14.4 |
@@ -356,7 +357,8 @@ runs, `pmc_reg` has gained the LDO registers and the MEMORY field.
 after 24 minutes to global routing and 82 minutes of detailed routing and
 finishing, with its router at up to 14.0 GB. The rows of
 commits 4afdd7f and 811a5e8 are of the landed RTL (commit 811a5e8 differs
-from b96679b only in the README and documents). `pmc_reg` misses setup (known issue 2).
+from b96679b only in the README and documents). The run of `pmc_reg` at
+commit e576816 is of the register read wait state (known issue 2).
 
 ## Known issues
 
@@ -366,28 +368,23 @@ with its reason.
 1. `pmc_tsn` and `pmc_pwe_leak` were laid out again at commit c32df51 with
    the port delays counted from a flop of the unit, and both passed (layout
    table). Their runs ran one after the other on three and two cores.
-2. The layout of the register block `pmc_reg` misses setup at the slow
-   corner. Its run with the new port delays (commit a60bf62, pins on two
-   layer pairs at 20 % utilization, ports not buffered) routed every net
-   with no DRC violation and met hold at both corners, in 2 h 13 min, with
-   its router at up to 15.3 GB. Its worst path, -120.7 ps, runs from
-   `paddr_i` (500 ps after the reference flop's clock) through the address
-   decode and the read multiplexer of every register to the `prdata` flop,
-   about 2,055 ps of logic, because a register read samples its data in the
-   setup cycle to complete without a wait state. With the delays counted
-   from the ideal edge, the same path had the clock insertion of about
-   240 ps for free. The fix is in the RTL, a registered decode in the setup
-   cycle and the read multiplexer in the cycle after it, which adds one wait
-   state to every register read and changes the APB timing of the
-   specification, and it has not been made. The first run (commit 5b61b0a)
-   was stopped in detailed routing. The LDO pages added since have their own
-   decode and multiplexer and join the read data in a last OR at the
-   `prdata` flop. A synthesis of `pmc_reg` alone before layout put that OR
-   at 52 ps on the worst path (slack 1,181.9 ps before and 1,130.0 ps after,
-   slow corner, no wires), so the layout miss is expected to grow by about
-   that much. It was not laid out again with the LDO registers, because the
-   fix is not made and the run needs its router alone at about 15 GB for
-   over two hours.
+2. The register block `pmc_reg` met timing in layout only after a register
+   read gained one wait state (commit e576816, layout table). Before it, at
+   commit a60bf62, the slow corner missed setup by 120.7 ps on the path from
+   `paddr_i` through the address decode and the read multiplexer of every
+   register into the `prdata` flop, because a read sampled its data in the
+   setup cycle. The setup cycle now registers the decoded block, word and
+   LDO page, and the multiplexer runs from those flops in the first access
+   cycle. In the new run the worst slow-corner slack of the clock group is
+   +585.1 ps, into `prdata`, and the worst of the whole run is +224.2 ps on
+   the reset recovery of the configuration flops. The LDO registers raised
+   the pin count from 7,321 to 12,273, which no longer fit the pin ring of a
+   die at 20 % utilization, so the die was widened to 16 %. The run took
+   1 h 43 min, 45 min of it in detailed routing, with the router at up to
+   22.9 GB. That is more than this machine's 23 GB less the other jobs,
+   and it ran with a 16 GB swap file of which at most 0.8 GB was used,
+   beside a full-size synthesis, a proof run and unit and top-level tests.
+   On a machine without swap it must run alone.
 3. The layout of `pmc_pwe_energy` completed for the first time at commit
    811a5e8 (the landed RTL), with 0 DRC, every net routed and positive slack
    at both corners. It is the largest layout made here: 57,855 cells after
@@ -442,7 +439,7 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-11. The netlist tests ran on the synthesized netlist only (commit b96679b),
+11. The netlist tests ran on the synthesized netlist only (commit 50d67c6),
     not on a routed one, because no layout of the whole block is made.
 12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
