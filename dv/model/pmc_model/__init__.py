@@ -234,7 +234,8 @@ def _build_map() -> list[Register]:
 
     # LDO control, at the offsets of the specification
     for name, base in (("LOWERED", ldo.LOWERED_BASE), ("RAISED", ldo.RAISED_BASE), ("BACKOFFS", ldo.BACKOFFS_BASE),
-                       ("TRANSFERS", ldo.TRANSFERS_BASE), ("DROPOUT", ldo.DROPOUT_BASE)):
+                       ("TRANSFERS", ldo.TRANSFERS_BASE), ("DROPOUT", ldo.DROPOUT_BASE),
+                       ("BOOSTS", ldo.BOOSTS_BASE)):
         for c in range(NUM_CLUSTERS):
             add(f"LDO_{name}[{c}]", base + 4 * c, RO, False, 0, MASK32, live=True)
     for k in range(regmap.NUM_CORES):
@@ -248,6 +249,9 @@ def _build_map() -> list[Register]:
     for c in range(NUM_CLUSTERS):
         add(f"LDO_FAULT[{c}]", ldo.FAULT_BASE + 4 * c, W1C, False, 0, _bits(7), live=True)
     add("LDO_CLEAR", ldo.CLEAR_OFFSET, WO, False, 0, _bits(NUM_CLUSTERS - 1))
+    for c in range(NUM_CLUSTERS):
+        add(f"LDO_BOOST[{c}]", ldo.BOOST_BASE + 4 * c, RW, True, ldo.BOOST_RESET,
+            _bits(0) | _bits(10, 8) | _bits(19, 16) | _bits(31, 24))
 
     # tables; RAM shadows and the leakage table have no reset value
     for i in range(regmap.NUM_LEAK_POINTS):
@@ -360,6 +364,8 @@ class RegisterModel:
         if data is not None and reg.name.startswith("LDO_TARGET[") and ldo.target_refused(data):
             return "range"
         if data is not None and reg.name.startswith("LDO_LOOP[") and ldo.loop_refused(data):
+            return "range"
+        if data is not None and reg.name.startswith("LDO_BOOST[") and ldo.boost_refused(data):
             return "range"
         if reg.name.startswith("LDO_LIMIT["):
             cluster = ldo.split_name(reg.name)[1]

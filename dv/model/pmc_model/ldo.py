@@ -15,6 +15,9 @@ CODE_RESET        = 255
 CMP_RESET         = 0b0011
 VID_MAX           = 150
 LIMIT_MAX         = 15
+HINT_MASK         = 0xF
+HISTORY           = 4
+HOLD_MAX          = 255
 
 BYPASS   = 0
 REGULATE = 1
@@ -38,6 +41,7 @@ RAISED_BASE    = 0xD60
 BACKOFFS_BASE  = 0xD80
 TRANSFERS_BASE = 0xDA0
 DROPOUT_BASE   = 0xDC0
+BOOSTS_BASE    = 0xDE0
 CORE_BASE      = 0xE00
 CTRL_BASE      = 0xF00
 LIMIT_BASE     = 0xF20
@@ -45,21 +49,35 @@ TARGET_BASE    = 0xF40
 LOOP_BASE      = 0xF60
 FAULT_BASE     = 0xF80
 CLEAR_OFFSET   = 0xFA0
+BOOST_BASE     = 0xFC0
 
 CTRL_RESET   = 0x0000_FF00
 LIMIT_RESET  = 0
 TARGET_RESET = 0x0000_FF00
 LOOP_RESET   = 0x0420_0804
 CORE_RESET   = 0x0000_FF00
+BOOST_RESET  = 0x2004_0200
+BOOST_RECOMMENDED = BOOST_RESET | 1
 
-COUNT_NAMES = ("lowered", "raised", "backoffs", "transfers", "dropout")
+WINDOW_MIN    = 1
+WINDOW_MAX    = 4
+THRESHOLD_MIN = 1
+
+COUNT_NAMES = ("lowered", "raised", "backoffs", "transfers", "dropout", "boosts")
 COUNT_REGISTERS = {"LDO_LOWERED": "lowered", "LDO_RAISED": "raised", "LDO_BACKOFFS": "backoffs",
-                   "LDO_TRANSFERS": "transfers", "LDO_DROPOUT": "dropout"}
+                   "LDO_TRANSFERS": "transfers", "LDO_DROPOUT": "dropout", "LDO_BOOSTS": "boosts"}
 
 # ---- Bench thresholds in VID steps of 5 mV -------------------------------------
 
 NEAR_STEPS = 1
 FAR_STEPS  = 4
+
+
+# boost cases that the tests count, in the order of the rules
+BOOST_EVENTS = ("boost", "boost_regulate", "boost_below_255", "boost_enter", "boost_bypass", "boost_ramp",
+                "boost_ramp_start", "boost_emergency", "boost_edge", "boost_seq_hold", "boost_rail_fall",
+                "boost_rail_rise", "boost_window_end", "hold_restart", "hold_expire", "hold_cleared",
+                "hold_dropout", "hold_after_disable")
 
 
 def split_name(name: str) -> tuple[str, int | None]:
@@ -96,6 +114,20 @@ def target_refused(data: int) -> bool:
 def loop_refused(data: int) -> bool:
     coarse, ramp, _, _ = loop_fields(data)
     return coarse == 0 or ramp == 0
+
+
+def boost_word(enable: bool = False, window: int = 2, threshold: int = 4, hold: int = 32) -> int:
+    return int(enable) | (window & 0x7) << 8 | (threshold & 0xF) << 16 | (hold & 0xFF) << 24
+
+
+def boost_fields(data: int) -> tuple[bool, int, int, int]:
+    """ENABLE, WINDOW, THRESHOLD and HOLD of an LDO_BOOST word."""
+    return bool(data & 1), (data >> 8) & 0x7, (data >> 16) & 0xF, (data >> 24) & 0xFF
+
+
+def boost_refused(data: int) -> bool:
+    _, window, threshold, _ = boost_fields(data)
+    return not WINDOW_MIN <= window <= WINDOW_MAX or threshold < THRESHOLD_MIN
 
 
 def core_word(trim: int, count: int, mode: int, fault: bool) -> int:
@@ -135,6 +167,10 @@ class LdoSettings:
     ramp: int = 8
     floor: int = 32
     holdoff: int = 4
+    boost_enable: bool = False
+    boost_window: int = 2
+    boost_threshold: int = 4
+    boost_hold: int = 32
 
     def set_register(self, kind: str, data: int) -> None:
         if kind == "LDO_CTRL":
@@ -146,6 +182,8 @@ class LdoSettings:
             self.lower, self.upper = data & 0xFF, (data >> 8) & 0xFF
         elif kind == "LDO_LOOP":
             self.coarse, self.ramp, self.floor, self.holdoff = loop_fields(data)
+        elif kind == "LDO_BOOST":
+            self.boost_enable, self.boost_window, self.boost_threshold, self.boost_hold = boost_fields(data)
         else:
             raise KeyError(kind)
 
@@ -196,7 +234,8 @@ class Window:
 
 
 class CoreState:
-    __slots__ = ("cmp", "count", "mode", "trim", "vref", "holdoff", "warned", "fault", "code", "minimum")
+    __slots__ = ("cmp", "count", "mode", "trim", "vref", "holdoff", "warned", "fault", "code", "minimum", "past",
+                 "hold")
 
     def __init__(self) -> None:
         self.cmp = CMP_RESET
@@ -209,10 +248,13 @@ class CoreState:
         self.fault = False
         self.code = CODE_RESET
         self.minimum = CODE_RESET
+        # past[i - 1] holds hint_i of cycle t - i
+        self.past = [0] * HISTORY
+        self.hold = 0
 
 
 class ClusterState:
-    __slots__ = ("rlow", "copy", "lowered", "raised", "backoffs", "transfers", "dropout")
+    __slots__ = ("rlow", "copy", "lowered", "raised", "backoffs", "transfers", "dropout", "boosts")
 
     def __init__(self) -> None:
         self.rlow = 0
@@ -222,6 +264,7 @@ class ClusterState:
         self.backoffs = 0
         self.transfers = 0
         self.dropout = 0
+        self.boosts = 0
 
 
 @dataclass
@@ -245,6 +288,33 @@ class CoreStep:
     dropout: bool = False
     fall_seen: int = 0
     clamped: bool = False
+    hint_rise: int = 0
+    boost: bool = False
+    hold: int = 0
+
+
+@dataclass(frozen=True)
+class ChargeView:
+    """What the charged-supply rule reads of one core in one cycle.
+
+    Every field is a register or a value of cycle t: mode, count, cmp, vref
+    and hold are the core's flops, floor is the window copy, rail is R
+    (vid_low of cycle t) and rlow the cluster's flop of it. held is B or
+    hold > 0, the boosted or held cycle of the rule.
+    """
+
+    mode: int
+    count: int
+    floor: int
+    cmp: int
+    thermo: bool
+    vref: int
+    rail: int
+    rlow: int
+    boost: bool
+    hold: int
+    held: bool
+    dropout: bool
 
 
 @dataclass
@@ -260,6 +330,8 @@ class LdoInputs:
     hold: list[bool] = field(default_factory=lambda: [True] * CLUSTERS)
     fault_clear: int = 0
     clear: int = 0
+    # hint_o of pmc_ddt, the hint input flops of the cycle
+    hint: list[int] = field(default_factory=lambda: [0] * CORES)
 
 
 # =============================================================================
@@ -283,6 +355,7 @@ class LdoModel:
         self.clusters = [ClusterState() for _ in range(CLUSTERS)]
         self.fault_event = False
         self.pending: list[CoreStep] | None = None
+        self.charge_views: list[ChargeView] | None = None
         # additions of the last edge per cluster, before the clear and the saturation
         self.added: list[dict[str, int]] | None = None
         self.cleared = 0
@@ -291,6 +364,8 @@ class LdoModel:
             self.events = {name: 0 for name in ("rise", "fall", "zero_hold", "zero_emergency", "zero_edge",
                                                 "rail_fall", "enter", "ramp_start", "ramp_end", "bad",
                                                 "dropout", "transfer", "clamp")}
+        if "boost" not in self.events:
+            self.events.update({name: 0 for name in BOOST_EVENTS})
 
     # ---- register block side ------------------------------------------------
 
@@ -340,6 +415,7 @@ class LdoModel:
 
     def evaluate(self, inputs: LdoInputs) -> list[CoreStep]:
         result = []
+        views = []
         for k, state in enumerate(self.cores):
             c = k // CORES_PER_CLUSTER
             settings = self.settings[c]
@@ -356,6 +432,10 @@ class LdoModel:
             minimum = min(state.minimum, state.code)
             bad = selected and state.cmp not in THERMOMETER
             zero = not enabled or inputs.hold[c] or emergency or edge
+
+            # boost from the captured hint
+            hint_rise = (inputs.hint[k] & HINT_MASK) - state.past[settings.boost_window - 1]
+            boost = settings.boost_enable and enabled and hint_rise >= settings.boost_threshold
 
             # core trim
             rise = (window.last and minimum > copy.upper and state.trim < settings.limit and rail >= state.trim + 1
@@ -389,11 +469,23 @@ class LdoModel:
             elif state.mode == BYPASS:
                 count, mode = LEGS_MAX, REGULATE if trim >= 1 else BYPASS
             elif state.mode == REGULATE and trim >= 1:
-                count = min(LEGS_MAX, max(copy.floor, state.count + count_step(state.cmp, copy.coarse)))
+                if boost or state.hold > 0:
+                    count = LEGS_MAX
+                else:
+                    count = min(LEGS_MAX, max(copy.floor, state.count + count_step(state.cmp, copy.coarse)))
                 mode = REGULATE
+            elif boost:
+                count, mode = LEGS_MAX, BYPASS
             else:
                 count = min(LEGS_MAX, state.count + copy.ramp)
                 mode = BYPASS if count == LEGS_MAX else RAMP
+
+            if emergency or mode != REGULATE:
+                hold = 0
+            elif boost:
+                hold = settings.boost_hold
+            else:
+                hold = max(0, state.hold - 1)
 
             if bad:
                 fault = True
@@ -407,9 +499,19 @@ class LdoModel:
             result.append(CoreStep(rise=rise, fall=fall, zero=zero, bad=bad, edge=edge, emergency=emergency,
                                    enabled=enabled, minimum=minimum, trim=trim, count=count, mode=mode, vref=vref,
                                    fault=fault, holdoff=holdoff, dropout=dropout, fall_seen=fall_seen,
-                                   clamped=rail - trim < 0))
+                                   clamped=rail - trim < 0, hint_rise=hint_rise, boost=boost, hold=hold))
+            views.append(ChargeView(mode=state.mode, count=state.count, floor=copy.floor, cmp=state.cmp,
+                                    thermo=state.cmp in THERMOMETER, vref=state.vref, rail=rail, rlow=cluster.rlow,
+                                    boost=boost, hold=state.hold, held=boost or state.hold > 0, dropout=dropout))
         self.pending = result
+        self.charge_views = views
         return result
+
+    def charge_inputs(self, inputs: LdoInputs) -> list[ChargeView]:
+        """Per core, the values of the current cycle that the charged-supply rule reads."""
+        if self.pending is None:
+            self.evaluate(inputs)
+        return list(self.charge_views)
 
     # ---- clock edge ---------------------------------------------------------
 
@@ -431,6 +533,7 @@ class LdoModel:
                                 if s.enabled and (s.edge or (s.emergency and mode != BYPASS))),
                 "transfers": int(inputs.windows[c].transfer),
                 "dropout": int(any(s.dropout for s in members)),
+                "boosts": sum(1 for s in members if s.boost),
             }
             self.added.append(added)
             for name, value in added.items():
@@ -469,6 +572,7 @@ class LdoModel:
                 events["bad"] += 1
             if s.clamped:
                 events["clamp"] += 1
+            self._count_boost(k, state, s, inputs)
             # a set that meets a clear in the same cycle raises the event again
             fault_set = fault_set or (s.bad and (not state.fault or bool(inputs.fault_clear >> k & 1)))
 
@@ -485,13 +589,58 @@ class LdoModel:
             state.warned = inputs.warning[2 * k] or inputs.warning[2 * k + 1]
             state.code = inputs.core_min[k] & 0xFF
             state.cmp = inputs.cmp[k] & 0xF
+            state.hold = s.hold
+            state.past = [inputs.hint[k] & HINT_MASK] + state.past[:HISTORY - 1]
 
         for c, cluster in enumerate(self.clusters):
             cluster.rlow = inputs.vid_low[c]
             if inputs.windows[c].restart:
                 cluster.copy = WindowCopy.of(self.settings[c])
         self.fault_event = fault_set
+        self.charge_views = None
         return steps
+
+    def _count_boost(self, k: int, state: CoreState, s: CoreStep, inputs: LdoInputs) -> None:
+        events = self.events
+        c = k // CORES_PER_CLUSTER
+        if state.hold and s.mode != REGULATE:
+            events["hold_cleared"] += 1
+        if state.hold == 1 and not s.boost and s.mode == REGULATE:
+            events["hold_expire"] += 1
+        if state.hold and not self.settings[c].boost_enable:
+            events["hold_after_disable"] += 1
+        if s.dropout and state.hold:
+            events["hold_dropout"] += 1
+        if not s.boost:
+            return
+        events["boost"] += 1
+        if s.emergency:
+            events["boost_emergency"] += 1
+            return
+        if s.edge:
+            events["boost_edge"] += 1
+        if inputs.hold[c] and state.mode != BYPASS:
+            events["boost_seq_hold"] += 1
+        if s.fall_seen and state.mode != BYPASS:
+            events["boost_rail_fall"] += 1
+        if inputs.vid_low[c] > self.clusters[c].rlow and state.mode == REGULATE:
+            events["boost_rail_rise"] += 1
+        if inputs.windows[c].last:
+            events["boost_window_end"] += 1
+        if state.mode == REGULATE and s.mode == REGULATE:
+            events["boost_regulate"] += 1
+            if state.count < LEGS_MAX:
+                events["boost_below_255"] += 1
+            if state.hold:
+                events["hold_restart"] += 1
+        elif state.mode == REGULATE:
+            events["boost_ramp_start"] += 1
+        elif state.mode == RAMP:
+            events["boost_ramp"] += 1
+        elif s.mode == REGULATE:
+            events["boost_enter"] += 1
+        else:
+            events["boost_bypass"] += 1
 
     # ---- register reads -----------------------------------------------------
 
