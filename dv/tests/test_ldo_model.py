@@ -473,3 +473,351 @@ def test_fault_event_once_per_set_and_again_on_a_clear():
     unit.cycle(RUN, cmp=[ldo.IN_BAND] * CORES)
     unit.cycle(RUN, fault_clear=1 << 1)
     assert not unit.core(1).fault and not unit.model.fault_event
+
+
+# =============================================================================
+# Boost from the hint history
+# =============================================================================
+
+
+def hints(value: int, core: int | None = None) -> list[int]:
+    """Every core at value, or only the given core."""
+    if core is None:
+        return [value] * CORES
+    result = [0] * CORES
+    result[core] = value
+    return result
+
+
+def boosted_unit(boost: int = ldo.BOOST_RECOMMENDED, coarse: int = 4, floor: int = 32, ramp: int = 8,
+                 **extra) -> Unit:
+    """Cluster 0 regulating at u = 1 with the count walked down to the floor."""
+    unit = Unit(loop=ldo.loop_word(coarse=coarse, ramp=ramp, floor=floor, holdoff=0), **extra)
+    unit.model.set_register("LDO_BOOST[0]", boost)
+    unit.regulate()
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(80):
+        unit.cycle(RUN)
+    unit.inputs.cmp = [ldo.IN_BAND] * CORES
+    unit.cycle(RUN)
+    unit.cycle(RUN)
+    assert unit.core().mode == REGULATE and unit.core().count == floor
+    return unit
+
+
+def test_boost_reset_and_fields():
+    assert ldo.boost_fields(ldo.BOOST_RESET) == (False, 2, 4, 32)
+    assert ldo.BOOST_RECOMMENDED == 0x2004_0201
+    assert ldo.boost_word(True, 3, 15, 200) == 0xC80F_0301
+    settings = ldo.LdoSettings()
+    assert (settings.boost_enable, settings.boost_window, settings.boost_threshold, settings.boost_hold) == \
+        ldo.boost_fields(ldo.BOOST_RESET)
+    assert ldo.LdoModel().read("LDO_BOOSTS[4]") == 0
+
+
+def test_boost_in_regulation_holds_255_for_hold_cycles():
+    unit = boosted_unit()
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert steps[0].boost and steps[0].hint_rise == 15
+    assert unit.core().count == LEGS_MAX and unit.core().mode == REGULATE and unit.core().hold == 32
+    assert unit.core().trim == 1 and unit.core().vref == 59
+    # Wb 2: the same step boosts again in the next cycle and restarts the hold
+    steps = unit.cycle(RUN)
+    assert steps[0].boost and unit.core().hold == 32
+    counts, holds = [], []
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    for _ in range(34):
+        steps = unit.cycle(RUN)
+        assert not steps[0].boost
+        counts.append(unit.core().count)
+        holds.append(unit.core().hold)
+    # 255 through the 32 cycles of the hold, then the loop resumes from 255 on the far-above code
+    assert counts[:32] == [LEGS_MAX] * 32 and counts[32:] == [251, 247]
+    assert holds[:32] == list(range(31, -1, -1))
+    # two cores' boosts per cycle for two cycles in every core of cluster 0
+    assert unit.model.read("LDO_BOOSTS[0]") == 2 * ldo.CORES_PER_CLUSTER
+    assert unit.model.events["hold_expire"] >= 1 and unit.model.events["hold_restart"] >= 1
+
+
+@pytest.mark.parametrize("window", [1, 2, 3, 4])
+def test_a_held_step_boosts_in_window_consecutive_cycles(window):
+    unit = boosted_unit(boost=ldo.boost_word(True, window, 4, 10))
+    flags = [unit.cycle(RUN, hint=hints(9, 0))[0].boost for _ in range(8)]
+    assert flags == [True] * window + [False] * (8 - window)
+    assert unit.model.read("LDO_BOOSTS[0]") == window
+    # a falling hint never boosts
+    flags = [unit.cycle(RUN, hint=hints(0, 0))[0].boost for _ in range(6)]
+    assert not any(flags)
+    assert unit.core(0).hold == max(0, 10 - (8 - window) - 6)
+
+
+@pytest.mark.parametrize("threshold", [1, 4, 14, 15])
+def test_threshold_edges(threshold):
+    unit = boosted_unit(boost=ldo.boost_word(True, 1, threshold, 5))
+    base = 15 - threshold
+    unit.cycle(RUN, hint=hints(base))
+    for _ in range(8):
+        unit.cycle(RUN)
+    # one below the threshold gives nothing
+    steps = unit.cycle(RUN, hint=hints(14))
+    assert not steps[0].boost and steps[0].hint_rise == 14 - base
+    for _ in range(8):
+        unit.cycle(RUN, hint=hints(base))
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert steps[0].boost and steps[0].hint_rise == threshold
+
+
+def test_past_shifts_while_the_boost_is_off():
+    unit = boosted_unit(boost=ldo.boost_word(False, 4, 4, 8))
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert not steps[0].boost and steps[0].hint_rise == 15 and unit.core().count == 32
+    assert unit.core().past == [15, 0, 0, 0]
+    # enabled in the next cycle, the step of the cycle before is seen over the four-cycle window
+    unit.model.set_register("LDO_BOOST[0]", ldo.boost_word(True, 4, 4, 8))
+    flags = [unit.cycle(RUN)[0].boost for _ in range(5)]
+    assert flags == [True, True, True, False, False]
+
+
+def test_emergency_wins_and_the_boost_still_counts():
+    unit = boosted_unit()
+    emergency = [False] * CORES
+    emergency[0] = True
+    before = unit.model.read("LDO_BOOSTS[0]")
+    steps = unit.cycle(RUN, hint=hints(15), emergency_now=emergency)
+    assert steps[0].boost and steps[0].emergency
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().hold == 0
+    assert unit.core().trim == 0
+    assert unit.core(1).mode == REGULATE and unit.core(1).hold == 32
+    assert unit.model.read("LDO_BOOSTS[0]") == before + ldo.CORES_PER_CLUSTER
+    assert unit.model.events["boost_emergency"] == 1
+
+
+def test_warning_edge_with_a_boost_goes_to_bypass_not_ramp():
+    unit = boosted_unit()
+    unit.model.set_register("LDO_LOOP[0]", ldo.loop_word(holdoff=3))
+    unit.cycle(IDLE)
+    unit.cycle(RUN)
+    warning = [False] * 2 * CORES
+    warning[0] = True
+    backoffs = unit.model.read("LDO_BACKOFFS[0]")
+    steps = unit.cycle(RUN, hint=hints(15), warning=warning)
+    assert steps[0].boost and steps[0].edge
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().trim == 0
+    assert unit.core().holdoff == 3 and unit.core().hold == 0
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1, "the edge is a back-off, the boost is not"
+
+
+def test_sequencer_hold_with_a_boost_goes_to_bypass():
+    unit = boosted_unit()
+    steps = unit.cycle(RUN, hint=hints(15), hold=[True] + [False] * 7)
+    assert steps[0].boost and steps[0].trim == 0
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().hold == 0
+    # without the boost the same hold starts a ramp
+    unit = boosted_unit()
+    unit.cycle(RUN, hold=[True] + [False] * 7)
+    assert unit.core().mode == RAMP and unit.core().count == 40
+
+
+def test_boost_ends_a_ramp():
+    unit = boosted_unit(ramp=1)
+    unit.cycle(RUN, hold=[True] + [False] * 7)
+    unit.inputs.hold = [False] * 8
+    for _ in range(5):
+        unit.cycle(RUN)
+    assert unit.core().mode == RAMP and unit.core().count == 38
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert steps[0].boost
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().hold == 0
+    assert unit.model.events["boost_ramp"] == ldo.CORES_PER_CLUSTER
+
+
+def test_bypass_entry_with_a_boost_loads_the_hold():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.model.set_register("LDO_BOOST[0]", ldo.boost_word(True, 1, 4, 6))
+    unit.cycle(RUN)
+    steps = unit.cycle(END, hint=hints(15))
+    assert steps[0].rise and steps[0].boost
+    assert unit.core().mode == REGULATE and unit.core().hold == 6 and unit.core().count == LEGS_MAX
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    counts = []
+    for _ in range(9):
+        unit.cycle(RUN)
+        counts.append(unit.core().count)
+    assert counts == [LEGS_MAX] * 6 + [251, 247, 243]
+    # a boost in bypass without a rise keeps the core in bypass and loads no hold
+    unit = Unit()
+    unit.model.set_register("LDO_BOOST[0]", ldo.BOOST_RECOMMENDED)
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert steps[0].boost and unit.core().mode == BYPASS and unit.core().hold == 0
+
+
+def test_hold_zero_gives_one_cycle_at_255():
+    unit = boosted_unit(boost=ldo.boost_word(True, 1, 4, 0))
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    unit.cycle(RUN, hint=hints(15))
+    assert unit.core().count == LEGS_MAX and unit.core().hold == 0
+    unit.cycle(RUN)
+    assert unit.core().count == 251
+
+
+def test_hold_restart_by_a_further_boost():
+    unit = boosted_unit(boost=ldo.boost_word(True, 1, 4, 10))
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    unit.cycle(RUN, hint=hints(5))
+    for _ in range(4):
+        unit.cycle(RUN)
+    assert unit.core().hold == 6
+    unit.cycle(RUN, hint=hints(10))
+    assert unit.core().hold == 10
+    counts = []
+    for _ in range(12):
+        unit.cycle(RUN)
+        counts.append(unit.core().count)
+    assert counts == [LEGS_MAX] * 10 + [251, 247]
+
+
+def test_rail_fall_and_rise_with_a_boost():
+    # u 3, a fall of 2 keeps u 1 and the boost acts as in regulation with the reference kept
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.model.set_register("LDO_BOOST[0]", ldo.BOOST_RECOMMENDED)
+    unit.regulate(3)
+    assert unit.core().vref == 57
+    steps = unit.cycle(RUN, vid_low=[58] + [60] * 7, hint=hints(15))
+    assert steps[0].boost and unit.core().trim == 1 and unit.core().vref == 57
+    assert unit.core().mode == REGULATE and unit.core().hold == 32
+    # a further fall to u 0 ends the regulation in bypass instead of a ramp, clearing the hold
+    steps = unit.cycle(RUN, vid_low=[56] + [60] * 7)
+    assert steps[0].boost and unit.core().trim == 0
+    assert unit.core().mode == BYPASS and unit.core().hold == 0
+    # a rise of R_low moves the reference with the rail, and the boost acts in regulation
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.model.set_register("LDO_BOOST[0]", ldo.BOOST_RECOMMENDED)
+    unit.regulate(2)
+    steps = unit.cycle(RUN, vid_low=[63] + [60] * 7, hint=hints(15))
+    assert steps[0].boost and unit.core().vref == 61 and unit.core().hold == 32
+    assert unit.model.events["boost_rail_rise"] >= 1
+
+
+def test_window_end_fall_with_a_boost():
+    unit = Unit(loop=ldo.loop_word(holdoff=0))
+    unit.model.set_register("LDO_BOOST[0]", ldo.BOOST_RECOMMENDED)
+    unit.regulate(2)
+    unit.inputs.core_min = [90] * CORES
+    unit.cycle(RUN)
+    unit.cycle(RUN)
+    steps = unit.cycle(END, hint=hints(15))
+    assert steps[0].fall and steps[0].boost
+    assert unit.core().trim == 1 and unit.core().mode == REGULATE and unit.core().hold == 32
+    steps = unit.cycle(RUN)
+    unit.cycle(RUN)
+    steps = unit.cycle(END)
+    assert steps[0].fall and unit.core().trim == 0
+    # the held count is 255, so the ramp ends at once and clears the hold
+    assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().hold == 0
+
+
+def test_disabling_the_boost_lets_the_hold_run_out():
+    unit = boosted_unit(boost=ldo.boost_word(True, 1, 4, 5))
+    unit.cycle(RUN, hint=hints(15))
+    unit.model.set_register("LDO_BOOST[0]", ldo.boost_word(False, 1, 4, 5))
+    unit.inputs.cmp = [ldo.FAR_ABOVE] * CORES
+    counts = []
+    for step in range(8):
+        unit.cycle(RUN, hint=hints(0 if step % 2 else 15))
+        counts.append(unit.core().count)
+    assert counts == [LEGS_MAX] * 5 + [251, 247, 243]
+    assert unit.model.events["hold_after_disable"] == 5 * ldo.CORES_PER_CLUSTER
+
+
+def test_no_boost_without_the_core_enabled():
+    unit = boosted_unit(mask=0xFD)
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert steps[0].boost and not steps[1].boost
+    # a faulted core is not enabled
+    unit = boosted_unit()
+    codes = [ldo.IN_BAND] * CORES
+    codes[2] = 0b0110
+    unit.cycle(RUN, cmp=codes)
+    unit.cycle(RUN, cmp=[ldo.IN_BAND] * CORES)
+    assert unit.core(2).fault
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert not steps[2].boost and steps[3].boost
+    # cluster disabled
+    unit = Unit(enable=False)
+    unit.model.set_register("LDO_BOOST[0]", ldo.BOOST_RECOMMENDED)
+    steps = unit.cycle(RUN, hint=hints(15))
+    assert not any(step.boost for step in steps)
+
+
+def test_clear_restarts_the_boost_count():
+    unit = boosted_unit()
+    unit.cycle(RUN, hint=hints(15, 3))
+    unit.cycle(RUN)
+    assert unit.model.read("LDO_BOOSTS[0]") == 2
+    # the additions of the clear cycle count after it
+    unit.cycle(RUN, hint=hints(0, 3), clear=1)
+    assert unit.model.read("LDO_BOOSTS[0]") == 0
+    unit.cycle(RUN)
+    unit.cycle(RUN)
+    unit.cycle(RUN, hint=hints(15, 3), clear=1)
+    assert unit.model.read("LDO_BOOSTS[0]") == 1
+    # the other counts restart with it
+    assert all(unit.model.read(f"{name}[0]") == 0 for name in ldo.COUNT_REGISTERS if name != "LDO_BOOSTS")
+
+
+def test_dropout_during_the_hold():
+    unit = boosted_unit()
+    unit.cycle(RUN, hint=hints(15), cmp=[ldo.BELOW] * CORES)
+    before = unit.model.read("LDO_DROPOUT[0]")
+    for _ in range(3):
+        unit.cycle(RUN)
+    assert unit.model.read("LDO_DROPOUT[0]") == before + 3
+    assert unit.model.events["hold_dropout"] >= 3
+
+
+def test_charge_view_of_a_held_core():
+    unit = boosted_unit()
+    views = unit.model.charge_inputs(unit.inputs)
+    assert views[0].mode == REGULATE and views[0].count == 32 and views[0].floor == 32
+    assert views[0].vref == 59 and views[0].rail == 60 and views[0].rlow == 60 and not views[0].held
+    unit.cycle(RUN, hint=hints(15))
+    unit.inputs.hint = hints(15)
+    unit.cycle(RUN)
+    unit.model.evaluate(unit.inputs)
+    view = unit.model.charge_views[0]
+    assert view.held and not view.boost and view.hold == 32 and view.count == LEGS_MAX
+    assert view.cmp == ldo.IN_BAND and view.thermo and not view.dropout
+
+
+@pytest.mark.parametrize("window, threshold, refused", [
+    (0, 4, True), (5, 4, True), (6, 4, True), (7, 4, True), (2, 0, True),
+    (1, 1, False), (4, 15, False), (2, 4, False)])
+def test_boost_register_rules(window, threshold, refused):
+    registers = model.RegisterModel()
+    offset = model.BY_NAME["LDO_BOOST[5]"].offset
+    assert offset == 0xFC0 + 4 * 5
+    data = ldo.boost_word(True, window, threshold, 255)
+    assert (registers.write_error(offset, data=data) == "range") == refused
+    access = registers.write(offset, data)
+    assert access.error == refused
+    assert registers.get("LDO_BOOST[5]") == (ldo.BOOST_RESET if refused else data)
+    registers.write(model.BY_NAME["CTRL"].offset, 0x2)
+    assert registers.write_error(offset, data=ldo.BOOST_RECOMMENDED) == "locked"
+    assert model.BY_NAME["LDO_BOOSTS[5]"].offset == 0xDE0 + 4 * 5
+    assert model.BY_NAME["LDO_BOOSTS[5]"].access == model.RO
+    assert registers.write_error(model.BY_NAME["LDO_BOOSTS[5]"].offset, data=0) == "read-only"
+    assert registers.write_error(model.BY_NAME["LDO_CLEAR"].offset, data=1) is None
+
+
+def test_boost_header_constants():
+    import regmap
+
+    assert regmap.PMC_LDO_BOOST_RESET == ldo.BOOST_RESET
+    for c in range(ldo.CLUSTERS):
+        assert regmap.PMC_LDO_BOOST(c) == model.BY_NAME[f"LDO_BOOST[{c}]"].offset
+        assert regmap.PMC_LDO_BOOSTS(c) == model.BY_NAME[f"LDO_BOOSTS[{c}]"].offset
+    assert ldo.boost_word(True, 3, 7, 9) == (regmap.PMC_LDO_BOOST_ENABLE | 3 << regmap.PMC_LDO_BOOST_WINDOW_LSB
+                                             | 7 << regmap.PMC_LDO_BOOST_THRESHOLD_LSB
+                                             | 9 << regmap.PMC_LDO_BOOST_HOLD_LSB)
+    assert (regmap.PMC_LDO_BOOST_WINDOW_MIN, regmap.PMC_LDO_BOOST_WINDOW_MAX) == (ldo.WINDOW_MIN, ldo.WINDOW_MAX)
+    assert regmap.PMC_LDO_BOOST_THRESHOLD_MIN == ldo.THRESHOLD_MIN

@@ -48,6 +48,7 @@ LDO_OFFSETS = {
     "BACKOFFS":  (0xD80, 4),
     "TRANSFERS": (0xDA0, 4),
     "DROPOUT":   (0xDC0, 4),
+    "BOOSTS":    (0xDE0, 4),
     "CORE":      (0xE00, 4),
     "CTRL":      (0xF00, 4),
     "LIMIT":     (0xF20, 4),
@@ -55,9 +56,10 @@ LDO_OFFSETS = {
     "LOOP":      (0xF60, 4),
     "FAULT":     (0xF80, 4),
     "CLEAR":     (0xFA0, 0),
+    "BOOST":     (0xFC0, 4),
 }
 
-LDO_COUNTS = ("LOWERED", "RAISED", "BACKOFFS", "TRANSFERS", "DROPOUT")
+LDO_COUNTS = ("LOWERED", "RAISED", "BACKOFFS", "TRANSFERS", "DROPOUT", "BOOSTS")
 
 MODE_BYPASS, MODE_REGULATE, MODE_RAMP = 0, 1, 2
 MODE_NAMES = {0: "bypass", 1: "regulate", 2: "ramp"}
@@ -70,7 +72,7 @@ LDO_HOLDOFF = 4
 
 # ldo_status_t as the design package lays it out, from the least significant bit
 CORE_STATUS_W   = 4 + 8 + 2 + 1
-STATUS_COUNTS_W = 5 * CLUSTERS * 32
+STATUS_COUNTS_W = len(LDO_COUNTS) * CLUSTERS * 32
 STATUS_W        = CORES * CORE_STATUS_W + STATUS_COUNTS_W + 1
 
 WINDOW = 1

@@ -58,6 +58,9 @@ STORM_CYCLES   = (1, 4)
 FULL_DROP_STEPS = 4.0
 SUPPLY_GAIN     = 0.5
 
+# ldo_core_t from the most significant bit: regulating, vid, charge
+CORE_FIELD_W = 1 + 8 + 8
+
 
 def figure_line(text: str) -> None:
     print(text)
@@ -333,7 +336,8 @@ class LdoBench(VtrBench):
         inputs = ldo.LdoInputs(cmp=self.cmp_driven.pop(u, [ldo.CMP_RESET] * CORES),
                                core_min=list(monitor.core_live), warning=list(monitor.warning_flags),
                                emergency_now=emergency, windows=windows, vid_low=list(trim_sample.vid_low),
-                               hold=hold, fault_clear=self.fault_clears.pop(u, 0), clear=self.ldo_clears.pop(u, 0))
+                               hold=hold, fault_clear=self.fault_clears.pop(u, 0), clear=self.ldo_clears.pop(u, 0),
+                               hint=list(self.model.predictor.hints))
 
         self._check_outputs(u, sample)
         self._check_unit_ports(u, sample, inputs)
@@ -377,8 +381,8 @@ class LdoBench(VtrBench):
             "clear_i": unit["clear_i"],
             "transfer_ok_o": unit["transfer_ok_o"],
             "bypass_o": unit["bypass_o"],
-            "core_o": [(field_of(unit["core_o"], k, 9) >> 8, field_of(unit["core_o"], k, 9) & 0xFF)
-                       for k in range(CORES)],
+            "core_o": [(field_of(unit["core_o"], k, CORE_FIELD_W) >> 16,
+                        field_of(unit["core_o"], k, CORE_FIELD_W) >> 8 & 0xFF) for k in range(CORES)],
         }
         expected = {
             "core_min_i": inputs.core_min,
