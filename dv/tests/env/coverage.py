@@ -80,7 +80,14 @@ POINTS = {
     "top.ldo.reset":          ["mid_regulation", "first_cycle_access"],
     "top.ldo.transfer":       ["plain", "blocked_masked", "blocked_faulted", "blocked_mask_zero", "blocked_below"],
     "top.ldo.rail":           ["deep_cut", "lowest_entry"],
-    "top.ldo.disabled":       ["busy_run"],
+    "top.ldo.disabled":       ["busy_run", "boost_off"],
+    "top.ldo.boost":          ["load_step", "from_below_255", "during_ramp", "warning_edge", "seq_hold", "transfer",
+                               "rail_move", "emergency_wins", "bypass_entry", "hold_restart", "hold_zero",
+                               "falling_hint", "disable_in_hold"],
+    "top.ldo.boost_setting":  ["window_1", "window_2", "window_3", "window_4", "threshold_1", "threshold_15",
+                               "below_threshold"],
+    "top.ldo.boost_register": ["write_bypass", "write_regulate", "write_ramp", "refused_window",
+                               "refused_threshold", "locked", "clear"],
 }
 
 
