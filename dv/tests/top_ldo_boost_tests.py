@@ -71,7 +71,7 @@ class BoostBench(LdoBench):
         self.plant_started = False
         self.pins: deque[list[int]] = deque([[0] * CORES] * HINT_LEAD, maxlen=HINT_LEAD)
         self.recorder: Recorder | None = None
-        self.released = ldo.LdoModel() if released else None
+        self.released_ldo = ldo.LdoModel() if released else None
         self.compare_released = released
         self.released_checks = 0
         self.hint_checks = 0
@@ -128,13 +128,13 @@ class BoostBench(LdoBench):
 
     def reset_hook(self, u: int) -> None:
         super().reset_hook(u)
-        if self.released is not None:
-            self.released.reset()
+        if self.released_ldo is not None:
+            self.released_ldo.reset()
 
     def cycle_hook(self, u: int, skip: int, throttle: int, hints: list[int]) -> None:
         for name, data in self.ldo_changes.get(u, []):
-            if self.released is not None and not name.startswith("LDO_BOOST["):
-                self.released.set_register(name, data)
+            if self.released_ldo is not None and not name.startswith("LDO_BOOST["):
+                self.released_ldo.set_register(name, data)
         super().cycle_hook(u, skip, throttle, hints)
 
     def _record_steps(self, u: int, inputs: ldo.LdoInputs, steps: list[ldo.CoreStep], trim_sample) -> None:
@@ -148,10 +148,10 @@ class BoostBench(LdoBench):
                                f"0x{packed(inputs.hint, 4):016X}")
 
         # released model: never a boost, no hint
-        if self.released is not None:
+        if self.released_ldo is not None:
             if self.compare_released and sample is not None:
                 self.released_checks += 1
-                legs, vrefs = self.released.legs(), self.released.vrefs()
+                legs, vrefs = self.released_ldo.legs(), self.released_ldo.vrefs()
                 if sample.legs != legs or sample.vref != vrefs:
                     cores = [k for k in range(CORES) if sample.legs[k] != legs[k] or sample.vref[k] != vrefs[k]]
                     self._mismatch(f"cycle {u}: cores {cores[:8]} differ from the released model, legs "
@@ -160,8 +160,8 @@ class BoostBench(LdoBench):
                                   emergency_now=inputs.emergency_now, windows=inputs.windows,
                                   vid_low=inputs.vid_low, hold=inputs.hold, fault_clear=inputs.fault_clear,
                                   clear=inputs.clear)
-            self.released.evaluate(quiet)
-            self.released.step(quiet)
+            self.released_ldo.evaluate(quiet)
+            self.released_ldo.step(quiet)
 
         # cases that each boost meets
         self.modes[u] = [state.mode for state in self.ldo.cores]
@@ -295,7 +295,11 @@ async def load_step(env: TopEnv, bench: BoostBench, core: int, boost: bool, prob
         not_full = [row[0] - p for row in hold_rows if row[4] != LEGS]
         rail_low = min(row[8] for row in hold_rows)
         bound = reference - regulator.static_supply(rail_low, LEGS, full_load)
-        in_hold = max(reference - row[3] for row in hold_rows)
+        # The first cycle of the hold starts from the regulated supply of the cycle before, which the legs
+        # cannot raise before they switch, so its end value is taken and every later cycle's lowest point.
+        entry = rows[p + 1][2] if p + 1 in rows else float("nan")
+        in_hold = max(reference - (row[2] if row[0] == p + 2 else row[3]) for row in hold_rows)
+        first_lowest = reference - hold_rows[0][3]
         # after the hold, the band check of the step without the boost
         _, recovery = step_undershoot_bound(regulator, rail_low, reference, idle_count, STEP_SLOTS,
                                             dividers[cluster])
@@ -305,7 +309,9 @@ async def load_step(env: TopEnv, bench: BoostBench, core: int, boost: bool, prob
         boosted = bench.boosts_of(core, p, p + STEP_WATCH)
         figure_line(f"ldo boost step: {label} cluster {cluster} core {core} u {trim} idle count {idle_count} "
                     f"undershoot {1e3 * in_hold:.1f} mV of bound {1e3 * bound:.1f} mV in the hold (rail low "
-                    f"{rail_low:.4f} V), {1e3 * undershoot:.1f} mV over {STEP_WATCH} cycles, boosts in cycles "
+                    f"{rail_low:.4f} V, supply {1e3 * (entry - reference):+.1f} mV from the reference at the end "
+                    f"of p+1, {1e3 * first_lowest:.1f} mV below it at the start of p+2), {1e3 * undershoot:.1f} mV "
+                    f"over {STEP_WATCH} cycles, boosts in cycles "
                     f"{[u - p for u in boosted]} after the pin, legs below 255 at {not_full[:4]} of p+2 to "
                     f"p+{3 + RECOMMENDED_HOLD}, band or bypass {back} cycles after the hold of bound {recovery}, "
                     f"monitor emergencies {len(own_emergencies)}, LDO_BOOSTS {boosts_before} to {boosts_after}, "
@@ -554,7 +560,8 @@ async def boost_settings(dut):
     await write(env, f"LDO_BOOST[{c}]", ldo.boost_word(False, 1, 4, 60))
     await env.cycles(100)
     await bench.settle()
-    seen = [u - p for u in bench.boosts_of(core := cores[2], p, p + 100)]
+    core = cores[2]
+    seen = [u - p for u in bench.boosts_of(core, p, p + 100)]
     results.append(f"disable in hold {seen}, hold cycles after disable {bench.ldo.events['hold_after_disable']}")
     if seen != [1]:
         problems.append(f"disable in the hold: boosts in cycles {seen} after the pin, expected [1]")
