@@ -43,8 +43,8 @@ BOUNDARY_PREFIXES = (
 # words after residency reason 8 and around the predictor group, the words
 # around VTR_CLEAR and the LDO groups, the end of the register space and a
 # P-state word of domain 9
-SPEC_HOLES = (0x03C, 0x124, 0x218, 0x50C, 0x7C8, 0x7FC, 0xBA8, 0xBBC, 0xBE0, 0xD04, 0xD3C, 0xDE0, 0xDFC,
-              0xFA4, 0xFFC, 0x4900)
+SPEC_HOLES = (0x03C, 0x124, 0x218, 0x50C, 0x7C8, 0x7FC, 0xBA8, 0xBBC, 0xBE0, 0xD04, 0xD3C, 0xFA4, 0xFBC,
+              0xFE0, 0xFFC, 0x4900)
 
 OUTPUTS_LOW_IN_RESET = (
     "tlm_tready_o", "ths_tready_o", "pready_o", "vr_req_valid_o", "div_req_o",
@@ -1054,7 +1054,7 @@ async def ldo_settings_access(dut):
     for reg in model.REGISTERS:
         if reg.name.startswith("LDO_"):
             await check.read(reg.offset)
-    for address in (0xD04, 0xD3C, 0xDE0, 0xDFC, 0xFA4, 0xFFC):
+    for address in (0xD04, 0xD3C, 0xFA4, 0xFBC, 0xFE0, 0xFFC):
         await check.read(address)
         await check.write_expect(address, MASK32, error=True)
     await check.read("VTR_CLEAR")
