@@ -8,6 +8,7 @@ import bisect
 from dataclasses import dataclass, field
 from fractions import Fraction
 
+from .charge import ChargeSums, ClosedCharges
 from .evt import NUM_CORES, NUM_EVENTS, Beat, TelemetryModel
 
 # =============================================================================
@@ -167,7 +168,7 @@ def vinv_code(vid: int) -> int:
 
 @dataclass(frozen=True)
 class CoreSample:
-    """ldo_core_i of one core in the boundary cycle of an interval."""
+    """Regulating flag G and mean charged code vk of one core over an interval."""
 
     regulating: bool = False
     vid: int = 0
@@ -272,8 +273,9 @@ class IntervalSlot:
     vid_sum: list[int] = field(default_factory=list)
     vinv_sum: list[int] = field(default_factory=list)
     end: int = -1
-    # core sample of the interval, and the regulating cores' leakage with what it was taken at
+    # flags and mean codes of the interval, and the regulating cores' leakage with what it was taken at
     cores: list[CoreSample] = field(default_factory=lambda: [CoreSample()] * NUM_CORES)
+    charges: ClosedCharges | None = None
     core_leak: list[int] = field(default_factory=lambda: [0] * NUM_CLUSTERS)
     core_leak_inputs: tuple | None = None
 
@@ -394,8 +396,10 @@ class EstimatorModel:
         self.writes: dict[int, list[tuple[int, int, int]]] = {}
         self.ready = True
 
-        # LDO core samples and the core leakage runs
-        self.ldo_cores = [CoreSample()] * NUM_CORES
+        # ldo_core_i seen in the current cycle, its sums per interval and the core leakage runs
+        self.ldo_regulating = [False] * NUM_CORES
+        self.ldo_charge = [0] * NUM_CORES
+        self.charge_sums = ChargeSums()
         self.core_leak_runs: dict[int, IntervalSlot] = {}
 
         # passes and published values
@@ -543,6 +547,14 @@ class EstimatorModel:
             self.divider_factor = quotient(wanted)
             self.divider_busy_until = t + DIVIDER_CYCLES
 
+        # charged supply, closed one cycle after the boundary
+        closed = self.charge_sums.step(self.ldo_regulating, self.ldo_charge, boundary, self.interval, self.factor)
+        if closed is not None:
+            slot = self.slots[closed.interval % 2]
+            assert slot is not None and slot.end == closed.boundary
+            slot.charges = closed
+            slot.cores = [CoreSample(flag, code) for flag, code in zip(closed.flags, closed.codes)]
+
         # boundary
         if boundary:
             self._boundary(t)
@@ -584,7 +596,6 @@ class EstimatorModel:
         for domain in range(NUM_DOMAINS):
             self._charge(domain, t + 1)
         slot = IntervalSlot.from_sums(self.length, self.recip, self.factor, self.sums, t)
-        slot.cores = list(self.ldo_cores)
         self.slots[n % 2] = self.closed_slot = slot
         self.core_leak_runs[t + FILL_DELAY] = slot
         self.sums = [[0, 0, 0] for _ in range(NUM_DOMAINS)]
