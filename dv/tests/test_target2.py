@@ -216,7 +216,7 @@ def test_target2(testcase):
 LDO_MODULE = Path(__file__).with_name("top_estimator_ldo_tests.py")
 
 
-@pytest.mark.parametrize("testcase", ["target2_regulating_sweep"])
+@pytest.mark.parametrize("testcase", ["target2_regulating_sweep", "target2_regulating_low_middle_high"])
 def test_target2_regulating(testcase):
     """The block with regulating cores over the whole voltage range, against the model."""
     result = RESULTS_DIR / f"{testcase}.txt"

@@ -46,3 +46,13 @@ def run(testcase: str) -> None:
 @pytest.mark.parametrize("testcase", cocotb_tests("estimator_"))
 def test_top_estimator(testcase):
     run(testcase)
+
+
+LDO_MODULE = Path(__file__).with_name("top_estimator_ldo_tests.py")
+
+
+@pytest.mark.parametrize("testcase", ["estimator_ldo_charge_inside_intervals"])
+def test_top_estimator_ldo(testcase):
+    ran = runner.run_cocotb(toplevel="pmc_top", filelist=TOP_FILELIST, test_module=LDO_MODULE, testcase=testcase,
+                            build_name=BUILD_NAME)
+    assert ran == 1
