@@ -16,13 +16,21 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 from env import ldo_plant as plant  # noqa: E402
 from pmc_model import estimator as fixed  # noqa: E402
 from pmc_model import ldo  # noqa: E402
-from pmc_model.charge import (ZONE_BOUND, ChargedLdoModel, ChargeSums, charged_code,  # noqa: E402
-                              mean_code)
+from pmc_model.charge import ZONE_BOUND, ChargedLdoModel, ChargeSums, charged_at_rail, mean_code  # noqa: E402
+from pmc_model.charge import charged_code as charged_code_of  # noqa: E402
 from pmc_model.estimator import CORES_PER_CLUSTER, NUM_CORES, EstimatorModel, quotient  # noqa: E402
-from pmc_model.ldo import (ABOVE, BELOW, BYPASS, FAR_ABOVE, FAR_BELOW, IN_BAND, LEGS_MAX, RAMP,  # noqa: E402
+from pmc_model.ldo import (ABOVE, BELOW, BYPASS, FAR_ABOVE, FAR_BELOW, IN_BAND, RAMP,  # noqa: E402
                            REGULATE, Window)
 
 FLOOR = 32
+
+
+def charged_code(mode: int, count: int, floor: int, cmp: int, vref: int, rail: int, held: bool) -> int:
+    """The rule on one cycle's registers, with dropout as the fast loop forms it."""
+    view = ldo.ChargeView(mode=mode, count=count, floor=floor, cmp=cmp, thermo=cmp in ldo.THERMOMETER, vref=vref,
+                          rail=rail, rlow=rail, boost=held, hold=0, held=held,
+                          dropout=ldo.in_dropout(mode, count, cmp))
+    return charged_code_of(view)
 
 
 # =============================================================================
@@ -237,13 +245,11 @@ def test_over_charge_within_the_zone_bounds():
         windows = [Window(restart=t == 0, take=False, last=t % 50 == 49) for _ in range(8)]
         inputs = ldo.LdoInputs(cmp=list(cmp_pins), core_min=[255] * NUM_CORES, windows=windows,
                                vid_low=list(rails), hold=[False] * 8)
-        states = [(model.cores[k].mode, model.cores[k].count, model.cores[k].cmp) for k in cores]
         model.evaluate(inputs)
-        for k, (mode, count, code) in zip(cores, states):
-            charge = model.next_charge[k]
-            edge_charged = (mode == REGULATE and code in ZONE_BOUND and not model.boosted[k]
-                            and model.hold[k] == 0 and not (count == LEGS_MAX and code == BELOW)
-                            and not (count == FLOOR and code == ABOVE))
+        for k in cores:
+            view = model.charge_views[k]
+            mode, code, charge = view.mode, view.cmp, model.next_charge[k]
+            edge_charged = mode == REGULATE and code in ZONE_BOUND and not charged_at_rail(view)
             if edge_charged:
                 over = charge - flop_supply[k]
                 seen[code] = max(seen[code], over)

@@ -22,10 +22,10 @@ import regmap as R  # noqa: E402
 from env import as_int  # noqa: E402
 from env import ldo_plant as plant  # noqa: E402
 from pmc_model import ldo  # noqa: E402
-from pmc_model.charge import ZONE_BOUND, ChargedLdoModel  # noqa: E402
+from pmc_model.charge import ZONE_BOUND, ChargedLdoModel, charged_at_rail  # noqa: E402
 from pmc_model.estimator import NUM_CLUSTERS, NUM_DOMAINS  # noqa: E402
 from pmc_model.evt import NUM_CORES  # noqa: E402
-from pmc_model.ldo import ABOVE, BELOW, FAR_ABOVE, FAR_BELOW, IN_BAND, LEGS_MAX, REGULATE, THERMOMETER  # noqa: E402
+from pmc_model.ldo import ABOVE, BELOW, FAR_ABOVE, FAR_BELOW, IN_BAND, REGULATE, THERMOMETER  # noqa: E402
 from top_estimator_tests import (TARGET_PERCENT, AccuracyMeter, Harness, OperatingPointTracker,  # noqa: E402
                                  accuracy_round, directed_traffic, next_strobe, program_pstates, pstate_rows,
                                  random_plan, settle)
@@ -205,7 +205,8 @@ class LdoHarness(Harness):
             for name, data in self.ldo_changes.pop(t, []):
                 unit.set_register(name, data)
             inputs = ports.inputs(cmp)
-            unit.evaluate(inputs, hints)
+            inputs.hint = list(hints)
+            unit.evaluate(inputs)
 
             # outputs of the cycle from the model's flops
             regulating = unit.regulating()
@@ -214,7 +215,7 @@ class LdoHarness(Harness):
             self._over_charge(t, inputs)
             self._count(t, regulating, inputs)
 
-            unit.step(inputs, hints)
+            unit.step(inputs)
             self._interval_figures(regulating, charges, t == model.estimator.next_boundary)
             model.estimator.ldo_regulating = regulating
             model.estimator.ldo_charge = charges
@@ -245,7 +246,7 @@ class LdoHarness(Harness):
                 state = self.ldo.cores[k]
                 self._port_mismatch(f"cycle {t}: {name} of core {k} (regulating, charge) {seen[k]}, expected "
                                     f"{expected[k]} ({len(bad)} cores differ; core now mode {state.mode} count "
-                                    f"{state.count} cmp {state.cmp:04b} vref {state.vref} hold {self.ldo.hold[k]})")
+                                    f"{state.count} cmp {state.cmp:04b} vref {state.vref} hold {state.hold})")
             self.stats_ldo[f"{name} cycles compared"] += 1
 
     def _over_charge(self, t: int, inputs: ldo.LdoInputs) -> None:
@@ -255,18 +256,15 @@ class LdoHarness(Harness):
         if judged is None:
             return
         for k in self.plant_cores:
-            state = self.ldo.cores[k]
-            floor = self.ldo.clusters[k // CORES_PER_CLUSTER].copy.floor
-            if (state.mode != REGULATE or state.cmp not in ZONE_BOUND or self.ldo.boosted[k] or self.ldo.hold[k]
-                    or (state.count == LEGS_MAX and state.cmp == BELOW) or (state.count == floor
-                                                                          and state.cmp == ABOVE)):
+            view = self.ldo.charge_views[k]
+            if view.mode != REGULATE or view.cmp not in ZONE_BOUND or charged_at_rail(view):
                 continue
             over = self.ldo.next_charge[k] - judged[k]
-            self.over[state.cmp] = max(self.over[state.cmp], over)
-            self.over_cycles[state.cmp] += 1
-            if over > ZONE_BOUND[state.cmp] + 1e-9:
+            self.over[view.cmp] = max(self.over[view.cmp], over)
+            self.over_cycles[view.cmp] += 1
+            if over > ZONE_BOUND[view.cmp] + 1e-9:
                 self.fail(f"cycle {t}: core {k} charged {self.ldo.next_charge[k]} with supply {judged[k]:.3f} in "
-                          f"zone {state.cmp:04b}, over-charge {over:.3f} steps above {ZONE_BOUND[state.cmp]}")
+                          f"zone {view.cmp:04b}, over-charge {over:.3f} steps above {ZONE_BOUND[view.cmp]}")
 
     def _interval_figures(self, regulating: list[bool], charges: list[int], boundary: bool) -> None:
         for k, flag in enumerate(regulating):
@@ -288,12 +286,13 @@ class LdoHarness(Harness):
         stats = self.stats_ldo
         for k, flag in enumerate(regulating):
             state = self.ldo.cores[k]
+            view = self.ldo.charge_views[k]
             if flag:
                 self.regulating[k // CORES_PER_CLUSTER] += 1
                 stats["regulating core cycles"] += 1
-                if self.ldo.boosted[k] or self.ldo.hold[k]:
+                if view.held:
                     stats["boosted or held cycles"] += 1
-                elif state.count == LEGS_MAX and state.cmp in (BELOW, FAR_BELOW):
+                elif view.dropout:
                     stats["dropout cycles"] += 1
                 elif state.count == self.ldo.clusters[k // CORES_PER_CLUSTER].copy.floor and state.cmp == ABOVE:
                     stats["floor cycles above the band"] += 1

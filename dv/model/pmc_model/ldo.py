@@ -144,6 +144,11 @@ def thermometer(supply: float, reference: float) -> int:
     return code
 
 
+def in_dropout(mode: int, count: int, cmp: int) -> bool:
+    """Regulating at 255 legs with a code below the band or not a thermometer code."""
+    return mode == REGULATE and count == LEGS_MAX and (cmp in (FAR_BELOW, BELOW) or cmp not in THERMOMETER)
+
+
 def count_step(code: int, coarse: int) -> int:
     """Step of the count in regulation for one comparator code; a bad code counts as far below."""
     return {FAR_BELOW: coarse, BELOW: 1, IN_BAND: 0, ABOVE: -1, FAR_ABOVE: -coarse}.get(code, coarse)
@@ -494,8 +499,7 @@ class LdoModel:
             else:
                 fault = state.fault
 
-            dropout = state.mode == REGULATE and state.count == LEGS_MAX and \
-                (state.cmp in (FAR_BELOW, BELOW) or state.cmp not in THERMOMETER)
+            dropout = in_dropout(state.mode, state.count, state.cmp)
             result.append(CoreStep(rise=rise, fall=fall, zero=zero, bad=bad, edge=edge, emergency=emergency,
                                    enabled=enabled, minimum=minimum, trim=trim, count=count, mode=mode, vref=vref,
                                    fault=fault, holdoff=holdoff, dropout=dropout, fall_seen=fall_seen,
