@@ -55,8 +55,8 @@ and the table bus come from the register block.
    * - ``ldo_core_i``
      - in
      - 64 x ``ldo_core_t``
-     - regulating flag and charged supply of the cycle before per core from
-       pmc_ldo, from flops (``vid`` is not used)
+     - regulating flag of the current cycle and charged supply of the cycle
+       before per core from pmc_ldo, from flops (``vid`` is not used)
    * - ``thermal_i``
      - in
      - ``thermal_t``
@@ -536,6 +536,12 @@ that stays in band for a whole interval is therefore charged at most
 2.5 steps (12.5 mV) above its true mean supply, and one that stays within
 the below and above zones at most 3.5 steps (17.5 mV). At 0.45 V this is
 2.8 % and 3.9 % of its dynamic energy.
+
+These two bounds hold only when every cycle of the interval is charged at
+the upper edge of its zone. A cycle charged at R_low, such as a boosted or
+held cycle, a dropout cycle at 255 legs below the band or a cycle at the
+count floor above the band, is over-charged by R_low less the supply, and an
+interval that contains one can exceed them.
 
 Voltage tables
 ~~~~~~~~~~~~~~
