@@ -15,6 +15,7 @@ from ldo_model import (
     ABOVE,
     BACKOFFS,
     BELOW,
+    BOOSTS,
     BYPASS,
     CORES_PER_CLUSTER,
     COUNT_NAMES,
@@ -41,6 +42,8 @@ from ldo_model import (
 SEED = int(os.environ.get("PMC_SEED", "1"))
 COUNT_W = 32
 CORE_STATUS_W = 15
+CORE_W = 17
+HINT_W = 4
 OPPOINT_W = 81
 VID_LOW_LSB = 72
 NOT_THERMOMETER = [code for code in range(16) if code not in (FAR_BELOW, BELOW, IN_BAND, ABOVE, FAR_ABOVE)]
@@ -79,6 +82,10 @@ class Bench:
     async def start(self) -> None:
         width = len(self.dut.cfg_i)
         assert width == SETTINGS_W * NUM_CLUSTERS, f"cfg_i is {width} bits, the bench packs {SETTINGS_W}"
+        status_w = len(COUNT_NAMES) * NUM_CLUSTERS * COUNT_W + NUM_CORES * CORE_STATUS_W + 1
+        for name, want in (("hint_i", HINT_W * NUM_CORES), ("core_o", CORE_W * NUM_CORES), ("status_o", status_w)):
+            width = len(getattr(self.dut, name))
+            assert width == want, f"{name} is {width} bits, the bench decodes {want}"
         self.dut.rst_ni.value = 0
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         await self.reset(4)
@@ -114,16 +121,18 @@ class Bench:
         dut.hold_i.value = pack(now.hold, 1)
         dut.fault_clear_i.value = pack(now.fault_clear, 1)
         dut.clear_i.value = pack(now.clear, 1)
+        dut.hint_i.value = pack(now.hint, HINT_W)
 
     def check(self) -> None:
         dut, model = self.dut, self.model
         where = f"cycle {self.cycle}"
         legs = unpack(int(dut.legs_o.value), 8, NUM_CORES)
         vref = unpack(int(dut.vref_o.value), 8, NUM_CORES)
-        core = unpack(int(dut.core_o.value), 9, NUM_CORES)
+        core = unpack(int(dut.core_o.value), CORE_W, NUM_CORES)
         status = int(dut.status_o.value)
-        core_status = unpack(status >> (1 + 5 * NUM_CLUSTERS * COUNT_W), CORE_STATUS_W, NUM_CORES)
+        core_status = unpack(status >> (1 + len(COUNT_NAMES) * NUM_CLUSTERS * COUNT_W), CORE_STATUS_W, NUM_CORES)
         regulating = model.regulating()
+        charges = model.charges()
         for k, state in enumerate(model.cores):
             want = (state.u, state.count, state.mode, state.fault)
             word = core_status[k]
@@ -131,8 +140,10 @@ class Bench:
             assert got == want, (f"{where}: core {k} (u, count, mode, fault) is {got}, model {want}")
             assert legs[k] == state.count, f"{where}: core {k} legs_o {legs[k]}, model {state.count}"
             assert vref[k] == state.vref, f"{where}: core {k} vref_o {vref[k]}, model {state.vref}"
-            assert core[k] == (regulating[k] << 8 | state.vref), (
-                f"{where}: core {k} core_o {core[k]:03x}, model regulating {regulating[k]} vid {state.vref}")
+            want_core = regulating[k] << 16 | state.vref << 8 | charges[k]
+            assert core[k] == want_core, (
+                f"{where}: core {k} core_o {core[k]:05x}, model regulating {regulating[k]} vid {state.vref} "
+                f"charge {charges[k]}")
             self.seen_modes.add((k, state.mode))
         transfer_ok = unpack(int(dut.transfer_ok_o.value), 1, NUM_CLUSTERS)
         assert transfer_ok == model.transfer_ok(self.now), (
@@ -141,7 +152,7 @@ class Bench:
         want_bypass = [cluster.bypass for cluster in model.clusters]
         assert bypass == want_bypass, f"{where}: bypass_o {bypass}, model {want_bypass}"
         for index, name in enumerate(COUNT_NAMES):
-            offset = 1 + (4 - index) * NUM_CLUSTERS * COUNT_W
+            offset = 1 + (len(COUNT_NAMES) - 1 - index) * NUM_CLUSTERS * COUNT_W
             got_counts = unpack(status >> offset, COUNT_W, NUM_CLUSTERS)
             want_counts = [cluster.counts[index] for cluster in model.clusters]
             assert got_counts == want_counts, f"{where}: {name} counts {got_counts}, model {want_counts}"
@@ -748,6 +759,81 @@ async def reset_while_regulating(dut):
     assert all(bench.mode(k) == REGULATE for k in range(NUM_CORES))
 
 
+# ---- Boost ------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def boost_from_hints(dut):
+    """A hint step of THRESHOLD boosts for WINDOW cycles, holds the count at 255
+    for HOLD cycles after the last boost with the charge at R, and ends a ramp."""
+    bench = await setup(dut, 13)
+    clusters = range(NUM_CLUSTERS)
+    rail, trim = 100, 5
+    await bench.regulate(clusters, trim, rail=rail, floor=32)
+    bench.now.cmp = [FAR_ABOVE] * NUM_CORES
+    await bench.ticks(60)
+    assert all(bench.count(k) == 32 for k in range(NUM_CORES))
+
+    # above the band the count leaves 255 one leg a cycle, and cluster 7 keeps the boost off in band
+    bench.now.cmp = [ABOVE] * NUM_CORES
+    for c in clusters:
+        settings = bench.now.settings[c]
+        settings.boost_enable = int(c != 7)
+        settings.boost_window = 1 + c % 4
+        settings.boost_threshold = 4
+        settings.boost_hold = 6 + c
+    for k in cores_of(7):
+        bench.now.cmp[k] = IN_BAND
+    await bench.ticks(6)
+    boosts = [cluster.counts[BOOSTS] for cluster in bench.model.clusters]
+
+    # hint step of 5 in cycle t, so B in cycles t to t + Wb - 1
+    bench.now.hint = [5] * NUM_CORES
+    await bench.tick()
+    longest = max(1 + c % 4 + 6 + c for c in clusters)
+    counts = {k: [] for k in range(NUM_CORES)}
+    charges = {k: [] for k in range(NUM_CORES)}
+    for _ in range(longest + 2):
+        for k in range(NUM_CORES):
+            counts[k].append(bench.count(k))
+            charges[k].append(bench.model.cores[k].charge)
+        await bench.tick()
+    for c in clusters:
+        window, hold = 1 + c % 4, 6 + c
+        added = bench.model.clusters[c].counts[BOOSTS] - boosts[c]
+        for k in cores_of(c):
+            assert bench.u(k) == trim and bench.mode(k) == REGULATE, f"core {k} left regulation"
+            if c == 7:
+                assert set(counts[k]) == {32}, f"core {k} moved without the boost: {counts[k]}"
+                assert set(charges[k]) == {rail - trim + 1}, f"core {k} charges {charges[k]}"
+                continue
+            # counts[k][j] is the count of cycle t + 1 + j, 255 through t + Wb + HOLD
+            held = window + hold
+            assert counts[k][:held] == [LEGS_MAX] * held, f"core {k} counts {counts[k]}"
+            assert counts[k][held] == LEGS_MAX - 1, f"core {k} counts {counts[k]}"
+            # charges[k][j] describes cycle t + j, boosted or held through t + Wb + HOLD - 1
+            assert charges[k][:held] == [rail] * held, f"core {k} charges {charges[k]}"
+            assert charges[k][held] == rail - trim + 4, f"core {k} charges {charges[k]}"
+        assert added == (0 if c == 7 else CORES_PER_CLUSTER * window), f"cluster {c} counted {added} boosts"
+
+    # a falling hint never boosts
+    boosts = [cluster.counts[BOOSTS] for cluster in bench.model.clusters]
+    bench.now.hint = [0] * NUM_CORES
+    await bench.ticks(6)
+    assert [cluster.counts[BOOSTS] for cluster in bench.model.clusters] == boosts
+
+    # a boost in Ramp ends the ramp at 255 in Bypass
+    bench.now.hold[0] = 1
+    await bench.tick()
+    bench.now.hold[0] = 0
+    assert all(bench.mode(k) == RAMP and bench.count(k) < LEGS_MAX for k in cores_of(0))
+    bench.now.hint = [4] * NUM_CORES
+    await bench.tick()
+    for k in cores_of(0):
+        assert bench.mode(k) == BYPASS and bench.count(k) == LEGS_MAX, f"core {k} still ramps"
+    await bench.ticks(4)
+
+
 # ---- Random ------------------------------------------------------------------------
 
 
@@ -761,10 +847,12 @@ async def random_traffic(dut):
     lag = [0] * NUM_CLUSTERS
     for c in range(NUM_CLUSTERS):
         now.settings[c] = Settings(enable=1, limit=rng.randrange(1, 16), lower=110, upper=130,
-                                   holdoff=rng.choice([0, 1, 2]))
+                                   holdoff=rng.choice([0, 1, 2]), boost_enable=int(c % 4 != 3),
+                                   boost_window=rng.randrange(1, 5), boost_threshold=rng.randrange(1, 8),
+                                   boost_hold=rng.choice([0, 1, 8, 32]))
         now.vid_low[c] = rng.randrange(0, 151) if c else 3
     level = [125] * NUM_CORES
-    events = {"rise": 0, "fall": 0, "zero_d": 0, "bad": 0, "dropout": 0}
+    events = {"rise": 0, "fall": 0, "zero_d": 0, "bad": 0, "dropout": 0, "boost": 0}
 
     for cycle in range(15000):
         for c in range(NUM_CLUSTERS):
@@ -785,6 +873,12 @@ async def random_traffic(dut):
                 cfg.ramp = rng.choice([1, 4, 8, 16, 64, rng.randrange(1, 256)])
                 cfg.floor = rng.choice([0, 32, 32, 128, rng.randrange(256)])
                 cfg.holdoff = rng.choice([0, 0, 1, 3, 255])
+            # boost settings act in the cycle they are presented
+            if rng.random() < 0.002:
+                cfg.boost_enable = int(rng.random() < 0.7)
+                cfg.boost_window = rng.randrange(1, 5)
+                cfg.boost_threshold = rng.randrange(1, 16)
+                cfg.boost_hold = rng.choice([0, 1, 4, 32, 255, rng.randrange(256)])
             # rail: mostly still, falls of one or more steps, raises
             r = rng.random()
             if r < 0.01:
@@ -817,6 +911,11 @@ async def random_traffic(dut):
             else:
                 now.cmp[k] = rng.choice([FAR_ABOVE, ABOVE, IN_BAND, IN_BAND, BELOW, FAR_BELOW])
             now.emergency[k] = int(rng.random() < 0.001)
+            # issue hints mostly still, with steps up and down
+            if rng.random() < 0.01:
+                now.hint[k] = rng.randrange(16)
+            elif rng.random() < 0.05:
+                now.hint[k] = max(0, min(15, now.hint[k] + rng.choice([-1, 1])))
             now.fault_clear[k] = int(rng.random() < 0.02)
         for m in range(2 * NUM_CORES):
             w = now.warning[m]
@@ -828,9 +927,10 @@ async def random_traffic(dut):
             events["zero_d"] += event.d > 0
             events["bad"] += event.bad
             events["dropout"] += event.dropout
+            events["boost"] += event.boost
 
     dut._log.info(f"events {events}")
-    totals = [sum(cluster.counts[i] for cluster in bench.model.clusters) for i in range(5)]
+    totals = [sum(cluster.counts[i] for cluster in bench.model.clusters) for i in range(len(COUNT_NAMES))]
     dut._log.info("counts " + ", ".join(f"{name} {n}" for name, n in zip(COUNT_NAMES, totals)))
     for name, total in events.items():
         assert total > 0, f"no {name} in the random run"

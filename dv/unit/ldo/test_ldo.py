@@ -27,6 +27,7 @@ TESTS = [
     "hold_mask_limit",
     "transfers_and_counts",
     "reset_while_regulating",
+    "boost_from_hints",
     "random_traffic",
 ]
 
