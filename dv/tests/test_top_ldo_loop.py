@@ -37,7 +37,7 @@ LINES = {
     "power_ldo_off_and_on": re.compile(
         rf"^ldo (convergence: power cluster \d core \d+ u \d+ predicted \d+ mode \w+ count \d+"
         rf"|power: cluster \d entry \d+ VID \d+ LDO off {NUMBER} W \(model {NUMBER} W\), on with u \[[\d, ]+\] "
-        rf"{NUMBER} W \(model {NUMBER} W\), ratio {NUMBER})$"),
+        rf"charges \[[\d, ]+\] {NUMBER} W \(model {NUMBER} W\), ratio {NUMBER})$"),
 }
 # each test reports at least these kinds of line
 REQUIRED = {

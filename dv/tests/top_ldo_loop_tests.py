@@ -26,7 +26,9 @@ from env import ldo_plant as plant_ldo  # noqa: E402
 from env.ldo_plant import LEGS, LdoPlant, comparator_code, count_step, settle, step_undershoot_bound, vid_volts  # noqa: E402
 from env.margin import (CORES_PER_CLUSTER, GUARD_STEPS, LOWER_TARGET, UPPER_TARGET,  # noqa: E402
                         MarginModel, MarginSettings, RailPlant, core_spread_steps, let_through)
+from pmc_model import ldo as ldo_model  # noqa: E402
 from pmc_model import vtr  # noqa: E402
+from pmc_model.charge import charged_code  # noqa: E402
 from pmc_model.droop import CLUSTERS  # noqa: E402
 from top_droop_tests import read, write  # noqa: E402
 from pmc_model.estimator import CoreSample, cluster_dynamic, domain_result, reciprocal  # noqa: E402
@@ -252,6 +254,8 @@ class LdoBench(VtrBench):
         self.ldo_checks = 0
         self.ldo_mismatches = 0
         self.ldo_events: dict[str, int] = defaultdict(int)
+        self.charge_cluster: int | None = None
+        self.charges: dict[int, list[int]] = {}
         self.started = False
         super().__init__(env, margin, None)
         self.trim = TransferDecisionModel()
@@ -329,7 +333,25 @@ class LdoBench(VtrBench):
         else:
             self.trim.transfer_ok = [bool(sample.vtr_transfer_ok >> c & 1) for c in range(CLUSTERS)]
             self._check_ldo(u, sample)
+            if self.charge_cluster is not None:
+                self._record_charges(u, sample)
         super().cycle_hook(u, skip, throttle, hints)
+
+    def _record_charges(self, u: int, now: LdoSample) -> None:
+        """Charge that the cores of one cluster form in cycle u, with the boost at reset."""
+        codes = self.driven.get(u - 1)
+        if codes is None:
+            self.fail(f"cycle {u}: no comparator code for the charge")
+            return
+        c = self.charge_cluster
+        charges = []
+        for k in range(CORES_PER_CLUSTER * c, CORES_PER_CLUSTER * (c + 1)):
+            view = ldo_model.ChargeView(mode=now.mode[k], count=now.count[k], floor=FLOOR, cmp=codes[k],
+                                        thermo=codes[k] in ldo_model.THERMOMETER, vref=now.vref[k],
+                                        rail=now.vid_low[c], rlow=now.vid_low[c], boost=False, hold=0, held=False,
+                                        dropout=ldo_model.in_dropout(now.mode[k], now.count[k], codes[k]))
+            charges.append(charged_code(view))
+        self.charges[u] = charges
 
     def _ldo_fail(self, text: str) -> None:
         self.ldo_mismatches += 1
@@ -813,9 +835,11 @@ async def power_ldo_off_and_on(dut):
     The cores send the same records in every interval. With LDO control off
     PWE_POWER must equal the model's estimate at the rail's V squared. After
     the cores have converged at idle, with the targets then held open, it
-    must equal the model's estimate with each core charged at the rail times
-    its own reference, taken from LDO_CORE and the rail VID. Both figures
-    and their ratio are reported.
+    must equal the model's estimate with each regulating core charged at the
+    mean of its per-cycle charged supply. The charge of every cycle follows
+    the rule of the model from the mode, count and reference of pmc_ldo and
+    the comparator code in its flop, and must not move while the power is
+    measured. Both figures and their ratio are reported.
     """
     cluster = POWER_CLUSTER
     env, bench = await bring_up(dut, IDLE_GUARD)
@@ -844,17 +868,34 @@ async def power_ldo_off_and_on(dut):
     problems += converge_problems
     await ldo_write(env, "TARGET", cluster, 0 | 255 << 8)
     await run_windows(env, 2, WINDOW)
+    # the charges of the measured intervals, from two intervals before the first read
+    await env.cycles(INTERVAL)
+    bench.charges = {}
+    bench.charge_cluster = cluster
+    await env.cycles(2 * INTERVAL)
     states = await read_cores(env, cluster)
-    cores = [CoreSample(state["mode"] == MODE_REGULATE, max(0, row.vid - state["u"])) for state in states]
+    charges = sorted(bench.charges.items())
+    held = [sorted({row[j] for _, row in charges}) for j in range(CORES_PER_CLUSTER)]
+    cores = [CoreSample(state["mode"] == MODE_REGULATE, held[j][-1] if held[j] else 0)
+             for j, state in enumerate(states)]
     expected = ldo_power(cores)
     on = await measure("on", expected)
+    bench.charge_cluster = None
+    charges = sorted(bench.charges.items())
     after = await read_cores(env, cluster)
     if after != states:
         problems.append(f"a core moved while the power was measured: {states} to {after}")
+    if len(charges) < 5 * INTERVAL:
+        problems.append(f"charges of {len(charges)} cycles recorded, fewer than five intervals")
+    moved = {j: sorted({row[j] for _, row in charges}) for j in range(CORES_PER_CLUSTER)}
+    moved = {j: codes for j, codes in moved.items() if len(codes) != 1}
+    if moved:
+        problems.append(f"charges moved while the power was measured, so no single expected power: {moved}")
     stop[0] = True
     await feeder
     figure_line(f"ldo power: cluster {cluster} entry {ENTRY} VID {row.vid} LDO off {off / 2 ** 40:.4f} W "
                 f"(model {expected_power(row.vsq) / 2 ** 40:.4f} W), on with u {[s['u'] for s in states]} "
+                f"charges {[core.vid for core in cores]} "
                 f"{on / 2 ** 40:.4f} W (model {expected / 2 ** 40:.4f} W), ratio {on / off if off else math.nan:.4f}")
     if not any(core.regulating for core in cores):
         problems.append("no core regulated while the power was measured")
