@@ -984,9 +984,11 @@ below.
        least one u rise, u fall, regulation entry, ramp start, ramp end and
        bad code, and a u zeroed by an emergency and by a warning edge
 
-The five LDO counts are taken across their carry and to their maximum by
-``top_saturation_tests.py``, run by ``test_top_saturation.py``, on the same
-bench. Because 2^31 events cannot be simulated, a test preloads one count of
+The LDO counts LDO_LOWERED to LDO_DROPOUT are taken across their carry and
+to their maximum by ``top_saturation_tests.py``, run by
+``test_top_saturation.py``, on the same bench. LDO_BOOSTS is preloaded and
+cleared with them in the last phase, and its counting is checked by the
+boost tests (section `LDO boost and charged supply cases`_). Because 2^31 events cannot be simulated, a test preloads one count of
 its cluster through the simulator, on the flop named after the count
 (``lowered_q`` to ``dropout_q``) below the cluster instance of pmc_ldo, and
 loads the same value into the LDO model for that cycle. Every event after
@@ -1001,7 +1003,7 @@ count is split, so each test runs the same phases on its count.
 3. An LDO_CLEAR of every other cluster leaves the count at 2^32 - 1, an
    LDO_CLEAR of its own cluster restarts it, and one more event counts
    from there.
-4. With CTRL.LOCK set, all five counts of the cluster are preloaded to
+4. With CTRL.LOCK set, all six counts of the cluster are preloaded to
    2^32 - 1 and an LDO_CLEAR restarts them. They are preloaded again, and
    every one reads 0 after a reset.
 
@@ -1176,9 +1178,11 @@ The tests are listed below.
        model's estimate at the rail voltage in three intervals. After the
        idle convergence, with the targets opened, PWE_POWER equals in three
        intervals the model's estimate with each regulating core charged at
-       its own reference (the VID less the u that LDO_CORE reads), no
-       LDO_CORE read changes during the measurement, and at least one core
-       regulates
+       the mean of its per-cycle charged supply. The charge of each cycle is
+       formed by the model's rule from the mode, count and reference of
+       pmc_ldo and the comparator code in its flop, and it must not move
+       during the measurement. No LDO_CORE read changes during the
+       measurement, and at least one core regulates
 
 ``test_ldo_plant.py`` checks the bench's LDO plant on its own, without the
 controller, including the band at steady load, the undershoot bound of a
@@ -1198,6 +1202,85 @@ between two adjacent entries when settled. The run keeps the interface and
 trimming checks of the trimmed runs. LDO_LIMIT must read back 6 after it is
 written, and at the end of the run no fault may be set in LDO_FAULT or
 LDO_CORE and LDO_LOWERED must be nonzero on every cluster.
+
+LDO boost and charged supply cases
+----------------------------------
+
+The boost is checked at the top level by ``top_ldo_boost_tests.py``, run by
+``test_top_ldo_boost.py``, on the bench of the LDO control cases with the
+issue-rate hints driven at the pins. The LDO model takes the captured hints
+and gives the boost, the hold and LDO_BOOSTS, and ``ldo_legs_o``,
+``ldo_vref_o`` and every LDO read must equal it in every cycle. Each test
+reports figure lines, and the pytest file fails a test that reports none or
+one that does not parse. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - boost_load_step
+     - the deepest regulating core of cluster 0 steps its hint from 0 to 15
+       with LDO_BOOST at 0x20040201, then again with the boost off. With
+       the boost, its legs read 255 from two cycles after the pin to the end
+       of the hold, and its supply stays above the reference less the hold
+       bound. It returns to the band or to 255 legs within the bench's
+       recovery time
+   * - boost_in_motion
+     - bursts of sawtooth hints on cluster 1 while it transfers into the
+       rail, ramps with RAMP 1, backs off and changes entry, with WINDOW 4,
+       THRESHOLD 4 and HOLD 16. Every boost case of the model must be seen
+   * - boost_settings
+     - hint steps on regulating cores of cluster 2 under every WINDOW, at
+       the THRESHOLD edges, with HOLD 0 and with a hold restart. The boosts
+       must fall exactly in the cycles of the rule
+   * - boost_registers
+     - LDO_BOOST written in bypass, regulation and ramp acts from the cycle
+       after the write. Out-of-range writes and writes under the lock end
+       with PSLVERR, and LDO_BOOSTS restarts on LDO_CLEAR
+   * - boost_disabled_released
+     - with every LDO_BOOST at reset and random hints, a second model without
+       the boost gives the same legs and references, and every LDO_BOOSTS
+       reads 0
+
+The charged supply is checked where pmc_pwe uses it. The estimator harness
+of ``top_estimator_ldo_tests.py`` models pmc_ldo cycle by cycle from its
+ports, with the comparator codes and hints driven by the bench. In every
+cycle ``core_o`` of pmc_ldo and ``ldo_core_i`` of pmc_pwe must equal the
+regulating flag and the charge of the model, and every published estimate
+field must equal the estimator model fed with them. On a plant core of
+cluster 0, the charge of every cycle charged at a zone edge must be above
+the supply that the comparators judged by no more than the zone bound of
+pmc_pwe. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - estimator_ldo_charge_inside_intervals
+     - comparator codes that move the charge inside intervals, on every
+       cluster with its own mask, run by ``test_top_estimator.py``. Part-time
+       regulation, varying charges, and boosted or held, dropout, floor,
+       far-zone and ramp cycles must all be seen
+   * - target2_regulating_sweep
+     - accuracy with regulating cores over the P-state table from 0.45 V to
+       1.2 V, run by ``test_target2.py``
+   * - target2_regulating_low_middle_high
+     - accuracy with regulating cores whose charges move, on rails at low,
+       middle and high VIDs, run by ``test_target2.py``
+
+``test_charge_model.py`` checks the charged-supply rule, the interval sums
+and the mean code of the model, and the largest over-charge of each zone on
+the bench's LDO plant. The LDO unit bench (``dv/unit/ldo``) drives pmc_ldo
+alone against the LDO model and compares ``core_o``, with its charge, and
+``status_o`` with its six counts in every cycle. Its ``boost_from_hints``
+test steps the hint of every core under each WINDOW and checks the count at
+255 through the hold, the charge at R_low in every boosted or held cycle,
+LDO_BOOSTS and the end of a ramp by a boost, and ``random_traffic`` drives
+random hints and boost settings.
 
 Netlist tests
 -------------
