@@ -291,3 +291,35 @@ def test_over_charge_within_the_zone_bounds():
           f"below to above {worst_mean['near']:.3f}, {excluded} intervals with floor or dropout cycles left out")
     assert all(counts[zone] > 100 for zone in ZONE_BOUND), counts
     assert means["band"] > 10 and means["near"] > 10, means
+
+
+# =============================================================================
+# Boost of the LDO model
+# =============================================================================
+
+
+def test_boosted_and_held_cycles_charge_the_rail():
+    """A hint step of THRESHOLD on a core in band charges R_low for the boost and each held cycle."""
+    model = ChargedLdoModel()
+    rail, trim, hold = 100, 2, 3
+    model.set_register("LDO_LIMIT[0]", trim)
+    model.set_register("LDO_TARGET[0]", ldo.target_word(0, 254))
+    model.set_register("LDO_CTRL[0]", ldo.ctrl_word(True, 0x01))
+    model.set_register("LDO_BOOST[0]", ldo.boost_word(True, window=1, threshold=4, hold=hold))
+    vid_low = [rail] + [0] * 7
+    seen = []
+    for t in range(60):
+        windows = [Window(restart=t % 5 == 4, take=False, last=t % 5 == 4)] + [Window()] * 7
+        hint = [4 if t >= 40 else 0] + [0] * (NUM_CORES - 1)
+        inputs = ldo.LdoInputs(cmp=[IN_BAND] * NUM_CORES, core_min=[255] * NUM_CORES, windows=windows,
+                               vid_low=vid_low, hold=[False] * 8, hint=hint)
+        model.step(inputs)
+        seen.append((model.cores[0].mode, model.cores[0].trim, model.cores[0].count, model.charge[0]))
+    # seen[t] holds the flops of cycle t + 1, whose charge describes cycle t
+    assert seen[38][:2] == (REGULATE, trim)
+    in_band = rail - trim + 1
+    assert [charge for *_, charge in seen[36:40]] == [in_band] * 4
+    assert [charge for *_, charge in seen[40:44]] == [rail] * (1 + hold)
+    assert seen[44][3] == in_band
+    assert [count for _, _, count, _ in seen[40:44]] == [ldo.LEGS_MAX] * (1 + hold)
+    assert model.clusters[0].boosts == 1
