@@ -12,7 +12,11 @@ cases R17 to R21. Case R22 is a defect of the released droop response found
 on the di/dt rail plant. Closed-loop voltage trimming was reviewed in the same
 way and added cases R23 to R27, and case R28 was found while it was built.
 The trim memory and per-core LDO control were reviewed together and added
-cases R29 to R33.
+cases R29 to R33. The register read wait state, the LDO boost from the
+issue-rate hints and the charging of regulating cores were reviewed with the
+socket budget exchange. No fault was found in the read wait state or in the
+boost, and case R34 is the charging of a regulating core. The cases of the
+exchange are added with that unit.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -485,3 +489,21 @@ known-issues list of the README says otherwise.
        never acts.
      - LDO top test ``lowest_entry``, ``dv/formal/ldo`` task ``prove``
        (reference never below VID 0).
+   * - R34
+     - A regulating core charged at a zone sampled in the boundary cycle
+       pays for the previous interval's energy at the next interval's
+       voltage, so every rising step is undercharged. Charging the whole
+       interval at the rail for one boosted cycle over-charges a core at
+       u = 15 by about 14 %, which pulls PL1 on true power below its band.
+     - high
+     - The supply charged in every cycle is summed per core as a VID code,
+       kept per interval parity, and turned into the interval's mean code
+       through the interval's own reciprocal. The core leakage uses the same
+       mean. The specification states the largest over-charge of the zone
+       edges.
+     - Estimator unit tests ``charge_within_interval`` and
+       ``constant_charge_matches_sample``, estimator top test
+       ``estimator_ldo_charge_inside_intervals`` (boosts, ramps, dropout and
+       floor cycles inside intervals, over-charge bounds on the plant),
+       ``target2_regulating_low_middle_high``, and the LDO runs of
+       ``make target3`` on true power.
