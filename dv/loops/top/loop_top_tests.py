@@ -47,8 +47,16 @@ ENTRY_MASK = 0x1F
 
 # LDO registers at the offsets of the register specification
 LDO_BASES = {"LOWERED": 0xD40, "RAISED": 0xD60, "BACKOFFS": 0xD80, "TRANSFERS": 0xDA0, "DROPOUT": 0xDC0,
-             "CORE": 0xE00, "CTRL": 0xF00, "LIMIT": 0xF20, "TARGET": 0xF40, "LOOP": 0xF60, "FAULT": 0xF80}
-LDO_COUNTS = ("LOWERED", "RAISED", "BACKOFFS", "TRANSFERS", "DROPOUT")
+             "BOOSTS": 0xDE0, "CORE": 0xE00, "CTRL": 0xF00, "LIMIT": 0xF20, "TARGET": 0xF40, "LOOP": 0xF60,
+             "FAULT": 0xF80, "BOOST": 0xFC0}
+LDO_COUNTS = ("LOWERED", "RAISED", "BACKOFFS", "TRANSFERS", "DROPOUT", "BOOSTS")
+
+# boost at the reset values with ENABLE set
+BOOST_WINDOW = 2
+BOOST_THRESHOLD = 4
+BOOST_HOLD = 32
+BOOST_RESET = BOOST_WINDOW << 8 | BOOST_THRESHOLD << 16 | BOOST_HOLD << 24
+BOOST_RECOMMENDED = BOOST_RESET | 1
 
 
 def ldo_address(name: str, index: int) -> int:
@@ -168,6 +176,11 @@ class Bench:
         dut.ldo_plant_i.value = int(LDO)
         dut.ldo_leg_i.value = lp.ldo_leg_code()
         dut.core_spread_i.value = pack(lp.CORE_SPREAD_QUARTERS if LDO else [0] * lp.CORES_PER_CLUSTER, 8)
+        dut.hint_full_i.value = round(lp.FULL * 16384)
+        dut.emergency_code_i.value = lp.EMERGENCY_CODE
+        dut.boost_count_i.value = 0
+        dut.boost_window_i.value = BOOST_WINDOW
+        dut.boost_threshold_i.value = BOOST_THRESHOLD
 
     def set_level(self, level: float) -> None:
         self.dut.level_i.value = pack([round(level * 16384)] * lp.CLUSTERS, 16)
@@ -277,6 +290,15 @@ class Bench:
             limit = await self.read(ldo_address("LIMIT", cluster))
             assert limit == lp.LDO_LIMIT, f"LDO_LIMIT[{cluster}] reads {limit}"
 
+        # boost on every cluster, from its reset value
+        for cluster in range(lp.CLUSTERS):
+            boost = await self.read(ldo_address("BOOST", cluster))
+            assert boost == BOOST_RESET, f"LDO_BOOST[{cluster}] resets to 0x{boost:08X}"
+            await self.write(ldo_address("BOOST", cluster), BOOST_RECOMMENDED)
+            boost = await self.read(ldo_address("BOOST", cluster))
+            assert boost == BOOST_RECOMMENDED, f"LDO_BOOST[{cluster}] reads 0x{boost:08X}"
+        self.dut.boost_count_i.value = 1
+
     async def set_limits(self, pl1_w: float, pl2_w: float) -> None:
         """Both limits between two samples, so the same estimate sees both."""
         await self.write(regmap.PMC_LIM_PL1, lp.limit_code(pl1_w))
@@ -374,6 +396,8 @@ class Bench:
         droop = await self.read(regmap.PMC_ACC_RESIDENCY_LO(regmap.PMC_RESIDENCY_DROOP))
         droop |= await self.read(regmap.PMC_ACC_RESIDENCY_HI(regmap.PMC_RESIDENCY_DROOP)) << 32
         trim["droop_cycles"] = droop
+        trim["emergencies"] = unpack(int(self.dut.emergencies_o.value), 32, lp.CLUSTERS)
+        trim["emergency_cycles"] = unpack(int(self.dut.emergency_cycles_o.value), 32, lp.CLUSTERS)
         if LDO:
             await self.finish_ldo(trim)
         self.trim = trim
@@ -404,6 +428,9 @@ class Bench:
             self.failures.append(f"LDO faults {faults}")
         if not all(trim["ldo_lowered"]):
             self.failures.append(f"LDO lowered {trim['ldo_lowered']}: a cluster never lowered a core")
+        trim["boosts_expected"] = unpack(int(self.dut.boosts_expected_o.value), 32, lp.CLUSTERS)
+        if trim["ldo_boosts"] != trim["boosts_expected"]:
+            self.failures.append(f"LDO_BOOSTS {trim['ldo_boosts']}, hints give {trim['boosts_expected']}")
 
 
 # ---- Figures ---------------------------------------------------------------------------------
@@ -445,11 +472,15 @@ def trim_line(log: Log, spans: list[Span], trim: dict) -> tuple[str, dict]:
                  f"[{' '.join(map(str, trim['implied']))}], lowered [{' '.join(map(str, trim['lowered']))}], "
                  f"raised [{' '.join(map(str, trim['raised']))}], back-offs [{' '.join(map(str, trim['backoffs']))}], "
                  f"lowest codes [{' '.join(map(str, trim['lowest_code']))}], droop cycles {trim['droop_cycles']}")
+    if trim:
+        text += (f", emergencies {sum(trim['emergencies'])} [{' '.join(map(str, trim['emergencies']))}] "
+                 f"over [{' '.join(map(str, trim['emergency_cycles']))}] cycles")
     if trim and LDO:
         u = trim["ldo_u"]
         text += (f"; LDO u by cluster [{' '.join(''.join(str(x) for x in u[8 * c:8 * c + 8]) for c in range(lp.CLUSTERS))}]"
                  + "".join(f", {name.lower()} [{' '.join(map(str, trim[f'ldo_{name.lower()}']))}]"
-                           for name in LDO_COUNTS))
+                           for name in LDO_COUNTS)
+                 + f", boosts from the hints [{' '.join(map(str, trim['boosts_expected']))}]")
     return text, {"mode": mode, "depth": depth, **trim}
 
 
@@ -507,6 +538,14 @@ def conclude(dut, bench: Bench, name: str, spans: list[Span]) -> None:
     record = figures_line(name, bench.log, spans)
     text, record["trim"] = trim_line(bench.log, spans, bench.trim)
     record["line"] += text
+    if LDO:
+        trim = record["trim"]
+        by_span = ", ".join(f"{span} {true:.2f}/{record['pl2_by_span'][span]:.2f}"
+                            for span, true in record["pl2_true_by_span"].items())
+        record["line"] += (f"; LDO summary: lowest codes [{' '.join(map(str, trim['lowest_code']))}], "
+                           f"emergencies {sum(trim['emergencies'])}, droop cycles {trim['droop_cycles']}, "
+                           f"PL2 true {record['pl2']['true']:.2f} % against estimate {record['pl2']['estimate']:.2f} % "
+                           f"(true/estimate by span [{by_span}])")
     record["checks"] = bench.failures[:20]
     record["reasons"] = sorted({r.reason for r in bench.log.records})
     save(name, record)

@@ -4,7 +4,9 @@
 
 module pmc_loop_activity
   import pmc_pkg::*;
-(
+#(
+  parameter int unsigned HintLead = 4
+) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
 
@@ -28,6 +30,8 @@ module pmc_loop_activity
   input  logic [15:0]                           cluster_noise_i,
   input  logic [15:0]                           core_noise_i,
   input  logic [63:0]                           seed_i,
+  // activity U2.14 that fills every issue slot of a core
+  input  logic [15:0]                           hint_full_i,
 
   // power law, the estimator's coefficients and leakage table
   input  logic [NumEvents-1:0][15:0]            rate_i,
@@ -52,6 +56,9 @@ module pmc_loop_activity
   output logic [31:0]                           interval_count_o,
   output logic [31:0]                           overruns_o,
 
+  // issue-rate hint of every core, HintLead cycles ahead of its activity
+  output logic [NumCores-1:0][HintW-1:0]        hint_o,
+
   // activity of every core in force, U16.16
   output logic [NumCores-1:0][31:0]             activity_o
 );
@@ -66,13 +73,14 @@ module pmc_loop_activity
 
   // ---- State -------------------------------------------------------------------
 
-  logic [NumCores-1:0][31:0]        cycles_q;
-  logic [NumCores-1:0][63:0]        weighted_q;
+  real                              load_q     [NumCores];
+  real                              charged_q  [NumCores];
   logic [63:0]                      uncore_weighted_q;
   logic [NumRails-1:0][31:0]        vid_sum_q;
   logic [NumCores-1:0][31:0]        supply_sum_q;
   logic [31:0]                      length_q;
-  real                              activity_q [NumCores];
+  real                              planned_q  [NumCores];
+  real                              lead_q     [HintLead][NumCores];
   real                              carry_q    [NumCores][NumEvents];
   logic [63:0]                      random_q;
 
@@ -137,30 +145,50 @@ module pmc_loop_activity
   endfunction
 
   always_comb begin
-    for (int k = 0; k < NumCores; k++) activity_o[k] = 32'($rtoi(activity_q[k] * 65536.0));
+    for (int k = 0; k < NumCores; k++) activity_o[k] = 32'($rtoi(lead_q[HintLead-1][k] * 65536.0));
+  end
+
+  // ---- Hints -----------------------------------------------------------------------
+  // A core announces the activity of the next interval as soon as it is drawn,
+  // in slots of 1/15 of hint_full_i, rounded and clamped to the 4-bit pin. The
+  // activity reaches the load HintLead cycles later, and a core in reset
+  // drives zero.
+
+  always_comb begin
+    for (int k = 0; k < NumCores; k++) begin
+      real slots;
+      slots = hint_full_i == 0 ? 0.0 : planned_q[k] * 15.0 * 16384.0 / real'(hint_full_i);
+      if (!rst_ni)            hint_o[k] = '0;
+      else if (slots >= 14.5) hint_o[k] = HintW'(15);
+      else                    hint_o[k] = HintW'($rtoi(slots + 0.5));
+    end
   end
 
   // ---- Plant -----------------------------------------------------------------------
   // Every cycle each core runs divider/16 x (16 - skip)/16 x (8 - throttle)/8
-  // core cycles, counted in 1/2048 of a core cycle and weighted with the
-  // rail voltage times the core supply, in 5 mV and 5/16 mV steps. At the
-  // broadcast the events of the interval are drawn from the activity, and the
-  // interval's power is the energy of exactly those events at the weighted
-  // voltage, plus the leakage surface at the true temperature and mean VID.
+  // core cycles, counted in 1/2048 of a core cycle. The cycles are weighted
+  // with the activity in force and again with the rail voltage times the
+  // core supply, in 5 mV and 5/16 mV steps. At the broadcast the events of
+  // the interval are drawn from the weighted cycles, and the interval's power
+  // is the energy of exactly those events at the weighted voltage, plus the
+  // leakage surface at the true temperature and mean VID. The activity drawn
+  // at a broadcast comes into force HintLead cycles later, so the first
+  // cycles of an interval still run at the activity of the one before.
   // A core on its LDO draws its current from the rail, so its leakage is
   // taken at its own mean supply and scaled by the rail over the core voltage.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycles_q          <= '0;
-      weighted_q        <= '0;
       uncore_weighted_q <= '0;
       vid_sum_q         <= '0;
       supply_sum_q      <= '0;
       length_q          <= '0;
       random_q          <= seed_i | 64'd1;
       for (int k = 0; k < NumCores; k++) begin
-        activity_q[k] <= real'(level_i[k / CoresPerCluster]) / 16384.0;
+        load_q[k]    <= 0.0;
+        charged_q[k] <= 0.0;
+        planned_q[k] <= real'(level_i[k / CoresPerCluster]) / 16384.0;
+        for (int i = 0; i < HintLead; i++) lead_q[i][k] <= real'(level_i[k / CoresPerCluster]) / 16384.0;
         for (int e = 0; e < NumEvents; e++) carry_q[k][e] <= 0.0;
       end
       record_q         <= '0;
@@ -174,8 +202,8 @@ module pmc_loop_activity
       interval_count_o <= '0;
       overruns_o       <= '0;
     end else begin
-      logic [NumCores-1:0][31:0] cycles;
-      logic [NumCores-1:0][63:0] weighted;
+      real                       load [NumCores];
+      real                       charged [NumCores];
       logic [63:0]               uncore_weighted;
       logic [NumRails-1:0][31:0] vid_sum;
       logic [NumCores-1:0][31:0] supply_sum;
@@ -187,9 +215,14 @@ module pmc_loop_activity
         c         = k / CoresPerCluster;
         increment = int'(divider_i[c]) * (16 - int'(skip_i[c])) * (8 - int'(throttle_i[k]));
         square    = (int'(vid_i[c]) + VidOffset) * (int'(supply_i[k]) + 16 * VidOffset);
-        cycles[k]     = cycles_q[k] + increment;
-        weighted[k]   = weighted_q[k] + 64'(increment) * 64'(square);
+        load[k]       = load_q[k] + lead_q[HintLead-1][k] * real'(increment);
+        charged[k]    = charged_q[k] + lead_q[HintLead-1][k] * real'(increment) * real'(square);
         supply_sum[k] = supply_sum_q[k] + 32'(supply_i[k]);
+      end
+
+      for (int k = 0; k < NumCores; k++) begin
+        lead_q[0][k] <= planned_q[k];
+        for (int i = 1; i < HintLead; i++) lead_q[i][k] <= lead_q[i-1][k];
       end
       uncore_weighted = uncore_weighted_q
                         + 64'((int'(vid_i[UncoreDomain]) + VidOffset) * (int'(vid_i[UncoreDomain]) + VidOffset));
@@ -210,12 +243,12 @@ module pmc_loop_activity
         // events and dynamic power
         for (int k = 0; k < NumCores; k++) begin
           real core_cycles;
-          core_cycles = real'(cycles[k]) / real'(CycleScale);
+          core_cycles = load[k] / real'(CycleScale);
           energy = 0.0;
           for (int e = 0; e < NumEvents; e++) begin
             real wanted;
             int  delta;
-            wanted = activity_q[k] * real'(rate_i[e]) / 32768.0 * core_cycles + carry_q[k][e];
+            wanted = real'(rate_i[e]) / 32768.0 * core_cycles + carry_q[k][e];
             if (wanted >= 4095.0) begin
               delta = 4095;
               carry_q[k][e] <= 0.0;
@@ -226,8 +259,7 @@ module pmc_loop_activity
             record[k][EventW*e +: EventW] = EventW'(delta);
             energy += real'(delta) * real'(coef_i[e]);
           end
-          square_mean = cycles[k] == 0 ? 0.0
-                        : real'(weighted[k]) / real'(cycles[k]) * VoltStep * VoltStep / 16.0;
+          square_mean = load[k] <= 0.0 ? 0.0 : charged[k] / load[k] * VoltStep * VoltStep / 16.0;
           power[k / CoresPerCluster] += energy * square_mean / 1099511627776.0 / seconds;
         end
         power[UncoreDomain] = real'(uncore_dyn_i) / 1099511627776.0
@@ -264,7 +296,7 @@ module pmc_loop_activity
           real factor;
           factor = 1.0 + cluster_common[k / CoresPerCluster] + real'(core_noise_i) / 65536.0 * gaussian(random);
           if (factor < 0.0) factor = 0.0;
-          activity_q[k] <= real'(level_i[k / CoresPerCluster]) / 16384.0 * factor;
+          planned_q[k] <= real'(level_i[k / CoresPerCluster]) / 16384.0 * factor;
         end
         random_q <= random;
 
@@ -276,15 +308,19 @@ module pmc_loop_activity
         beat_q    <= '0;
         tuser_q   <= number_i;
 
-        cycles_q          <= '0;
-        weighted_q        <= '0;
+        for (int k = 0; k < NumCores; k++) begin
+          load_q[k]    <= 0.0;
+          charged_q[k] <= 0.0;
+        end
         uncore_weighted_q <= '0;
         vid_sum_q         <= '0;
         supply_sum_q      <= '0;
         length_q          <= '0;
       end else begin
-        cycles_q          <= cycles;
-        weighted_q        <= weighted;
+        for (int k = 0; k < NumCores; k++) begin
+          load_q[k]    <= load[k];
+          charged_q[k] <= charged[k];
+        end
         uncore_weighted_q <= uncore_weighted;
         vid_sum_q         <= vid_sum;
         supply_sum_q      <= supply_sum;

@@ -32,6 +32,7 @@ module pmc_loop_top_tb
   input  logic [15:0]                           cluster_noise_i,
   input  logic [15:0]                           core_noise_i,
   input  logic [63:0]                           seed_i,
+  input  logic [15:0]                           hint_full_i,
 
   // power law
   input  logic [NumEvents-1:0][15:0]            rate_i,
@@ -66,6 +67,12 @@ module pmc_loop_top_tb
   input  logic [31:0]                           ldo_leg_i,
   input  logic [CoresPerCluster-1:0][7:0]       core_spread_i,
 
+  // emergency threshold as programmed, and the boost rule expected of the controller
+  input  logic [7:0]                            emergency_code_i,
+  input  logic                                  boost_count_i,
+  input  logic [2:0]                            boost_window_i,
+  input  logic [3:0]                            boost_threshold_i,
+
   // plant state
   output logic                                  power_valid_o,
   output logic [NumDomains-1:0][63:0]           power_o,
@@ -80,7 +87,12 @@ module pmc_loop_top_tb
   output logic [31:0]                           divider_requests_o,
   output logic                                  interval_strobe_o,
   output logic                                  irq_o,
-  output logic                                  crit_trip_o
+  output logic                                  crit_trip_o,
+
+  // emergencies and expected boosts by cluster
+  output logic [NumClusters-1:0][31:0]          emergencies_o,
+  output logic [NumClusters-1:0][31:0]          emergency_cycles_o,
+  output logic [NumClusters-1:0][31:0]          boosts_expected_o
   /*verilator public_off*/
 );
 
@@ -125,6 +137,9 @@ module pmc_loop_top_tb
   logic [NumCores-1:0][15:0]           core_supply;
   logic [NumCores-1:0][31:0]           activity;
   logic [47:0]                         core_energy;
+  logic [NumCores-1:0][HintW-1:0]      hint;
+  logic [4:0][NumCores-1:0][HintW-1:0] hint_history_q;
+  logic [NumClusters-1:0]              emergency_q;
 
   // ---- Controller ------------------------------------------------------------------
 
@@ -154,7 +169,7 @@ module pmc_loop_top_tb
     .ths_tready_o      (ths_tready),
     .ths_tdata_i       (ths_tdata),
     .mon_code_i        (mon_code),
-    .issue_hint_i      ('0),
+    .issue_hint_i      (hint),
     .skip_ratio_o      (skip_ratio),
     .throttle_o        (throttle),
     .div_req_o         (div_req),
@@ -236,6 +251,7 @@ module pmc_loop_top_tb
     .cluster_noise_i  (cluster_noise_i),
     .core_noise_i     (core_noise_i),
     .seed_i           (seed_i),
+    .hint_full_i      (hint_full_i),
     .rate_i           (rate_i),
     .coef_i           (coef_i),
     .uncore_dyn_i     (uncore_dyn_i),
@@ -253,6 +269,7 @@ module pmc_loop_top_tb
     .power_number_o   (power_number_o),
     .interval_count_o (interval_count_o),
     .overruns_o       (overruns_o),
+    .hint_o           (hint),
     .activity_o       (activity)
   );
 
@@ -349,6 +366,43 @@ module pmc_loop_top_tb
     end else begin
       if (vr_req_valid && vr_req_ready) rail_requests_o <= rail_requests_o + 1;
       divider_requests_o <= divider_requests_o + 32'($countones(div_req));
+    end
+  end
+
+  // ---- Emergencies and boosts ----------------------------------------------------
+  // An emergency is counted at the first cycle in which a monitor of the
+  // cluster reads at or below the threshold after a cycle in which none did.
+  // A core is expected to boost in cycle t when its pin of cycle t-1 is at
+  // least the threshold above its pin of cycle t-1-window.
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emergency_q        <= '0;
+      emergencies_o      <= '0;
+      emergency_cycles_o <= '0;
+      hint_history_q     <= '0;
+      boosts_expected_o  <= '0;
+    end else begin
+      hint_history_q <= {hint_history_q[3:0], hint};
+      for (int c = 0; c < NumClusters; c++) begin
+        logic low;
+        int   boosts;
+        low = 1'b0;
+        for (int m = c * NumMonitors / NumClusters; m < (c + 1) * NumMonitors / NumClusters; m++) begin
+          if (mon_code[m] <= emergency_code_i) low = 1'b1;
+        end
+        emergency_q[c] <= low;
+        if (low) emergency_cycles_o[c] <= emergency_cycles_o[c] + 1;
+        if (low && !emergency_q[c]) emergencies_o[c] <= emergencies_o[c] + 1;
+
+        boosts = 0;
+        for (int k = c * CoresPerCluster; k < (c + 1) * CoresPerCluster; k++) begin
+          if (int'(hint_history_q[0][k]) - int'(hint_history_q[boost_window_i][k]) >= int'(boost_threshold_i)) begin
+            boosts++;
+          end
+        end
+        if (boost_count_i) boosts_expected_o[c] <= boosts_expected_o[c] + 32'(boosts);
+      end
     end
   end
 
