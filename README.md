@@ -127,11 +127,20 @@ hints ---->|pmc_ddt|-------------------+   LDO comparators, core minima, emergen
   regulate, `pmc_vtr` issues a trim decrease as a transfer, and the steps
   the cores share end up in the rail. A faster transition, a commit, a
   timeout or the first transition zeroes every u, and the divider is raised
-  only once every count of the cluster is at 255. The estimator charges a
-  regulating core's dynamic energy at V_rail x V_core and its leakage at its
-  own VID, drawn from the rail, with results still published 39 cycles after
-  the boundary. With LDO control disabled (the reset state) every count is
-  255 and every released behaviour is unchanged.
+  only once every count of the cluster is at 255. A boost from the
+  issue-rate hints that `pmc_ddt` captures puts a core at 255 legs two edges
+  after a rise of its hint by THRESHOLD over WINDOW cycles and holds it
+  there for HOLD cycles, ahead of an idle-to-full load step; it changes no
+  u, is counted per cluster and is off after reset. The estimator sums the
+  supply charged in every cycle of an interval per core (the upper edge of
+  the comparator zone, or the rail's low end while boosted, ramping, in
+  dropout or at the floor above band) and charges a core that regulated in
+  the interval at the mean code, for its dynamic energy at V_rail x V_core
+  and its leakage at that VID, drawn from the rail, with results still
+  published 39 cycles after the boundary. With LDO control disabled (the
+  reset state) every count is 255 and every released behaviour is
+  unchanged, and with the boost disabled the LDO behaviour of the release
+  before it is unchanged.
 - Accounting: 64-bit energy per domain and nine residency counters (the
   ninth counts cycles with any cluster in pre-throttle) with a one-cycle
   snapshot.
@@ -195,6 +204,8 @@ the CI run.
 | LDO control, regulation and load step (LDO plant) | in band at steady load, undershoot within the bench's bound | every regulating core in its band for 2,047 cycles with no dropout; an idle-to-full step 102.6 mV below the reference against the bound of 107.0 mV that `doc/didt_bench.rst` derives from the plant and COARSE, and 255 legs 2 cycles after the core's emergency (`test_top_ldo_loop[band_and_load_step]`) | `make test` |
 | LDO control, rail droop within the headroom | regulating core's droop below a bypassed core's | 9.13 to 9.82 mV for the regulating cores against 9.88 mV for the bypassed one (known issue 30) | `make test` |
 | LDO control, convergence and transfer | each core at the margin model's trim, least-margin core in bypass | rail trim 5 as predicted, the least-margin core in bypass and every other core's u as predicted, LDO_TRANSFERS and VTR_LOWERED both 5 | `make test` |
+| LDO boost, idle-to-full step (LDO plant, core at u = 7, idle count 32, hint 4 cycles ahead) | no emergency, undershoot within the specification's bound | boost on at the recommended 0x20040201: lowest supply 6.8 mV above the reference in the hold (bound: at or above the static supply of 255 legs, 6.8 mV above), 4.3 mV above it over 600 cycles, no emergency and no back-off, back in band 73 cycles after the hold; boost off: 102.6 mV below, two emergency cycles (`test_top_ldo_boost[boost_load_step]`) | `make test` |
+| Estimated power, regulating cores charged at the mean charged supply | within 0.25 % of the float model | worst 0.0025 % with charges that change inside intervals, boosts, ramps, dropout and floor cycles, and 0.0013 % with every domain at VID 10, 77 and 150 (`test_top_estimator_ldo`, `test_target2`); largest over-charge on the LDO plant 1.99 VID steps in band (bound 2) and 3.00 below or above (bound 3) | `make test` |
 | Estimated power, LDO control off and on | reported | cluster 0 at one activity: 33.6206 W off and 32.6911 W on (ratio 0.9724), both equal to the model | `make test` |
 | Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range; with regulating cores, 0.0025 % worst over 162 published domain powers with core references from VID 0 to 149 (`target2_regulating_sweep`, commit b96679b) | `make test` |
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
@@ -281,7 +292,7 @@ concurrent assertion in every simulation.
 | `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules, and the trim memory of each domain with them: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
 | `dv/formal/seq_vsafe` `prove_l0` | with L held at zero, the released property as written: a rail's voltage never falls below the table minimum for the applied frequency | unbounded (k-induction) |
 | `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts, memory steps), and with `pmc_seq_trim` driven by `pmc_vtr` and its trim memory free within its rules, t stays within 0 to L, rises only after a counted window end or a memory step (cluster quiet, hold-off zero, memory deeper), and falls in the cycle after the warning edge; every memory value stays within L, is zero after a disable, a back-off, a clear or a forget cause, and is written only while the domain is settled at its entry | unbounded (abc pdr) |
-| `dv/formal/ldo` `prove` | one core of `pmc_ldo` with every input free within the setting ranges: the count is 255 in bypass and between the floor and 255 in regulation, moves only by 0, 1 or COARSE (or to the floor or 255) in regulation and by RAMP in the ramp, is 255 in the cycle after an emergency, u never exceeds L_ldo, the reference never needs its clamp at VID 0, and the five counts add, clear and saturate by their rules | unbounded (abc pdr) |
+| `dv/formal/ldo` `prove` | one core of `pmc_ldo` with every input free within the setting ranges: the count is 255 in bypass and between the floor and 255 in regulation, moves only by 0, 1 or COARSE (or to the floor or 255) in regulation and by RAMP in the ramp, is 255 in the cycle after an emergency, u never exceeds L_ldo, the reference never needs its clamp at VID 0, a boost gives 255 legs in the next cycle and the hold keeps them there for HOLD cycles unless an emergency or a mode change ends it, a boost ends a ramp, the charged supply follows its rule, and the six counts add, clear and saturate by their rules | unbounded (abc pdr) |
 | `dv/formal/seq_vsafe` `ldo`, `ldo_l0` | `pmc_seq` at two domains with `pmc_ldo` at two cores each: at every divider raise each core of the domain is in bypass with u = 0, every regulating core's reference is at or above the table minimum of the highest divider that may be applied less the trim in force less its u and at or above VID 0, and u never exceeds L_ldo; with L and L_ldo held at zero no core regulates and the released property holds | unbounded (k-induction) |
 | `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
@@ -543,36 +554,39 @@ with its reason.
     setup and hold, although jitter does not enter a hold check, and it was
     not lowered. The reference is one flop of the unit, so the skew between
     it and the far end of a port is covered only by the uncertainty.
-29. Target 3 through `pmc_top` with trimming and LDO control on every
-    cluster (the `ldo_` runs of `make target3`, FLOOR 8 legs, LIMIT 6) misses
-    PL2 at the 5 % and 10 % points: 2.63 % and 2.06 % true (1.70 % and
-    1.63 % on the estimate) at commit b96679b. The held points from 25 % to
-    100 % meet PL1 (true -0.64 % to -0.99 %), PL2 (true at most 0.40 %) and
-    the two-adjacent-entries check, and so do 5 % and 10 % for PL1 and the
-    entries. The tenfold step missed the entries check in the first attempt
-    (domain 4 settled over entries 4, 5 and 6, bench commit 4992d57). The
-    second attempt, with the recommended FLOOR of 32 legs (commit 7653e7e),
-    was worse: 3.43 % and 2.90 % true PL2, an estimate 0.70 % below the true
-    power at 5 %, and the same tenfold miss. In every LDO run the burst from
-    idle drives cores that regulate far below their rail into emergency:
-    the lowest monitor code of every cluster reads 0, and the droop response
-    runs 195 cycles. The fast loop, at COARSE legs per cycle from a low idle
-    count, cannot follow an idle-to-full step (the LDO loop test measures a
-    102.6 mV undershoot), and the emergency path puts the core at 255 legs
-    two edges after the crossing. The estimate also falls short of the true
-    power (item 31). The failing runs stay in `make target3`.
+29. Target 3 through `pmc_top` with trimming, LDO control and the boost on
+    every cluster (the `ldo_` runs of `make target3`, FLOOR 8 legs, LIMIT 6,
+    LDO_BOOST 0x20040201, hints four cycles ahead of the activity, bench
+    commit a1dab7e) now misses PL1 on true power instead of PL2. The boost
+    ended every emergency: in the runs measured (5 %, 10 %, 25 % and 50 %
+    held, and the tenfold step) no monitor code fell below 60, no emergency
+    was raised and the droop response never ran, against a lowest code of 0
+    and 195 droop-response cycles in every run before. PL2 on true power is
+    1.18 % at 5 % and 1.06 % at 10 % (2.63 % and 2.06 % before), and the
+    entries are adjacent at every point measured and after the tenfold step.
+    PL1 on true power is -0.77 % at 5 % but **-1.24 %** at 10 %, **-1.15 %**
+    at 25 %, **-1.26 %** at 50 % and **-1.18 %** after the tenfold step up,
+    because the estimate now runs 0.31 % to 0.70 % above the true power
+    (item 31). The 75 % and 100 % runs and the two-core timing of the set
+    were not finished when these figures were recorded. This is the first
+    attempt with the boost; the failing runs stay in `make target3`.
 30. With a rail droop smaller than the headroom, the regulating cores fell
     9.13 to 9.82 mV against 9.88 mV for a bypassed core. The target is met,
     but barely, because a regulating supply rests near the top of its band,
     so the loop hardly reacts to a 10 mV droop.
-31. The estimator charges a regulating core at its reference VID for the
-    whole interval, sampled in the boundary cycle. A core whose count sits at
-    FLOOR runs above its reference, and a core that leaves regulation inside
-    the interval (an emergency puts it at 255 legs at once) runs at the
-    rail, so the estimate can fall below the true power. The leakage of the
-    regulating cores is computed in a run that lags the rail's leakage by
-    one interval in temperature, scale and table, so the first pass after a
-    leakage commit still charges them with the old table.
+31. The estimator charges a regulating core at the mean of the supply
+    charged in each cycle of the interval, the upper edge of the cycle's
+    comparator zone or the rail's low end. The zone edge sits up to two VID
+    steps above the supply in band and three below or above it, so the
+    estimate runs above the true power: by 0.31 % to 0.70 % in the LDO runs
+    of `make target3`, which pulls PL1 on true power below its band at most
+    points (item 29). The leakage of the regulating cores is computed in a
+    run that lags the rail's leakage by one interval in temperature, scale
+    and table, so the first pass after a leakage commit still charges them
+    with the old table. The estimator's top-level test with regulating cores
+    takes the inputs of the LDO model (windows, the rail's low end, holds,
+    minima, warnings and emergencies) from the ports of `pmc_ldo` inside the
+    design, and checks only its outputs against the model.
 32. LDO control changes its core trims only at the window ends that
     `pmc_vtr` counts, and those are counted only while trimming of the
     cluster is enabled. To run LDO control without lowering the rail,
@@ -583,11 +597,25 @@ with its reason.
     checked commit waiting for its flip) cannot be told apart at the ports,
     so the top-level tests check the hold one-sided and the sequencer bench
     accepts the hold of either goal row for 64 cycles after a goal change.
-    The five LDO counts reach their carry and saturation in simulation only
-    from a value preloaded into the count flops by name, as the other
-    saturation tests do. The di/dt rail plant bench leaves the LDO ports of
+    The five LDO counts of release 1.1 and later reach their carry and
+    saturation in simulation only from a value preloaded into the count
+    flops by name, as the other saturation tests do, and the boost count
+    LDO_BOOSTS is only preloaded and cleared, never taken across its carry. The di/dt rail plant bench leaves the LDO ports of
     `pmc_top` open, with every LDO enable at 0.
 34. LDO control adds about 7,300 um2 in `pmc_ldo` and 8,200 um2 in the
     estimator's pass (eight lanes for the core products, a core leakage run
     and wide multipliers), about a fifth of the block's area before it.
-
+35. The layouts of `pmc_ldo` and of the estimator modules that the boost and
+    the charged supply changed (`pmc_pwe_charge`, `pmc_pwe_pass`), and a
+    full-size synthesis with them, were not finished when this was
+    recorded; the synthesis and layout figures above are of the RTL before
+    the boost.
+36. The specification's bound on the undershoot during the boost hold (the
+    supply at or above the static supply of 255 legs at full load) cannot
+    hold in the first cycle of the step, which starts from the regulated
+    idle supply below that value. The load-step test takes the supply at the
+    end of that cycle and the lowest supply within each later cycle of the
+    hold.
+37. The one-core LDO proof with the boost took 43 minutes on a loaded
+    machine (about 9 minutes before the boost), so it sets the length of
+    `make formal`, which runs beside the tests in CI.
