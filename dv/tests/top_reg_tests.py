@@ -1404,13 +1404,13 @@ class Transfer:
         return f"read {Checker.label(self.address)}"
 
 
-async def drive_transfers(env: TopEnv, transfers: list[Transfer], first_setup: int | None = None) -> None:
+async def drive_transfers(env: TopEnv, transfers: list[Transfer]) -> None:
     """Drive the transfers in order; a zero gap keeps PSEL high into the next setup cycle."""
     dut = env.dut
     async with env.apb.reserved():
         await env.apb.idle()
         await Timer(1, unit="ps")
-        setup = env.cycle + 1 + transfers[0].gap if first_setup is None else first_setup
+        setup = env.cycle + 1 + transfers[0].gap
         for index, transfer in enumerate(transfers):
             await env.clock_reset.to_cycle(setup)
             dut.psel_i.value = 1
