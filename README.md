@@ -215,7 +215,7 @@ the CI run.
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.74 % true (1.65 % on the estimate), a burst from idle at 10 %; 0.02 % at the tenfold steps | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.451, 0.146, 1.737, 0.238, 0.459 and 0.823 at 5, 10, 25, 50, 75 and 100 %, 0.266 and 0.226 after the steps down and up (0.683, 0.352, 0.867, 0.223, 0.496, 0.381, 0.463 and 0.290 without the trim memory, known issue 21) | `make target3` |
 | Trim at rest, trimmed runs | | VTR_STATUS reads trim 2 + 2c for cluster c at the end of every run (cluster 7 at L = 16), with IMPLIED equal to it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
-| Target 3 through `pmc_top`, trimming, LDO control and the boost on every cluster | PL1 within 1 %, PL2 at most 2 %, two adjacent entries | PL2 true 1.18 % at 5 % and 1.06 % at 10 % (1.58 % and 1.62 % on the estimate), -0.11 % at 25 % and 50 %; PL1 true -0.77 % at 5 %, **-1.24 %** at 10 %, **-1.15 %** at 25 %, **-1.26 %** at 50 % and **-1.18 %** after the tenfold step up (estimate -0.49 % to -0.55 %, known issues 29 and 31); entries adjacent at every point measured; lowest monitor code 60 or more, no emergency and no droop-response cycle in any run (0 and 195 cycles in every run before the boost); 75 % and 100 % not finished; bench commit a1dab7e | `make target3` |
+| Target 3 through `pmc_top`, trimming, LDO control and the boost on every cluster | PL1 within 1 %, PL2 at most 2 %, two adjacent entries | PL2 true 1.18 % at 5 % and 1.06 % at 10 % (1.58 % and 1.62 % on the estimate), -0.11 % to -0.66 % from 25 % to 100 %; PL1 true -0.77 % at 5 %, **-1.24 %**, **-1.15 %**, **-1.26 %**, **-1.34 %** and **-1.36 %** at 10 % to 100 % and **-1.18 %** after the tenfold step up (estimate -0.49 % to -0.67 %, known issues 29 and 31); entries adjacent at every point and after both tenfold steps; lowest monitor code 60 or more, no emergency and no droop-response cycle in any run (0 and 195 cycles in every run before the boost); bench commit a1dab7e | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
@@ -558,18 +558,22 @@ with its reason.
     every cluster (the `ldo_` runs of `make target3`, FLOOR 8 legs, LIMIT 6,
     LDO_BOOST 0x20040201, hints four cycles ahead of the activity, bench
     commit a1dab7e) now misses PL1 on true power instead of PL2. The boost
-    ended every emergency: in the runs measured (5 %, 10 %, 25 % and 50 %
-    held, and the tenfold step) no monitor code fell below 60, no emergency
-    was raised and the droop response never ran, against a lowest code of 0
-    and 195 droop-response cycles in every run before. PL2 on true power is
-    1.18 % at 5 % and 1.06 % at 10 % (2.63 % and 2.06 % before), and the
-    entries are adjacent at every point measured and after the tenfold step.
-    PL1 on true power is -0.77 % at 5 % but **-1.24 %** at 10 %, **-1.15 %**
-    at 25 %, **-1.26 %** at 50 % and **-1.18 %** after the tenfold step up,
-    because the estimate now runs 0.31 % to 0.70 % above the true power
-    (item 31). The 75 % and 100 % runs and the two-core timing of the set
-    were not finished when these figures were recorded. This is the first
-    attempt with the boost; the failing runs stay in `make target3`.
+    ended every emergency: in all seven runs no monitor code fell below 60,
+    no emergency was raised and the droop response never ran, against a
+    lowest code of 0 and 195 droop-response cycles in every run before.
+    PL2 on true power is 1.18 % at 5 % and 1.06 % at 10 % (2.63 % and
+    2.06 % before) and negative from 25 % up, and the entries are adjacent
+    at every point and after both tenfold steps, which the first LDO runs
+    missed. PL1 on true power is -0.77 % at 5 % but **-1.24 %** at 10 %,
+    **-1.15 %** at 25 %, **-1.26 %** at 50 %, **-1.34 %** at 75 %,
+    **-1.36 %** at 100 % and **-1.18 %** after the tenfold step up, because
+    the estimate now runs 0.31 % to 0.72 % above the true power (item 31).
+    Of the trimmed runs without LDO control that the droop check compares
+    against, only 5 % and the tenfold step ran in this set (both pass, no
+    droop cycle), so the check fails at the other points for want of a
+    result. This is the first attempt with the boost, and the failing runs
+    stay in `make target3`. The unit-level burst from idle at 5 % (item 5)
+    still overshoots PL2 by 2.40 %.
 30. With a rail droop smaller than the headroom, the regulating cores fell
     9.13 to 9.82 mV against 9.88 mV for a bypassed core. The target is met,
     but barely, because a regulating supply rests near the top of its band,
@@ -578,7 +582,7 @@ with its reason.
     charged in each cycle of the interval, the upper edge of the cycle's
     comparator zone or the rail's low end. The zone edge sits up to two VID
     steps above the supply in band and three below or above it, so the
-    estimate runs above the true power: by 0.31 % to 0.70 % in the LDO runs
+    estimate runs above the true power: by 0.31 % to 0.72 % in the LDO runs
     of `make target3`, which pulls PL1 on true power below its band at most
     points (item 29). The leakage of the regulating cores is computed in a
     run that lags the rail's leakage by one interval in temperature, scale
