@@ -1190,7 +1190,8 @@ Tables
 ------
 
 The leakage and budget tables are flop shadows inside the register block and
-are accessed without wait states. The other tables live in their units and
+are accessed like registers, so a write completes without a wait state and a
+read takes one (section `APB timing`_). The other tables live in their units and
 are reached over the internal table bus (section `Table bus`_), so their
 accesses take wait states. The table words are listed below.
 
