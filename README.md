@@ -220,9 +220,9 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 100.00 % (3,579 of 3,579 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the two-core CI run at commit 375b5ec; the six lines excluded since commit b96679b are the return arms of the LDO counts in `pmc_ldo_cluster.sv`, which Verilator does not count and which the `saturation_ldo` tests drive across the carry and to saturation against the model (99.86 % at commit b96679b, with those lines counted as missed) | `make coverage` |
-| Branch coverage | 90 % | 100.00 % (1,008 of 1,008 branch arms), same run and exclusions | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 201 of 201 bins hit, none listed as unreachable, in the same run | `make coverage` |
+| Line coverage | 90 % | 100.00 % (3,709 of 3,709 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the CI run at commit 1b731a4 (3,579 of 3,579 at commit 375b5ec); the six lines excluded since commit b96679b are the return arms of the LDO counts in `pmc_ldo_cluster.sv`, which Verilator does not count and which the `saturation_ldo` tests drive across the carry and to saturation against the model (99.86 % at commit b96679b, with those lines counted as missed) | `make coverage` |
+| Branch coverage | 90 % | 100.00 % (1,034 of 1,034 branch arms), same run and exclusions | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 229 of 229 bins hit, none listed as unreachable, in the same run | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 55 rows: the 50 below and five drawn from the lines that the boost and the charged supply changed (two of `pmc_ldo`, two of `pmc_pwe`, one of `pmc_reg`, `scripts/mutants.py draw UNIT COUNT 7 50d67c6`, taking the drawn rows in order and leaving out two of `pmc_ldo` whose two arms give the same code at the boundary value and one of `pmc_pwe` on a line that only an assertion reads), each killed by `scripts/mutants.py run` with its test; the 50 earlier rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
 | Synthesis of `pmc_top`, cells and area | | 766,724 cells, 104,484.3 um2 including the five RAM macros, at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
