@@ -357,7 +357,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
 | `pmc_vtr`, full size, trim memory step and LDO transfer | 4afdd7f | 11,174 | 1,348.9 | 48.9 % | 0 | 0 | +798.3 / +39.1 | +1,139.5 / +17.1 |
-| `pmc_ldo`, four clusters | 4afdd7f | 36,390 | 4,382.7 | 44.2 % | 0 | 0 | +480.0 / +45.7 | +1,201.2 / +16.3 |
+| `pmc_ldo`, four clusters, boost and charged supply | 4768404 | 46,331 | 5,561.4 | 45.1 % | 0 | 0 | +359.4 / +35.6 | +1,148.9 / +15.5 |
 
 The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
 is the same at commit e717ef8, where they were laid out again with the port
@@ -612,11 +612,14 @@ with its reason.
 34. LDO control adds about 7,300 um2 in `pmc_ldo` and 8,200 um2 in the
     estimator's pass (eight lanes for the core products, a core leakage run
     and wide multipliers), about a fifth of the block's area before it.
-35. The layouts of `pmc_ldo` and of the estimator modules that the boost and
-    the charged supply changed (`pmc_pwe_charge`, `pmc_pwe_pass`), and a
-    full-size synthesis with them, were not finished when this was
-    recorded; the synthesis and layout figures above are of the RTL before
-    the boost.
+35. With the boost and the charged supply, `pmc_ldo` was laid out again at
+    four clusters and passed (commit 4768404, the landed RTL of the unit,
+    layout table), on three cores at the lowest priority beside a CI run,
+    target 3 runs and unit tests. The layout of the new estimator module
+    `pmc_pwe_charge` was still in detailed routing at the stop, the changed
+    `pmc_pwe_pass` was not laid out again, and no full-size synthesis was
+    made with the boost, so the synthesis and netlist figures above are of
+    commit 50d67c6, before it.
 36. The specification's bound on the undershoot during the boost hold (the
     supply at or above the static supply of 255 legs at full load) cannot
     hold in the first cycle of the step, which starts from the regulated
