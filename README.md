@@ -626,6 +626,7 @@ with its reason.
     idle supply below that value. The load-step test takes the supply at the
     end of that cycle and the lowest supply within each later cycle of the
     hold.
-37. The one-core LDO proof with the boost took 43 minutes on a loaded
+37. The one-core LDO proof with the boost took 30 min 28 s in the CI run
+    of commit 1b731a4 and 43 minutes in an earlier run on a more loaded
     machine (about 9 minutes before the boost), so it sets the length of
-    `make formal`, which runs beside the tests in CI.
+    `make formal`, which runs beside the tests in CI (item 20).
