@@ -354,6 +354,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | 4afdd7f | 12,202 | 1,584.1 | 42.3 % | 0 | 0 | +420.0 / +65.3 | +1,199.7 / +18.2 |
 | `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
+| `pmc_pwe_charge`, charged-supply sums and mean codes of 64 cores | 4768404 | 49,273 | 5,955.9 | 46.7 % | 0 | 0 | +909.3 / +53.7 | +1,548.2 / +18.2 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
 | `pmc_vtr`, full size, trim memory step and LDO transfer | 4afdd7f | 11,174 | 1,348.9 | 48.9 % | 0 | 0 | +798.3 / +39.1 | +1,139.5 / +17.1 |
@@ -613,10 +614,11 @@ with its reason.
     estimator's pass (eight lanes for the core products, a core leakage run
     and wide multipliers), about a fifth of the block's area before it.
 35. With the boost and the charged supply, `pmc_ldo` was laid out again at
-    four clusters and passed (commit 4768404, the landed RTL of the unit,
-    layout table), on three cores at the lowest priority beside a CI run,
-    target 3 runs and unit tests. The layout of the new estimator module
-    `pmc_pwe_charge` was still in detailed routing at the stop, the changed
+    four clusters and the new estimator module `pmc_pwe_charge` for the
+    first time, and both passed (commit 4768404, the landed RTL, layout
+    table), on three and two cores at the lowest priority beside a CI run,
+    target 3 runs and unit tests. `pmc_pwe_charge` adds about 6,000 um2,
+    most of it the 3,072 flops of the per-parity sums. The changed
     `pmc_pwe_pass` was not laid out again, and no full-size synthesis was
     made with the boost, so the synthesis and netlist figures above are of
     commit 50d67c6, before it.
