@@ -499,11 +499,13 @@ known-issues list of the README says otherwise.
      - The supply charged in every cycle is summed per core as a VID code,
        kept per interval parity, and turned into the interval's mean code
        through the interval's own reciprocal. The core leakage uses the same
-       mean. The specification states the largest over-charge of the zone
-       edges.
+       mean. The specification states the largest over-charge and
+       under-charge of each zone. The band is charged at its middle, because
+       its upper edge ran the estimate 0.7 % above the true power in the LDO
+       runs of ``make target3``.
      - Estimator unit tests ``charge_within_interval`` and
        ``constant_charge_matches_sample``, estimator top test
        ``estimator_ldo_charge_inside_intervals`` (boosts, ramps, dropout and
-       floor cycles inside intervals, over-charge bounds on the plant),
+       floor cycles inside intervals, charge bounds on the plant),
        ``target2_regulating_low_middle_high``, and the LDO runs of
        ``make target3`` on true power.

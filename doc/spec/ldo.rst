@@ -626,9 +626,10 @@ counts as bypassed.
 Charged supply
 --------------
 
-``core_o[k].charge`` is the highest core supply, as a VID code, that the
-comparators leave possible for core k in a cycle, and it goes to pmc_pwe
-beside the reference. The unit forms it in cycle t from the values of
+``core_o[k].charge`` is the core supply, as a VID code, that pmc_pwe charges
+for core k in a cycle, and it goes to pmc_pwe beside the reference. It is
+the middle of the band for a cycle in band and otherwise the highest supply
+that the comparators leave possible. The unit forms it in cycle t from the values of
 cycle t and registers it at the edge that ends cycle t, so ``charge`` in
 cycle t+1 describes cycle t. It is one cycle behind ``core_o[k].vid`` and
 ``core_o[k].regulating``: ``charge`` in cycle t+1 is formed from the
@@ -644,8 +645,8 @@ cycle t+1 describes cycle t. It is one cycle behind ``core_o[k].vid`` and
 
    charge' = max(0, min(R, high))
 
-The table below gives e(cmp), the upper edge of the comparator zone in VID
-steps from the reference. The bench's near and far thresholds are 5 mV and
+The table below gives e(cmp), the charged level of the comparator zone in
+VID steps from the reference. The bench's near and far thresholds are 5 mV and
 20 mV, one and four VID steps (``LdoNearSteps`` and ``LdoFarSteps`` of
 ``pmc_pkg``).
 
@@ -655,7 +656,7 @@ steps from the reference. The bench's near and far thresholds are 5 mV and
 
    * - Code
      - Zone
-     - e(cmp), upper edge of the zone
+     - e(cmp), charged level of the zone
    * - 0000
      - far below
      - -4 (vref - LdoFarSteps)
@@ -664,7 +665,7 @@ steps from the reference. The bench's near and far thresholds are 5 mV and
      - -1 (vref - LdoNearSteps)
    * - 0011
      - in band
-     - +1 (vref + LdoNearSteps)
+     - 0 (vref, the middle of the band)
    * - 0111
      - above
      - +4 (vref + LdoFarSteps), or R at count FLOOR
@@ -680,6 +681,17 @@ so the rail's low end is charged there. Every mode other than Regulate,
 every boosted or held cycle, dropout and a code that is not a thermometer
 code are charged at R as well. The charge never exceeds R and never falls
 below VID 0, and it resets to 0 like ``vref``.
+
+The band was first charged at its upper edge, vref + 1, like the other
+zones, so that no cycle in regulation was ever charged below its supply. In
+the LDO runs of the target 3 set a regulated core spent about 90 % to 97 %
+of its cycles in band with its supply about 0.1 to 0.3 steps above vref, so
+the upper edge charged it about 0.9 steps high on average, the estimate ran
+0.7 % above the true power, and PL1 on true power settled 1.2 % to 1.4 %
+below its limit. The middle of the band bounds the error of a cycle in band
+to one step either way and removes that bias. The other zones keep their
+upper edges, because a cycle there is a short excursion that the fast loop
+corrects.
 
 Transfer to the rail
 --------------------

@@ -470,8 +470,8 @@ charged at the means VSQ[d], VID[d] and VINV[d] of the interval as before.
 
 pmc_ldo charges the rail's low end R_low in every cycle out of regulation,
 boosted, in dropout or at the count floor with the supply above the band,
-and otherwise the upper edge of the comparator zone of the cycle, never more
-than R_low. A core that leaves regulation or is forced to 255 legs for part
+and otherwise the middle of the band for a cycle in band and the upper edge
+of the comparator zone for any other cycle, never more than R_low. A core that leaves regulation or is forced to 255 legs for part
 of an interval is therefore charged at R_low for those cycles only.
 
 Sums, flags and means
@@ -491,8 +491,8 @@ leakage run read the result slots only. The pass of interval n runs after the
 next boundary and reads the slot of parity n mod 2, and the core leakage run
 of interval n reads the same slot in cycles b+21 to b+95.
 
-Largest over-charge
-~~~~~~~~~~~~~~~~~~~
+Largest charge error
+~~~~~~~~~~~~~~~~~~~~
 
 The table below gives the charge that pmc_ldo uses in each comparator zone of
 a cycle in regulation, in VID steps of 5 mV from the reference vref, with
@@ -501,47 +501,64 @@ the core's true supply in that cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 26 20 38
+   :widths: 14 24 16 23 23
 
    * - Zone
      - Supply
      - Charge
      - Largest over-charge
+     - Largest under-charge
    * - far below
      - below vref - 4
      - vref - 4
      - vref - 4 less the supply, not bounded by the comparators
+     - none
    * - below
      - vref - 4 to vref - 1
      - vref - 1
      - 3 steps (15 mV)
+     - none
    * - in band
      - vref - 1 to vref + 1
-     - vref + 1
-     - 2 steps (10 mV)
+     - vref
+     - 1 step (5 mV)
+     - 1 step (5 mV)
    * - above
      - vref + 1 to vref + 4
      - vref + 4
      - 3 steps (15 mV)
+     - none
    * - far above
      - above vref + 4
      - R_low
      - less than R_low - vref - 4 steps (u - 4)
+     - none
 
-Every charge is then limited to R_low, which can only lower it. A cycle
-charged at R_low for another reason is over-charged by R_low less the
-supply. The mean code vk over-charges the interval by at most the mean of
-the over-charges of its cycles plus half a step from the rounding. A core
-that stays in band for a whole interval is therefore charged at most
-2.5 steps (12.5 mV) above its true mean supply, and one that stays within
-the below and above zones at most 3.5 steps (17.5 mV). At 0.45 V this is
-2.8 % and 3.9 % of its dynamic energy.
+Every charge is then limited to R_low, which can only lower it. While the
+rail falls to a new R_low the supply can still be above R_low, so a charge
+held down at R_low can be below the supply by more than the table gives. A
+cycle charged at R_low for another reason is over-charged by R_low less the
+supply. The comparators judge the supply against the reference of the cycle
+before the charged one, so a reference that rose by m steps between the two
+cycles adds m steps to the largest over-charge of the table, and one that
+fell by m steps adds m steps to the largest under-charge.
 
-These two bounds hold only when every cycle of the interval is charged at
-the upper edge of its zone. A cycle charged at R_low, such as a boosted or
-held cycle, a dropout cycle at 255 legs below the band or a cycle at the
-count floor above the band, is over-charged by R_low less the supply, and an
-interval that contains one can exceed them.
+The mean code vk errs on the interval by at most the mean of the errors of
+its cycles plus half a step from the rounding. A core that stays in band
+for a whole interval, with a steady reference, is therefore charged within
+1.5 steps (7.5 mV) of its true mean supply either way, and one that stays
+within the below and above zones at most 3.5 steps (17.5 mV) above it and
+1.5 steps below it. At 0.45 V, 1.5 steps is 1.7 % of its dynamic energy and
+3.5 steps 3.9 %.
+
+These bounds hold only when every cycle of the interval is charged at the
+level of its zone. A cycle charged at R_low, such as a boosted or held
+cycle, a dropout cycle at 255 legs below the band or a cycle at the count
+floor above the band, is over-charged by R_low less the supply, and an
+interval that contains one can exceed the bound above. The band is charged
+at its middle rather than its upper edge for the reason given in the
+charged-supply section of pmc_ldo, so a core in band can be charged up to
+one step below its supply.
 
 Voltage tables
 ~~~~~~~~~~~~~~

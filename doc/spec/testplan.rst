@@ -1250,9 +1250,9 @@ ports, with the comparator codes and hints driven by the bench. In every
 cycle ``core_o`` of pmc_ldo and ``ldo_core_i`` of pmc_pwe must equal the
 regulating flag and the charge of the model, and every published estimate
 field must equal the estimator model fed with them. On a plant core of
-cluster 0, the charge of every cycle charged at a zone edge must be above
-the supply that the comparators judged by no more than the zone bound of
-pmc_pwe. The tests are listed below.
+cluster 0, the charge of every cycle charged at the level of its zone must
+lie above or below the supply that the comparators judged by no more than
+the zone's bounds of pmc_pwe. The tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1273,8 +1273,9 @@ pmc_pwe. The tests are listed below.
        middle and high VIDs, run by ``test_target2.py``
 
 ``test_charge_model.py`` checks the charged-supply rule, the interval sums
-and the mean code of the model, and the largest over-charge of each zone on
-the bench's LDO plant. The LDO unit bench (``dv/unit/ldo``) drives pmc_ldo
+and the mean code of the model, and the largest over-charge and
+under-charge of each zone and of the interval means on the bench's LDO
+plant. The LDO unit bench (``dv/unit/ldo``) drives pmc_ldo
 alone against the LDO model and compares ``core_o``, with its charge, and
 ``status_o`` with its six counts in every cycle. Its ``boost_from_hints``
 test steps the hint of every core under each WINDOW and checks the count at

@@ -16,7 +16,7 @@ for folder in (DV / "common", DV / "model", DV / "tests"):
 from env import ldo_plant as plant  # noqa: E402
 from pmc_model import estimator as fixed  # noqa: E402
 from pmc_model import ldo  # noqa: E402
-from pmc_model.charge import ZONE_BOUND, ChargedLdoModel, ChargeSums, charged_at_rail, mean_code  # noqa: E402
+from pmc_model.charge import ZONE_BOUND, ZONE_UNDER, ChargedLdoModel, ChargeSums, charged_at_rail, mean_code  # noqa: E402
 from pmc_model.charge import charged_code as charged_code_of  # noqa: E402
 from pmc_model.estimator import CORES_PER_CLUSTER, NUM_CORES, EstimatorModel, quotient  # noqa: E402
 from pmc_model.ldo import (ABOVE, BELOW, BYPASS, FAR_ABOVE, FAR_BELOW, IN_BAND, RAMP,  # noqa: E402
@@ -39,11 +39,11 @@ def charged_code(mode: int, count: int, floor: int, cmp: int, vref: int, rail: i
 
 
 def test_zone_edges_in_regulation():
-    """Regulating below 255 legs and above the floor, each zone charges its upper edge."""
+    """Regulating below 255 legs and above the floor, the band charges vref and each other zone its upper edge."""
     for vref, rail in ((60, 64), (0, 4), (100, 115)):
         assert charged_code(REGULATE, 100, FLOOR, FAR_BELOW, vref, rail, False) == max(0, vref - 4)
         assert charged_code(REGULATE, 100, FLOOR, BELOW, vref, rail, False) == max(0, vref - 1)
-        assert charged_code(REGULATE, 100, FLOOR, IN_BAND, vref, rail, False) == min(rail, vref + 1)
+        assert charged_code(REGULATE, 100, FLOOR, IN_BAND, vref, rail, False) == min(rail, vref)
         assert charged_code(REGULATE, 100, FLOOR, ABOVE, vref, rail, False) == min(rail, vref + 4)
         assert charged_code(REGULATE, 100, FLOOR, FAR_ABOVE, vref, rail, False) == rail
 
@@ -61,10 +61,10 @@ def test_rail_low_end_cases():
     # dropout, at 255 legs with the supply below the band
     assert charged_code(REGULATE, 255, FLOOR, BELOW, vref, rail, False) == rail
     assert charged_code(REGULATE, 255, FLOOR, FAR_BELOW, vref, rail, False) == rail
-    assert charged_code(REGULATE, 255, FLOOR, IN_BAND, vref, rail, False) == vref + 1
+    assert charged_code(REGULATE, 255, FLOOR, IN_BAND, vref, rail, False) == vref
     # count at the floor with the supply above the band
     assert charged_code(REGULATE, FLOOR, FLOOR, ABOVE, vref, rail, False) == rail
-    assert charged_code(REGULATE, FLOOR, FLOOR, IN_BAND, vref, rail, False) == vref + 1
+    assert charged_code(REGULATE, FLOOR, FLOOR, IN_BAND, vref, rail, False) == vref
     assert charged_code(REGULATE, FLOOR + 1, FLOOR, ABOVE, vref, rail, False) == vref + 4
     # codes outside the thermometer set
     for code in ldo.NON_THERMOMETER:
@@ -233,11 +233,17 @@ def test_over_charge_within_the_zone_bounds():
     cmp_pins = [ldo.CMP_RESET] * NUM_CORES
     seen = {zone: 0.0 for zone in ZONE_BOUND}
     counts = {zone: 0 for zone in ZONE_BOUND}
+    lowest = {zone: 0.0 for zone in ZONE_BOUND}
     # supply behind the code on the pins, and behind the code in the comparator flop
     pin_supply = {k: supply_vid[k] for k in cores}
     flop_supply = dict(pin_supply)
+    # reference that the comparators judged against; the charge takes the one of its own cycle
+    pin_vref = {k: 0 for k in cores}
+    flop_vref = dict(pin_vref)
+    moved = 0
     interval = {k: [] for k in cores}
     worst_mean = {"band": 0.0, "near": 0.0}
+    lowest_mean = {"band": 0.0, "near": 0.0}
     excluded = 0
     means = {"band": 0, "near": 0}
     slots = {k: 0.0 for k in cores}
@@ -250,14 +256,23 @@ def test_over_charge_within_the_zone_bounds():
             view = model.charge_views[k]
             mode, code, charge = view.mode, view.cmp, model.next_charge[k]
             edge_charged = mode == REGULATE and code in ZONE_BOUND and not charged_at_rail(view)
+            shift = view.vref - flop_vref[k]
             if edge_charged:
                 over = charge - flop_supply[k]
-                seen[code] = max(seen[code], over)
-                counts[code] += 1
-                assert over <= ZONE_BOUND[code] + 1e-9, (t, k, code, over)
-            interval[k].append((mode if edge_charged or code == FAR_ABOVE else -1, code, charge, flop_supply[k]))
+                # a reference that moved since the judged cycle moves the charge with it
+                assert (-ZONE_UNDER[code] - max(0, -shift) - 1e-9 <= over
+                        <= ZONE_BOUND[code] + max(0, shift) + 1e-9), (t, k, code, over, shift)
+                if shift == 0:
+                    seen[code] = max(seen[code], over)
+                    lowest[code] = min(lowest[code], over)
+                    counts[code] += 1
+                else:
+                    moved += 1
+            interval[k].append((mode if (edge_charged and shift == 0) or code == FAR_ABOVE else -1, code, charge,
+                                flop_supply[k]))
         model.step(inputs)
         flop_supply = dict(pin_supply)
+        flop_vref = dict(pin_vref)
 
         # the plant moves through the cycle, and the pins carry the code at its end
         if t % 997 == 0:
@@ -266,12 +281,14 @@ def test_over_charge_within_the_zone_bounds():
             cycle = regulators[k].step(plant.vid_volts(rails[k // 8]), model.cores[k].count, slots[k], 1)
             pin_supply[k] = plant.volts_vid(cycle.supply_v)
             cmp_pins[k] = plant.comparator_code(cycle.supply_v, plant.vid_volts(model.cores[k].vref))
+            pin_vref[k] = model.cores[k].vref
 
         if t % 400 == 399:
             for k in cores:
                 rows = interval[k]
                 interval[k] = []
-                # a cycle at the floor or in dropout is charged at R_low, outside the zone bounds
+                # a cycle at the floor or in dropout is charged at R_low, outside the zone bounds, and a
+                # cycle whose reference moved is charged against another reference than the judged one
                 if not all(mode == REGULATE for mode, *_ in rows):
                     excluded += int(any(mode == -1 for mode, *_ in rows))
                     continue
@@ -280,15 +297,19 @@ def test_over_charge_within_the_zone_bounds():
                 zones = {zone for _, zone, *_ in rows}
                 if zones <= {IN_BAND}:
                     worst_mean["band"] = max(worst_mean["band"], over)
+                    lowest_mean["band"] = min(lowest_mean["band"], over)
                     means["band"] += 1
-                    assert over <= 2.5 + 1e-9
+                    assert -1.5 - 1e-9 <= over <= 1.5 + 1e-9
                 elif zones <= {BELOW, IN_BAND, ABOVE}:
                     worst_mean["near"] = max(worst_mean["near"], over)
+                    lowest_mean["near"] = min(lowest_mean["near"], over)
                     means["near"] += 1
-                    assert over <= 3.5 + 1e-9
+                    assert -1.5 - 1e-9 <= over <= 3.5 + 1e-9
     print(f"over-charge per cycle, largest seen in steps: below {seen[BELOW]:.3f}, in band {seen[IN_BAND]:.3f}, "
           f"above {seen[ABOVE]:.3f} over {counts} cycles; interval means in band {worst_mean['band']:.3f}, "
-          f"below to above {worst_mean['near']:.3f}, {excluded} intervals with floor or dropout cycles left out")
+          f"below to above {worst_mean['near']:.3f}, {excluded} intervals with floor or dropout cycles left out; "
+          f"under-charge per cycle in band {-lowest[IN_BAND]:.3f}, interval means in band {-lowest_mean['band']:.3f}, "
+          f"below to above {-lowest_mean['near']:.3f}; {moved} cycles with a moved reference")
     assert all(counts[zone] > 100 for zone in ZONE_BOUND), counts
     assert means["band"] > 10 and means["near"] > 10, means
 
@@ -317,7 +338,7 @@ def test_boosted_and_held_cycles_charge_the_rail():
         seen.append((model.cores[0].mode, model.cores[0].trim, model.cores[0].count, model.charge[0]))
     # seen[t] holds the flops of cycle t + 1, whose charge describes cycle t
     assert seen[38][:2] == (REGULATE, trim)
-    in_band = rail - trim + 1
+    in_band = rail - trim
     assert [charge for *_, charge in seen[36:40]] == [in_band] * 4
     assert [charge for *_, charge in seen[40:44]] == [rail] * (1 + hold)
     assert seen[44][3] == in_band

@@ -22,7 +22,7 @@ import regmap as R  # noqa: E402
 from env import as_int  # noqa: E402
 from env import ldo_plant as plant  # noqa: E402
 from pmc_model import ldo  # noqa: E402
-from pmc_model.charge import ZONE_BOUND, ChargedLdoModel, charged_at_rail  # noqa: E402
+from pmc_model.charge import ZONE_BOUND, ZONE_EDGE, ZONE_UNDER, ChargedLdoModel, charged_at_rail  # noqa: E402
 from pmc_model.estimator import NUM_CLUSTERS, NUM_DOMAINS  # noqa: E402
 from pmc_model.evt import NUM_CORES  # noqa: E402
 from pmc_model.ldo import ABOVE, BELOW, FAR_ABOVE, FAR_BELOW, IN_BAND, REGULATE, THERMOMETER  # noqa: E402
@@ -128,7 +128,11 @@ class LdoHarness(Harness):
         self.regulators = {k: plant.CoreRegulator(plant.vid_volts(60), 1) for k in self.plant_cores}
         self.plant_slots = {k: 0.0 for k in self.plant_cores}
         self.pin_supply: dict[int, dict[int, float]] = {}
+        self.pin_vref: dict[int, dict[int, int]] = {}
+        self.moved_reference = 0
+        self.clamped_cycles = 0
         self.over = {zone: -99.0 for zone in ZONE_BOUND}
+        self.under = {zone: -99.0 for zone in ZONE_BOUND}
         self.over_cycles = Counter()
         self.interval_flags = [0] * NUM_CORES
         self.interval_charges: list[set[int]] = [set() for _ in range(NUM_CORES)]
@@ -153,6 +157,7 @@ class LdoHarness(Harness):
             codes = self.now_codes(t)
             legs = self.ports[t].words["legs"]
             supplies = {}
+            judged_vref = {}
             if t % 311 == 0:
                 self.plant_slots = {k: self.random.choice((0.0, 3.0, 15.0)) for k in self.plant_cores}
             for k in self.plant_cores:
@@ -162,7 +167,9 @@ class LdoHarness(Harness):
                 supplies[k] = plant.volts_vid(cycle.supply_v)
                 vref = field(self.ports[t].words["vref"], k, 8)
                 codes[k] = plant.comparator_code(cycle.supply_v, plant.vid_volts(vref))
+                judged_vref[k] = vref
             self.pin_supply[t] = supplies
+            self.pin_vref[t] = judged_vref
             env.ldo.codes = codes
             env.ldo.apply()
             self.cmp_driven[t] = list(codes)
@@ -252,19 +259,33 @@ class LdoHarness(Harness):
     def _over_charge(self, t: int, inputs: ldo.LdoInputs) -> None:
         """Charge formed in cycle t against the plant supply behind the code in the comparator flop."""
         judged = self.pin_supply.pop(t - 1, None)
+        judged_vref = self.pin_vref.pop(t - 1, None)
         self.pin_supply.pop(t - 2, None)
-        if judged is None:
+        self.pin_vref.pop(t - 2, None)
+        if judged is None or judged_vref is None:
             return
         for k in self.plant_cores:
             view = self.ldo.charge_views[k]
             if view.mode != REGULATE or view.cmp not in ZONE_BOUND or charged_at_rail(view):
                 continue
             over = self.ldo.next_charge[k] - judged[k]
+            # the charge takes the reference of its own cycle, the comparators judged the one before
+            if view.vref != judged_vref[k]:
+                self.moved_reference += 1
+                continue
             self.over[view.cmp] = max(self.over[view.cmp], over)
             self.over_cycles[view.cmp] += 1
             if over > ZONE_BOUND[view.cmp] + 1e-9:
                 self.fail(f"cycle {t}: core {k} charged {self.ldo.next_charge[k]} with supply {judged[k]:.3f} in "
                           f"zone {view.cmp:04b}, over-charge {over:.3f} steps above {ZONE_BOUND[view.cmp]}")
+            # a charge held down at R_low, below the zone's level, is outside the under-charge bound
+            if self.ldo.next_charge[k] < view.vref + ZONE_EDGE[view.cmp]:
+                self.clamped_cycles += 1
+                continue
+            self.under[view.cmp] = max(self.under[view.cmp], -over)
+            if -over > ZONE_UNDER[view.cmp] + 1e-9:
+                self.fail(f"cycle {t}: core {k} charged {self.ldo.next_charge[k]} with supply {judged[k]:.3f} in "
+                          f"zone {view.cmp:04b}, under-charge {-over:.3f} steps above {ZONE_UNDER[view.cmp]}")
 
     def _interval_figures(self, regulating: list[bool], charges: list[int], boundary: bool) -> None:
         for k, flag in enumerate(regulating):
@@ -303,9 +324,11 @@ class LdoHarness(Harness):
 
     def charge_report(self) -> None:
         LOG.info("LDO cycles: %s", dict(self.stats_ldo))
-        line = ("over-charge against the plant, largest in steps: "
-                + ", ".join(f"{name} {self.over[zone]:.3f} over {self.over_cycles[zone]} cycles"
-                            for name, zone in (("below", BELOW), ("in band", IN_BAND), ("above", ABOVE))))
+        line = ("charge against the plant, largest over-charge and under-charge in steps: "
+                + ", ".join(f"{name} {self.over[zone]:.3f} and {self.under[zone]:.3f} over {self.over_cycles[zone]} "
+                            f"cycles" for name, zone in (("below", BELOW), ("in band", IN_BAND), ("above", ABOVE)))
+                + f", {self.moved_reference} cycles with a moved reference left out, {self.clamped_cycles} cycles "
+                f"held down at R_low left out of the under-charge")
         LOG.info(line)
         print(line)
 

@@ -418,12 +418,14 @@ module pmc_ldo_core
   assign dropout = (mode_q == LdoRegulate) && (count_q == LegsMax) &&
                    !(cmp_q inside {CmpInBand, CmpAbove, CmpFarAbove});
 
-  // upper edge of the comparator zone; far above and bad codes take R below
+  // The band is charged at its middle, because a regulated supply spends
+  // most cycles there and sits near the reference. Every other bounded zone
+  // takes its upper edge, and far above and bad codes take R below.
   always_comb begin
     unique case (cmp_q)
       CmpFarBelow: zone_top = level_t'(vref_q) - level_t'(LdoFarSteps);
       CmpBelow:    zone_top = level_t'(vref_q) - level_t'(LdoNearSteps);
-      CmpInBand:   zone_top = level_t'(vref_q) + level_t'(LdoNearSteps);
+      CmpInBand:   zone_top = level_t'(vref_q);
       default:     zone_top = level_t'(vref_q) + level_t'(LdoFarSteps);
     endcase
   end

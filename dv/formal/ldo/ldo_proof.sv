@@ -210,7 +210,7 @@ module ldo_proof
     unique case (cmp_flop_q1)
       4'b0000: zone_top = $signed({2'b00, vref_q1}) - 10'sd4;
       4'b0001: zone_top = $signed({2'b00, vref_q1}) - 10'sd1;
-      4'b0011: zone_top = $signed({2'b00, vref_q1}) + 10'sd1;
+      4'b0011: zone_top = $signed({2'b00, vref_q1});
       default: zone_top = $signed({2'b00, vref_q1}) + 10'sd4;
     endcase
     at_rail = state_q1.mode != LdoRegulate || boost_q1 || hold_q1 != '0 ||

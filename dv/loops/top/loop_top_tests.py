@@ -431,6 +431,12 @@ class Bench:
         trim["boosts_expected"] = unpack(int(self.dut.boosts_expected_o.value), 32, lp.CLUSTERS)
         if trim["ldo_boosts"] != trim["boosts_expected"]:
             self.failures.append(f"LDO_BOOSTS {trim['ldo_boosts']}, hints give {trim['boosts_expected']}")
+        excess = unpack(int(self.dut.charge_excess_o.value), 64, 6)
+        cycles = unpack(int(self.dut.charge_cycles_o.value), 64, 6)
+        excess = [x - (1 << 64) if x >> 63 else x for x in excess]
+        trim["charge_excess"] = [x / n / 16 if n else 0.0 for x, n in zip(excess, cycles)]
+        trim["charge_share"] = [n / max(sum(cycles), 1) for n in cycles]
+        trim["charge_mean"] = sum(excess) / max(sum(cycles), 1) / 16
 
 
 # ---- Figures ---------------------------------------------------------------------------------
@@ -480,7 +486,10 @@ def trim_line(log: Log, spans: list[Span], trim: dict) -> tuple[str, dict]:
         text += (f"; LDO u by cluster [{' '.join(''.join(str(x) for x in u[8 * c:8 * c + 8]) for c in range(lp.CLUSTERS))}]"
                  + "".join(f", {name.lower()} [{' '.join(map(str, trim[f'ldo_{name.lower()}']))}]"
                            for name in LDO_COUNTS)
-                 + f", boosts from the hints [{' '.join(map(str, trim['boosts_expected']))}]")
+                 + f", boosts from the hints [{' '.join(map(str, trim['boosts_expected']))}]"
+                 + f"; charge less supply {trim['charge_mean']:+.3f} steps, by zone far below, below, in band, "
+                 f"above, far above and at the rail [{' '.join(f'{x:+.2f}' for x in trim['charge_excess'])}] "
+                 f"steps over [{' '.join(f'{100 * x:.1f}' for x in trim['charge_share'])}] % of the cycles")
     return text, {"mode": mode, "depth": depth, **trim}
 
 

@@ -92,7 +92,13 @@ module pmc_loop_top_tb
   // emergencies and expected boosts by cluster
   output logic [NumClusters-1:0][31:0]          emergencies_o,
   output logic [NumClusters-1:0][31:0]          emergency_cycles_o,
-  output logic [NumClusters-1:0][31:0]          boosts_expected_o
+  output logic [NumClusters-1:0][31:0]          boosts_expected_o,
+
+  // charged supply less the plant's supply of regulating core cycles, in
+  // 1/16 VID, and their count, by the comparator zone of the cycle (0 to 4)
+  // and for cycles charged at the rail (5)
+  output logic [5:0][63:0]                      charge_excess_o,
+  output logic [5:0][63:0]                      charge_cycles_o
   /*verilator public_off*/
 );
 
@@ -402,6 +408,57 @@ module pmc_loop_top_tb
           end
         end
         if (boost_count_i) boosts_expected_o[c] <= boosts_expected_o[c] + 32'(boosts);
+      end
+    end
+  end
+
+  // ---- Charged supply against the plant -------------------------------------------
+  // The charge that pmc_top hands its estimator in cycle t+1 describes cycle
+  // t, whose comparator code the pin held in cycle t-1 and whose supply is
+  // the plant's supply register in cycle t.
+
+  logic [NumCores-1:0][15:0]         supply_q1;
+  logic [NumCores-1:0][LdoCmpW-1:0]  cmp_q1, cmp_q2;
+  logic [NumCores-1:0]               regulating_q1;
+  logic [NumRails-1:0][VidW-1:0]     rail_q1;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      supply_q1       <= '0;
+      cmp_q1          <= '0;
+      cmp_q2          <= '0;
+      regulating_q1   <= '0;
+      rail_q1         <= '0;
+      charge_excess_o <= '0;
+      charge_cycles_o <= '0;
+    end else begin
+      supply_q1     <= core_supply;
+      cmp_q1        <= ldo_cmp;
+      cmp_q2        <= cmp_q1;
+      rail_q1       <= vid_o;
+      for (int k = 0; k < NumCores; k++) regulating_q1[k] <= u_top.ldo_core[k].regulating;
+      begin
+        logic [5:0][63:0] excess, cycles;
+        excess = charge_excess_o;
+        cycles = charge_cycles_o;
+        for (int k = 0; k < NumCores; k++) begin
+          int kind;
+          if (ldo_plant_i && regulating_q1[k]) begin
+            unique case (cmp_q2[k])
+              4'b0000: kind = 0;
+              4'b0001: kind = 1;
+              4'b0011: kind = 2;
+              4'b0111: kind = 3;
+              default: kind = 4;
+            endcase
+            if (u_top.ldo_core[k].charge >= rail_q1[k / CoresPerCluster]) kind = 5;
+            excess[kind] = excess[kind]
+                           + 64'(signed'(32'(u_top.ldo_core[k].charge) * 16 - 32'(supply_q1[k])));
+            cycles[kind] = cycles[kind] + 1;
+          end
+        end
+        charge_excess_o <= excess;
+        charge_cycles_o <= cycles;
       end
     end
   end

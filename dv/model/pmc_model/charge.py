@@ -11,19 +11,27 @@ from .ldo import (ABOVE, BELOW, CORES, FAR_ABOVE, FAR_BELOW, FAR_STEPS, IN_BAND,
 
 CHARGE_SHIFT = 47
 
-# upper edge of each comparator zone in VID steps from the reference
+# charged level of each comparator zone in VID steps from the reference: the
+# middle of the band, the upper edge of the other bounded zones
 ZONE_EDGE = {
     FAR_BELOW: -FAR_STEPS,
     BELOW:     -NEAR_STEPS,
-    IN_BAND:   NEAR_STEPS,
+    IN_BAND:   0,
     ABOVE:     FAR_STEPS,
 }
 
-# largest over-charge in steps of a cycle charged at the upper edge of a bounded zone
+# largest over-charge in steps of a cycle charged at the level of a bounded zone
 ZONE_BOUND = {
     BELOW:   FAR_STEPS - NEAR_STEPS,
-    IN_BAND: 2 * NEAR_STEPS,
+    IN_BAND: NEAR_STEPS,
     ABOVE:   FAR_STEPS - NEAR_STEPS,
+}
+
+# largest under-charge in steps; only the band is charged below its upper edge
+ZONE_UNDER = {
+    BELOW:   0,
+    IN_BAND: NEAR_STEPS,
+    ABOVE:   0,
 }
 
 

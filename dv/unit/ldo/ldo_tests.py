@@ -805,7 +805,7 @@ async def boost_from_hints(dut):
             assert bench.u(k) == trim and bench.mode(k) == REGULATE, f"core {k} left regulation"
             if c == 7:
                 assert set(counts[k]) == {32}, f"core {k} moved without the boost: {counts[k]}"
-                assert set(charges[k]) == {rail - trim + 1}, f"core {k} charges {charges[k]}"
+                assert set(charges[k]) == {rail - trim}, f"core {k} charges {charges[k]}"
                 continue
             # counts[k][j] is the count of cycle t + 1 + j, 255 through t + Wb + HOLD
             held = window + hold

@@ -132,9 +132,9 @@ hints ---->|pmc_ddt|-------------------+   LDO comparators, core minima, emergen
   after a rise of its hint by THRESHOLD over WINDOW cycles and holds it
   there for HOLD cycles, ahead of an idle-to-full load step; it changes no
   u, is counted per cluster and is off after reset. The estimator sums the
-  supply charged in every cycle of an interval per core (the upper edge of
-  the comparator zone, or the rail's low end while boosted, ramping, in
-  dropout or at the floor above band) and charges a core that regulated in
+  supply charged in every cycle of an interval per core (the reference in
+  band, the upper edge of any other comparator zone, or the rail's low end
+  while boosted, ramping, in dropout or at the floor above band) and charges a core that regulated in
   the interval at the mean code, for its dynamic energy at V_rail x V_core
   and its leakage at that VID, drawn from the rail, with results still
   published 39 cycles after the boundary. With LDO control disabled (the
