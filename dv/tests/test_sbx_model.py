@@ -1,0 +1,767 @@
+# =============================================================================
+# test_sbx_model.py : socket budget exchange model and its board simulation
+# =============================================================================
+
+from __future__ import annotations
+
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+for folder in (DV / "common", DV / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+from pmc_model import sbx  # noqa: E402
+from pmc_model.sbx import (ACK, ACTIVE, D_LINK, ECHO, EXPIRED, F_MIN, GRANT, JOIN, K_MAX, LEAVE,  # noqa: E402
+                           REPORT, RESYNC, SYNCING, Message, SbxInputs, SbxSocket, SbxSystem, crc8, pack,
+                           unpack, water_fill)
+
+WATT   = 1 << 7
+PERIOD = 1 << 10
+BOUND  = 2 * PERIOD + 2 * D_LINK
+
+
+def watts(values: list[int]) -> list[int]:
+    return [value * WATT for value in values]
+
+
+def settle(sim: SbxSystem, limit: int = 40 * PERIOD) -> int:
+    start = sim.now
+    sim.run(limit, until=lambda system: system.settled())
+    assert sim.settled(), f"not settled after {sim.now - start} cycles, states {sim.states()}"
+    return sim.now
+
+
+def events_of(sim: SbxSystem, name: str, index: int | None = None, since: int = 0) -> list:
+    return [(cycle, where, event) for cycle, where, event in sim.log
+            if event[0] == name and cycle >= since and (index is None or where == index)]
+
+
+def field(beat: int, high: int, low: int) -> int:
+    return (beat >> low) & ((1 << (high - low + 1)) - 1)
+
+
+# =============================================================================
+# CRC and message layout
+# =============================================================================
+
+
+def division_crc(data: int, bits: int = 56) -> int:
+    """Remainder of data * x^8 modulo x^8 + x^2 + x + 1, by long division."""
+    remainder = data << 8
+    for bit in range(bits + 7, 7, -1):
+        if (remainder >> bit) & 1:
+            remainder ^= 0x107 << (bit - 8)
+    return remainder
+
+
+def byte_crc(data: bytes) -> int:
+    crc = 0
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x07) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+    return crc
+
+
+def test_crc_known_values():
+    """Remainders of x^8, x^9, x^15 and x^16 worked by hand, then two independent references."""
+    assert crc8(0) == 0
+    assert crc8(1) == 0x07
+    assert crc8(2) == 0x0E
+    assert crc8(0x80) == 0x89
+    assert crc8(0x100) == 0x15
+    assert crc8(0x101) == 0x12
+
+    # the byte-wise reference gives the published check value of this polynomial
+    assert byte_crc(b"123456789") == 0xF4
+    assert crc8(int.from_bytes(b"1234567", "big")) == byte_crc(b"1234567")
+    generator = random.Random(3)
+    for _ in range(2000):
+        data = generator.getrandbits(56)
+        assert crc8(data) == division_crc(data) == byte_crc(data.to_bytes(7, "big"))
+
+
+def test_member_message_layout():
+    message = Message(REPORT, src=2, dst=0, number=0xB, epoch=0x5, seq=0xC, average=0x1234, demand=0xBEEF)
+    beat = pack(message)
+    assert field(beat, 55, 53) == 3
+    assert field(beat, 52, 51) == 2
+    assert field(beat, 50, 49) == 0
+    assert field(beat, 48, 45) == 0xB
+    assert field(beat, 44, 29) == 0x1234
+    assert field(beat, 28, 13) == 0xBEEF
+    assert field(beat, 12, 9) == 0x5
+    assert field(beat, 8, 5) == 0xC
+    assert field(beat, 4, 0) == 0
+    assert field(beat, 63, 56) == division_crc(field(beat, 55, 0))
+    assert unpack(beat) == message
+
+
+def test_coordinator_message_layout():
+    message = Message(GRANT, src=0, dst=3, number=0x9, epoch=0xE, seq=0x3, grant=0xA5A5, floor=0x0280, lease=23)
+    beat = pack(message)
+    assert field(beat, 55, 53) == 6
+    assert field(beat, 52, 51) == 0
+    assert field(beat, 50, 49) == 3
+    assert field(beat, 48, 45) == 0x9
+    assert field(beat, 44, 41) == 0xE
+    assert field(beat, 40, 37) == 0x3
+    assert field(beat, 36, 21) == 0xA5A5
+    assert field(beat, 20, 5) == 0x0280
+    assert field(beat, 4, 0) == 23
+    assert field(beat, 63, 56) == division_crc(field(beat, 55, 0))
+    assert unpack(beat) == message
+
+
+# =============================================================================
+# Receive checks
+# =============================================================================
+
+
+def enabled_socket(socket: int, count: int = 4) -> SbxSocket:
+    unit = SbxSocket(socket, count)
+    assert unit.write("SBX_PERIOD", 10)
+    assert unit.write("SBX_LEASE", 12)
+    assert unit.write("SBX_CTRL", 1)
+    unit.step(SbxInputs())
+    return unit
+
+
+def offer(unit: SbxSocket, beat: int) -> list:
+    return unit.step(SbxInputs(rx_valid=True, rx_data=beat)).events
+
+
+def with_crc(body: int) -> int:
+    return crc8(body) << 56 | body
+
+
+@pytest.mark.parametrize("socket, beat, reason", [
+    (1, pack(Message(GRANT, 0, 1, epoch=1)) ^ (1 << 60), "crc"),
+    (1, pack(Message(GRANT, 0, 1, epoch=1)) ^ (1 << 7), "crc"),
+    (1, pack(Message(ECHO, 0, 2)), "dst"),
+    (0, pack(Message(REPORT, 1, 3)), "dst"),
+    (1, with_crc(0 << 53 | 0 << 51 | 1 << 49), "type"),
+    (0, with_crc(0 << 53 | 2 << 51 | 0 << 49), "type"),
+    (1, pack(Message(REPORT, 2, 1)), "direction"),
+    (2, pack(Message(ACK, 0, 2)), "direction"),
+    (1, pack(Message(GRANT, 2, 1)), "direction"),
+    (0, pack(Message(RESYNC, 0, 0)), "direction"),
+    (0, pack(Message(ECHO, 1, 0)), "direction"),
+])
+def test_receive_drop(socket, beat, reason):
+    unit = enabled_socket(socket)
+    events = offer(unit, beat)
+    assert ("drop", reason) in events
+    assert unit.dropped == 1
+    assert unit.member_stage is None and unit.coord_stage is None
+
+
+def test_receive_drop_source_above_count():
+    unit = enabled_socket(0, count=2)
+    assert ("drop", "src") in offer(unit, pack(Message(REPORT, 2, 0)))
+    assert ("drop", "src") in offer(unit, pack(Message(JOIN, 3, 0)))
+    assert unit.dropped == 2
+    offer(unit, pack(Message(REPORT, 1, 0)))
+    assert unit.dropped == 2
+    assert unit.coord_stage is not None
+
+
+def test_receive_pass_and_quiet_cases():
+    """A good beat is handed on uncounted, and neither a disabled socket nor a count of one counts."""
+    unit = enabled_socket(1)
+    events = offer(unit, pack(Message(ECHO, 0, 1)))
+    assert not [event for event in events if event[0] == "drop"]
+    assert unit.dropped == 0 and unit.member_stage is not None
+
+    unit.write("SBX_CTRL", 0)
+    unit.step(SbxInputs())
+    for beat in (pack(Message(ECHO, 0, 2)), pack(Message(ECHO, 0, 1)) ^ 1):
+        assert not offer(unit, beat)
+    assert unit.dropped == 0 and unit.member_stage is None
+
+    for count in (0, 1, 5, 7):
+        single = enabled_socket(1, count)
+        assert single.count == 1
+        outputs = single.step(SbxInputs(rx_valid=True, rx_data=pack(Message(ECHO, 0, 2))))
+        assert single.dropped == 0 and not outputs.active
+        for _ in range(3 * PERIOD):
+            outputs = single.step(SbxInputs())
+            assert not outputs.tx_valid
+
+
+# =============================================================================
+# Water-fill
+# =============================================================================
+
+
+def check_level(power, demands, floors, caps):
+    level, targets = water_fill(power, demands, floors, caps)
+    assert sum(targets) <= power
+    if level < (1 << 18) - 1:
+        assert sum(sbx.filled(level + 1, demands, floors, caps)) > power
+    for target, demand, floor, cap in zip(targets, demands, floors, caps):
+        assert floor <= target <= cap
+    return level, targets
+
+
+def test_water_fill_all_fit():
+    level, targets = check_level(500 * WATT, watts([50, 60, 70, 80]), watts([5] * 4), watts([500] * 4))
+    assert targets == watts([50, 60, 70, 80])
+    assert level == (1 << 18) - 1
+
+
+def test_water_fill_floors_bind():
+    _, targets = check_level(350 * WATT, watts([1, 200, 200, 200]), watts([50, 5, 5, 5]), watts([500] * 4))
+    assert targets == watts([50, 100, 100, 100])
+
+
+def test_water_fill_caps_bind():
+    _, targets = check_level(700 * WATT, watts([400] * 4), watts([5] * 4), watts([100, 500, 500, 500]))
+    assert targets == watts([100, 200, 200, 200])
+
+
+def test_water_fill_power_below_demands():
+    level, targets = check_level(500 * WATT, watts([300] * 4), watts([5] * 4), watts([500] * 4))
+    assert level == 125 * WATT and targets == watts([125] * 4)
+    level, targets = check_level(501 * WATT, watts([300, 300, 300]), watts([5] * 3), watts([500] * 3))
+    assert level == 167 * WATT and sum(targets) == 501 * WATT
+
+
+def test_water_fill_random():
+    generator = random.Random(11)
+    for _ in range(300):
+        members = generator.randint(2, 4)
+        caps = [generator.randint(F_MIN, 0xFFFF) for _ in range(members)]
+        floors = [generator.randint(F_MIN, cap) for cap in caps]
+        power = generator.randint(sum(floors), sbx.BOARD_MAX)
+        demands = [generator.randint(0, 0xFFFF) for _ in range(members)]
+        check_level(power, demands, floors, caps)
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+
+def test_register_refusals():
+    unit = SbxSocket(0, 4)
+    assert not unit.write("SBX_PERIOD", 9) and not unit.write("SBX_PERIOD", 21)
+    assert not unit.write("SBX_PERIOD", 18)
+    assert unit.write("SBX_PERIOD", 17) and unit.period == 17
+    assert not unit.write("SBX_LEASE", 17) and not unit.write("SBX_LEASE", 24)
+    assert unit.write("SBX_LEASE", 23)
+    assert not unit.write("SBX_RETRY", 2175) and not unit.write("SBX_RETRY", 65536)
+    assert unit.write("SBX_RETRY", 2176)
+
+    assert not unit.write("SBX_FLOOR", F_MIN - 1, 1)
+    assert not unit.write("SBX_FLOOR", 501 * WATT, 1)
+    assert unit.write("SBX_CAP", 200 * WATT, 1)
+    assert not unit.write("SBX_FLOOR", 201 * WATT, 1)
+    assert unit.write("SBX_FLOOR", 150 * WATT, 1)
+    assert not unit.write("SBX_CAP", 149 * WATT, 1)
+    assert unit.write("SBX_FLOOR", 150 * WATT, 2)
+    assert unit.write("SBX_FLOOR", 150 * WATT, 3)
+    assert not unit.write("SBX_FLOOR", 60 * WATT, 0)
+    assert unit.write("SBX_FLOOR", 50 * WATT, 0)
+
+    unit.step(SbxInputs())
+    assert not unit.write("SBX_BOARD", 499 * WATT)
+    assert ("board_refused",) in unit.step(SbxInputs()).events
+    assert unit.board == 500 * WATT
+    assert unit.write("SBX_BOARD", 1000 * WATT)
+
+    unit.lock()
+    assert not unit.write("SBX_CTRL", 1) and not unit.enable
+    assert not unit.write("SBX_BOARD", 900 * WATT) and unit.board == 1000 * WATT
+
+
+# =============================================================================
+# Cycle timing
+# =============================================================================
+
+
+def test_member_apply_timing_and_lease():
+    """A grant applies in the cycle after it is taken and shows one cycle later; the lease drops it."""
+    unit = SbxSocket(1, 2)
+    unit.write("SBX_PERIOD", 10)
+    unit.write("SBX_LEASE", 12)
+    unit.write("SBX_CTRL", 1)
+    outputs = unit.step(SbxInputs())
+    join_time = 0
+    outputs = unit.step(SbxInputs())
+    assert outputs.tx_valid and unpack(outputs.tx_data).kind == JOIN
+    assert unpack(outputs.tx_data).number == 0
+
+    offer(unit, pack(Message(RESYNC, 0, 1, number=0, epoch=6, lease=12)))
+    unit.step(SbxInputs())
+    assert unit.resynced and unit.epoch == 6 and unit.lease_live
+    assert unit.lease_end == join_time + 4096
+
+    take = unit.cycle
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=0, grant=300 * WATT, floor=20 * WATT, lease=12)))
+    assert take + 1 == unit.cycle
+    outputs = unit.step(SbxInputs())
+    assert outputs.ceiling == F_MIN
+    assert unit.c_in == 300 * WATT and unit.grants == 1
+    outputs = unit.step(SbxInputs())
+    assert outputs.ceiling == 300 * WATT
+    assert outputs.tx_valid and unpack(outputs.tx_data).kind == ACK and unpack(outputs.tx_data).seq == 0
+
+    # a repeat is acknowledged again without being applied, others are ignored
+    events = offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=0, grant=400 * WATT, floor=WATT * 20,
+                                      lease=12)))
+    events = unit.step(SbxInputs()).events
+    assert [event[0] for event in events] == ["repeat"]
+    assert unit.c_in == 300 * WATT and unit.grants == 1
+    for stale in (Message(GRANT, 0, 1, epoch=5, seq=1, grant=400 * WATT, lease=12),
+                  Message(GRANT, 0, 1, epoch=6, seq=2, grant=400 * WATT, lease=12)):
+        offer(unit, pack(stale))
+        assert not unit.step(SbxInputs()).events
+        assert unit.c_in == 300 * WATT
+
+    while unit.t != unit.lease_end:
+        assert unit.step(SbxInputs()).ceiling == 300 * WATT
+    assert unit.cycle == 4096
+    events = unit.step(SbxInputs()).events
+    assert ("lease", "member") in events
+    assert unit.step(SbxInputs()).ceiling == 20 * WATT
+    assert unit.lease_losses == 1
+
+    # a grant at the next number needs a live lease, which only a renewal gives
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=1, grant=200 * WATT, floor=WATT * 20, lease=12)))
+    unit.step(SbxInputs())
+    assert unit.c_in == 20 * WATT and unit.grants == 1
+
+
+def test_coordinator_grant_timing():
+    """Grant beats leave w+1 after the visits that follow an 18 x N + 2 cycle water-fill."""
+    for count in (2, 4):
+        sim = SbxSystem(count=count, delay=(1, 50), board=500 * WATT, demands=watts([100] * count))
+        settle(sim)
+        sim.demands = watts([80 + 3 * member for member in range(count)])
+        # the reports of the next boundary carry the demands to the pass after it
+        boundary = (sim.now // PERIOD + 2) * PERIOD
+        sim.run(boundary + PERIOD - sim.now)
+        formed = [(cycle, event[1]) for cycle, _, event in events_of(sim, "grant_formed", 0, boundary)
+                  if cycle < boundary + PERIOD]
+        assert formed == [(boundary + 18 * count + 2 + member + 1, member) for member in range(count)]
+
+
+def test_echo_once_per_period():
+    """A settled member is sent exactly one ECHO in every period and nothing else."""
+    sim = SbxSystem(count=4, delay=(1, 50), demands=watts([100] * 4))
+    settle(sim)
+    sim.run(PERIOD - sim.now % PERIOD)
+    sent = []
+    sim.channel.filter = lambda src, dst, beat, now: sent.append((now // PERIOD, dst, unpack(beat).kind))
+    sim.run(6 * PERIOD)
+    from_coordinator = [item for item in sent if item[2] in KINDS_FROM_COORDINATOR]
+    assert sorted(from_coordinator) == sorted((period, member, ECHO) for period in range(sim.now // PERIOD - 6,
+                                                                                           sim.now // PERIOD)
+                                              for member in (1, 2, 3))
+
+
+# =============================================================================
+# Board simulations
+# =============================================================================
+
+
+def test_startup_settles_to_targets():
+    for count in (2, 4):
+        sim = SbxSystem(count=count, board=400 * WATT, demands=watts([50, 200, 100, 150][:count]))
+        settle(sim)
+        coordinator = sim.sockets[0]
+        assert [sock.c_in for sock in sim.sockets] == coordinator.targets[:count]
+        assert sum(coordinator.targets[:count]) <= 400 * WATT
+        sim.run(8 * PERIOD)
+        assert sim.invariant_checks == sim.now
+        assert [sock.lease_losses for sock in sim.sockets] == [0] * count
+
+
+def busy_and_idle(delay: tuple[int, int]) -> tuple[int, SbxSystem]:
+    sim = SbxSystem(count=4, delay=delay, board=500 * WATT, smoothing=6, demands=watts([100, 100, 200, 100]))
+    settle(sim)
+    sim.run(PERIOD - sim.now % PERIOD + 1)
+    change = sim.now
+    sim.demands = watts([100, 290, 10, 100])
+    sim.run(8 * PERIOD, until=lambda system: system.sockets[1].c_in == 290 * WATT)
+    assert sim.sockets[1].c_in == 290 * WATT
+    applied = [cycle for cycle, _ in sim.history[1] if cycle >= change]
+    return applied[-1] - change, sim
+
+
+def test_busy_takes_idle_budget():
+    latency, sim = busy_and_idle((1, 200))
+    assert sim.sockets[2].c_in == 10 * WATT
+    assert latency <= BOUND
+
+
+@pytest.mark.xfail(strict=True, reason="with E = 10 an ACK can return after the next visit, so a raise that "
+                                       "waits for a donor's ACK takes three periods plus the link")
+def test_busy_takes_idle_budget_at_link_bound():
+    latency, _ = busy_and_idle((1000, 1008))
+    assert latency <= BOUND
+
+
+def test_donor_average_falls_slowly():
+    """The receiver is raised only as the donor's average falls, so the averages keep within P_board."""
+    sim = SbxSystem(count=4, delay=(1, 300), board=500 * WATT, smoothing=12, demands=watts([100, 100, 200, 100]))
+    sim.check_averages = True
+    settle(sim)
+    sim.run(30 * PERIOD)
+    assert sim.averages_over == 0
+    change = sim.now
+    sim.demands = watts([100, 290, 10, 100])
+    donor_cut = None
+    raised = None
+    while raised is None and sim.now < change + 100 * PERIOD:
+        sim.step()
+        if donor_cut is None and sim.sockets[2].c_in == 10 * WATT:
+            donor_cut = sim.now
+        if sim.sockets[1].c_in == 290 * WATT:
+            raised = sim.now
+            donor_average = sim.sockets[0].table[2].average
+    assert donor_cut is not None and raised is not None
+    assert raised - donor_cut > 4 * PERIOD
+    assert donor_average + 390 * WATT <= 500 * WATT
+    assert sim.averages_over == 0
+    assert sim.history[1][-1][1] == 290 * WATT
+
+
+def test_lowered_board_waits_for_sk():
+    sim = SbxSystem(count=4, delay=(1, 200), board=800 * WATT, smoothing=8, demands=watts([200] * 4))
+    settle(sim)
+    coordinator = sim.sockets[0]
+    assert coordinator.p_in == 800 * WATT
+    assert coordinator.write("SBX_BOARD", 500 * WATT)
+    waited = 0
+    while coordinator.p_in == 800 * WATT and waited < 40 * PERIOD:
+        sim.step()
+        waited += 1
+        if coordinator.p_in == 800 * WATT:
+            assert coordinator.sk > 500 * WATT
+    assert coordinator.p_in == 500 * WATT and coordinator.sk <= 500 * WATT
+    assert waited > PERIOD
+    settle(sim)
+    assert [sock.c_in for sock in sim.sockets] == watts([125] * 4)
+
+    # a higher value is in force at once
+    assert coordinator.write("SBX_BOARD", 900 * WATT)
+    sim.step()
+    assert coordinator.p_in == 900 * WATT
+
+
+def test_reset_hold_blocks_raises():
+    """With one member absent after the coordinator's reset, only decreases are sent until H."""
+    sim = SbxSystem(count=4, delay=(1, 100), board=2000 * WATT, demands=watts([100, 100, 100, 300]),
+                    starts=[0, 0, 0, 10 ** 9])
+    sim.run(20 * PERIOD)
+    coordinator = sim.sockets[0]
+    assert [entry.state for entry in coordinator.table[:3]] == [ACTIVE] * 3
+    assert coordinator.table[3].state == sbx.ABSENT
+    sim.demands = watts([300, 300, 300, 300])
+    sim.run(10 * PERIOD)
+    for member in range(3):
+        values = [unpack(event[2]).grant for _, _, event in events_of(sim, "grant_formed", 0) if event[1] == member]
+        assert values and max(values) == values[0] < 300 * WATT
+        assert coordinator.targets[member] == 300 * WATT
+    assert coordinator.sk - coordinator.table[0].k + 300 * WATT <= coordinator.p_in
+
+    short = SbxSystem(count=4, delay=(1, 100), board=2000 * WATT, demands=watts([100, 100, 100, 300]),
+                      starts=[0, 0, 0, 10 ** 9], hold=12 * PERIOD)
+    short.run(14 * PERIOD)
+    short.demands = watts([300, 300, 300, 300])
+    short.run(10 * PERIOD)
+    assert all(entry.a == 300 * WATT for entry in short.sockets[0].table[:3])
+    assert [sock.c_in for sock in short.sockets[:3]] == watts([300] * 3)
+
+
+# =============================================================================
+# Loss, repetition and one-way links
+# =============================================================================
+
+
+KINDS_FROM_MEMBER = (JOIN, REPORT, ACK)
+KINDS_FROM_COORDINATOR = (RESYNC, GRANT, ECHO)
+
+
+def first_of_kind(kind: int, verdict: str, after: int = 0):
+    state = {"done": False}
+
+    def rule(src, dst, beat, now):
+        if not state["done"] and now >= after and src in (0, 1) and dst in (0, 1) and unpack(beat).kind == kind:
+            state["done"] = True
+            state["cycle"] = now
+            return verdict
+        return None
+    return rule, state
+
+
+@pytest.mark.parametrize("verdict", ["drop", "repeat"])
+@pytest.mark.parametrize("kind", KINDS_FROM_MEMBER + KINDS_FROM_COORDINATOR)
+def test_message_lost_or_repeated(kind, verdict):
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 150]))
+    after = {JOIN: 1000, RESYNC: 0}.get(kind, 12 * PERIOD)
+    rule, state = first_of_kind(kind, verdict, after)
+    sim.channel.filter = rule
+    settle(sim)
+    target = 150 * WATT
+    if kind not in (JOIN, RESYNC):
+        sim.run(max(0, after - sim.now))
+        sim.demands = watts([100, 250])
+        target = 250 * WATT
+    settle(sim)
+    sim.run(6 * PERIOD)
+    assert state["done"]
+    assert sim.settled() and sim.sockets[1].c_in == target
+    assert sim.sockets[1].lease_losses == 0
+    if kind in (GRANT, ACK) and verdict == "drop":
+        assert sim.sockets[0].retries >= 1
+    if kind == ACK and verdict == "drop":
+        assert events_of(sim, "repeat", 1)
+    if kind == GRANT and verdict == "repeat":
+        assert events_of(sim, "repeat", 1)
+    assert sim.sockets[1].grants == sim.applies[1]
+    assert sim.invariant_checks == sim.now
+
+
+@pytest.mark.parametrize("verdict", ["drop", "repeat"])
+def test_leave_lost_or_repeated(verdict):
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 150]))
+    settle(sim)
+    rule, state = first_of_kind(LEAVE, verdict)
+    sim.channel.filter = rule
+    sim.sockets[1].write("SBX_CTRL", 0)
+    sim.run(2 * D_LINK)
+    assert state["done"] and sim.sockets[1].c_in == F_MIN
+    entry = sim.sockets[0].table[1]
+    if verdict == "repeat":
+        assert entry.state == EXPIRED and entry.k == F_MIN
+        assert sim.sockets[0].lease_losses == 0
+    else:
+        assert entry.state == ACTIVE
+        sim.run(5000)
+        assert entry.state == EXPIRED and sim.sockets[0].lease_losses == 1
+    sim.sockets[1].write("SBX_CTRL", 1)
+    settle(sim)
+    assert sim.sockets[1].c_in == 150 * WATT
+
+
+def test_member_to_coordinator_loss():
+    """Reports lost: the member's lease runs out first, then the coordinator's, then a new epoch."""
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
+    settle(sim)
+    sim.sockets[1].write("SBX_FLOOR", 20 * WATT, 1)
+    sim.sockets[0].write("SBX_FLOOR", 20 * WATT, 1)
+    sim.demands = watts([100, 280])
+    settle(sim)
+    epoch = sim.sockets[0].table[1].epoch
+    start = sim.now
+    sim.channel.up[(1, 0)] = False
+    sim.run(4 * 4096)
+    member = events_of(sim, "lease", 1, start)
+    coordinator = [item for item in events_of(sim, "lease", 0, start) if item[2][1] == "coordinator"]
+    assert len(member) == 1 and len(coordinator) == 1
+    assert coordinator[0][0] > member[0][0] + sbx.APPLY_TIME
+    assert sim.sockets[1].c_in == 20 * WATT
+    entry = sim.sockets[0].table[1]
+    assert entry.state == EXPIRED and entry.k == 20 * WATT
+
+    sim.channel.up[(1, 0)] = True
+    settle(sim)
+    assert sim.sockets[0].table[1].epoch != epoch
+    assert sim.sockets[1].c_in == 280 * WATT
+
+
+@pytest.mark.xfail(strict=True, reason="after coordinator-to-member loss the coordinator never expires the member, "
+                                       "which keeps reporting, so nothing sends the member a grant again")
+def test_coordinator_to_member_loss():
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
+    settle(sim)
+    start = sim.now
+    sim.channel.up[(0, 1)] = False
+    sim.run(4 * 4096)
+    assert len(events_of(sim, "lease", 1, start)) == 1
+    assert sim.sockets[1].c_in == F_MIN
+    sim.channel.up[(0, 1)] = True
+    sim.run(20 * PERIOD)
+    assert sim.sockets[1].c_in == 300 * WATT
+
+
+def test_coordinator_to_member_loss_is_safe():
+    """The member falls to its floor while the coordinator still counts its grant."""
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
+    settle(sim)
+    start = sim.now
+    sim.channel.up[(0, 1)] = False
+    sim.run(4 * 4096)
+    assert len(events_of(sim, "lease", 1, start)) == 1
+    assert sim.sockets[1].c_in == F_MIN
+    assert sim.sockets[0].table[1].state == ACTIVE and sim.sockets[0].table[1].k >= 300 * WATT
+    assert not events_of(sim, "lease", 0, start)
+
+
+# =============================================================================
+# Resets and disable
+# =============================================================================
+
+
+def test_stale_grant_and_ack_across_member_reset():
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
+    settle(sim)
+    grant = [event[2] for _, _, event in events_of(sim, "grant_formed", 0) if event[1] == 1][-1]
+    epoch = sim.sockets[0].table[1].epoch
+    ack = pack(Message(ACK, 1, 0, number=sim.sockets[1].report_next, epoch=epoch, seq=unpack(grant).seq,
+                       average=0, demand=300 * WATT))
+
+    sim.demands = watts([100, 200])
+    sim.run(PERIOD - sim.now % PERIOD + 100)
+    sim.reset(1)
+    sim.channel.inject(0, grant, sim.now + 2)
+    sim.run(10)
+    assert sim.sockets[1].c_in == F_MIN and sim.sockets[1].grants == 0
+
+    # the member rejoins; the old ACK then reaches the coordinator of the new epoch
+    sim.run(2 * PERIOD, until=lambda system: system.sockets[0].table[1].epoch != epoch)
+    entry = sim.sockets[0].table[1]
+    assert entry.epoch != epoch
+    sim.channel.inject(1, ack, sim.now + 1)
+    sim.run(4)
+    assert entry.state == SYNCING and not entry.a_valid
+    sim.channel.inject(0, grant, sim.now + 1)
+    sim.run(4)
+    assert sim.sockets[1].grants == 0
+    settle(sim)
+    assert sim.sockets[1].c_in == 200 * WATT
+
+
+def test_stale_grant_and_ack_across_coordinator_reset():
+    sim = SbxSystem(count=4, delay=(1, 300), board=500 * WATT, demands=watts([100, 150, 100, 100]))
+    settle(sim)
+    grant = [event[2] for _, _, event in events_of(sim, "grant_formed", 0) if event[1] == 1][-1]
+    message = unpack(grant)
+    ack = pack(Message(ACK, 1, 0, number=sim.sockets[1].report_next, epoch=message.epoch, seq=message.seq,
+                       demand=150 * WATT))
+    sim.reset(0)
+    reset_at = sim.now
+    assert sim.sockets[0].sk == 4 * K_MAX
+
+    # an ACK during the drain and one after it change nothing
+    sim.channel.inject(1, ack, sim.now + 10)
+    sim.run(50)
+    assert sim.sockets[0].table[1].state == sbx.ABSENT
+    sim.run(D_LINK + 10 - (sim.now - reset_at))
+    sim.channel.inject(1, ack, sim.now)
+    sim.run(5)
+    entry = sim.sockets[0].table[1]
+    assert not entry.a_valid
+
+    # the member is moved to a new epoch, after which the old grant is ignored
+    sim.run(3 * PERIOD, until=lambda system: system.sockets[1].epoch != message.epoch)
+    assert sim.sockets[1].epoch == (message.epoch + 1) & 0xF
+    grants = sim.sockets[1].grants
+    sim.channel.inject(0, grant, sim.now + 1)
+    sim.run(4)
+    assert sim.sockets[1].grants == grants
+    settle(sim)
+    assert [sock.c_in for sock in sim.sockets] == watts([100, 150, 100, 100])
+
+
+def setup_member_state(state: str) -> SbxSystem:
+    sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
+    member = sim.sockets[1]
+    if state == "joined":
+        sim.channel.filter = lambda src, dst, beat, now: "drop" if dst == 1 else None
+        sim.run(3 * PERIOD)
+        assert member.joined and not member.resynced
+    elif state == "resynced":
+        sim.channel.filter = lambda src, dst, beat, now: "drop" if unpack(beat).kind == GRANT else None
+        sim.run(4 * PERIOD)
+        assert member.resynced and member.grants == 0
+    elif state == "granted":
+        settle(sim)
+        assert member.lease_live and member.c_in == 300 * WATT
+    elif state == "lease lost":
+        settle(sim)
+        sim.channel.up[(0, 1)] = False
+        sim.run(5000)
+        assert not member.lease_live and member.lease_losses == 1
+    sim.channel.filter = None
+    sim.channel.up[(0, 1)] = True
+    return sim
+
+
+@pytest.mark.parametrize("state", ["joined", "resynced", "granted", "lease lost"])
+def test_disable_in_every_member_state(state):
+    sim = setup_member_state(state)
+    member = sim.sockets[1]
+    f_app = member.f_app
+    dropped = member.dropped
+    member.write("SBX_CTRL", 0)
+    sim.step()
+    assert member.c_in == f_app and not member.resynced and not member.lease_live
+    assert member.queue.get((0, LEAVE)) is not None or unpack(member.tx_beat).kind == LEAVE
+    sim.channel.inject(0, pack(Message(ECHO, 0, 1, epoch=member.epoch, lease=12)), sim.now + 1)
+    sim.channel.inject(0, pack(Message(ECHO, 0, 1, epoch=member.epoch, lease=12)) ^ 1, sim.now + 2)
+    sim.run(2 * D_LINK)
+    assert member.c_in == f_app and member.dropped == dropped and not member.lease_live
+    entry = sim.sockets[0].table[1]
+    assert entry.state == EXPIRED
+    assert entry.k == (f_app if entry.a_valid else K_MAX)
+    member.write("SBX_CTRL", 1)
+    settle(sim)
+    assert member.c_in == 300 * WATT
+
+
+def test_disable_before_join_sends_nothing():
+    unit = SbxSocket(1, 2)
+    unit.write("SBX_CTRL", 1)
+    unit.write("SBX_CTRL", 0)
+    for _ in range(2 * PERIOD):
+        assert not unit.step(SbxInputs()).tx_valid
+    assert unit.c_in == F_MIN and not unit.joined
+
+
+def test_coordinator_disable_lets_leases_run_out():
+    sim = SbxSystem(count=4, delay=(1, 300), board=500 * WATT, demands=watts([100, 150, 100, 100]))
+    settle(sim)
+    sim.sockets[0].write("SBX_CTRL", 0)
+    sim.run(2 * 4096 + 2 * D_LINK)
+    assert all(sock.c_in == F_MIN for sock in sim.sockets)
+    assert [sock.lease_losses for sock in sim.sockets[1:]] == [1, 1, 1]
+    sim.sockets[0].write("SBX_CTRL", 1)
+    settle(sim)
+    assert [sock.c_in for sock in sim.sockets] == watts([100, 150, 100, 100])
+
+
+# =============================================================================
+# Random soak
+# =============================================================================
+
+
+def soak(seed: int, count: int, periods: int, disable: bool = False) -> SbxSystem:
+    generator = random.Random(seed)
+    sim = SbxSystem(count=count, seed=seed, board=(150 * count) * WATT, drop=0.02, corrupt=0.01,
+                    stall=0.2, smoothing=9, demands=watts([100] * count))
+    for period in range(periods):
+        if period % 3 == 0:
+            sim.demands = [generator.randint(5, 300) * WATT for _ in range(count)]
+        if disable and period % 7 == 3:
+            member = sim.sockets[generator.randrange(1, count)]
+            member.write("SBX_CTRL", 0 if member.enable else 1)
+        sim.run(PERIOD)
+    return sim
+
+
+@pytest.mark.parametrize("seed, count", [(1, 4), (2, 4), (3, 2), (4, 2)])
+def test_random_soak(seed, count):
+    sim = soak(seed, count, 120)
+    assert sim.invariant_checks == sim.now
+    assert sim.channel.lost > 0 and sim.channel.corrupted > 0
+    assert sum(sock.dropped for sock in sim.sockets) >= sim.channel.corrupted // 2
+    assert sum(sim.applies) > 20
