@@ -765,3 +765,77 @@ def test_random_soak(seed, count):
     assert sim.channel.lost > 0 and sim.channel.corrupted > 0
     assert sum(sock.dropped for sock in sim.sockets) >= sim.channel.corrupted // 2
     assert sum(sim.applies) > 20
+
+
+@pytest.mark.parametrize("seed, count", [
+    (5, 4),
+    pytest.param(6, 2, marks=pytest.mark.xfail(
+        strict=True, raises=sbx.InvariantError,
+        reason="the unchecked first grant of a rejoining member fills P while a donor's average is still above "
+               "its grant, so SK exceeds P_in with every member ACTIVE")),
+])
+def test_random_soak_with_disable(seed, count):
+    """Members leave and rejoin on top of loss, corruption and delay."""
+    sim = soak(seed, count, 120, disable=True)
+    assert sim.invariant_checks == sim.now
+    assert sum(sim.generation) > 2 * count
+    assert sum(sim.applies) > 20
+
+
+# =============================================================================
+# Cases where the rules as written break an invariant
+# =============================================================================
+
+
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
+                   reason="a grant to a SYNCING member counts as a decrease from K_max and is sent unchecked, "
+                          "yet it can raise the member while another member's decrease is still in flight")
+def test_first_grant_of_an_epoch_is_checked():
+    sim = SbxSystem(count=3, delay=(1, 100), board=500 * WATT, demands=watts([50, 400, 5]))
+    settle(sim)
+    sim.channel.up[(2, 0)] = False
+    sim.channel.up[(0, 2)] = False
+    sim.run(8000)
+    assert sim.states()[2] == "expired"
+
+    # the rejoining report misses the visits of its own pass, so the next pass sends both grants
+    sim.run(PERIOD - sim.now % PERIOD + 10)
+    sim.demands = watts([50, 10, 440])
+    sim.channel.pair_delay[(2, 0)] = (100, 100)
+    sim.channel.pair_delay[(0, 1)] = (1000, 1008)
+    sim.channel.up[(2, 0)] = True
+    sim.channel.up[(0, 2)] = True
+    sim.run(10 * PERIOD)
+
+
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError, reason="a larger SBX_LEASE reaches the member in an ECHO while the coordinator's "
+                                       "timer still runs with the smaller LM, so it expires the member too early")
+def test_lease_raise_keeps_timer_ahead():
+    sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, demands=watts([50, 400]))
+    settle(sim)
+    sim.channel.up[(1, 0)] = False
+    for sock in sim.sockets:
+        assert sock.write("SBX_LEASE", 16)
+    sim.run(1400)
+    assert sim.sockets[1].lease_left() > 4096 + 2 * PERIOD
+    sim.channel.up[(0, 1)] = False
+    sim.demands = watts([450, 400])
+    sim.run(30000)
+
+
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError, reason="with a lease of more than 16 periods the coordinator's echo of an old "
+                                       "report number matches a newer report of the same number after the wrap")
+def test_report_number_wrap_within_lease():
+    sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, lease=16, demands=watts([50, 400]))
+    settle(sim)
+    sim.channel.up[(1, 0)] = False
+    sim.demands = watts([450, 400])
+    sim.run(80 * PERIOD)
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError, reason="a lease of 2^(E+1) is shorter than a report's round trip through the next "
+                                       "visit, so leases run out with no loss")
+def test_shortest_lease_holds_without_loss():
+    sim = SbxSystem(count=4, lease=11, delay=(100, 300), board=400 * WATT, demands=watts([50, 200, 100, 150]))
+    sim.run(30 * PERIOD)
+    assert [sock.lease_losses for sock in sim.sockets] == [0] * 4
