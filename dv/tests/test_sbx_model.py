@@ -352,6 +352,24 @@ def test_coordinator_grant_timing():
         assert formed == [(boundary + 18 * count + 2 + member + 1, member) for member in range(count)]
 
 
+def test_visit_stalls_behind_a_message_of_its_member():
+    """A message of member 1 in cycle m+1 at its visit delays the grant beat by one cycle."""
+    sim = SbxSystem(count=2, delay=(1, 20), board=500 * WATT, demands=watts([100, 100]))
+    settle(sim)
+    sim.demands = watts([100, 120])
+    boundary = (sim.now // PERIOD + 2) * PERIOD
+    sim.run(boundary - sim.now + 30)
+    member = sim.sockets[1]
+    report = pack(Message(REPORT, 1, 0, number=(member.report_next - 1) & 0xF, epoch=member.epoch,
+                          seq=member.last_applied, average=sim.averages[1] >> 16, demand=120 * WATT))
+    visit = boundary + 18 * 2 + 2 + 1
+    sim.channel.inject(1, report, visit - 1)
+    sim.run(boundary + PERIOD - sim.now)
+    formed = [cycle for cycle, _, event in events_of(sim, "grant_formed", 0, boundary) if event[1] == 1]
+    assert formed[0] == visit + 2
+    assert sim.sockets[1].c_in == 120 * WATT
+
+
 def test_echo_once_per_period():
     """A settled member is sent exactly one ECHO in every period and nothing else."""
     sim = SbxSystem(count=4, delay=(1, 50), demands=watts([100] * 4))
@@ -808,8 +826,9 @@ def test_first_grant_of_an_epoch_is_checked():
     sim.run(10 * PERIOD)
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError, reason="a larger SBX_LEASE reaches the member in an ECHO while the coordinator's "
-                                       "timer still runs with the smaller LM, so it expires the member too early")
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
+                   reason="a larger SBX_LEASE reaches the member in an ECHO while the coordinator's timer still "
+                          "runs with the smaller LM, so it expires the member too early")
 def test_lease_raise_keeps_timer_ahead():
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, demands=watts([50, 400]))
     settle(sim)
@@ -823,8 +842,9 @@ def test_lease_raise_keeps_timer_ahead():
     sim.run(30000)
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError, reason="with a lease of more than 16 periods the coordinator's echo of an old "
-                                       "report number matches a newer report of the same number after the wrap")
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
+                   reason="with a lease of more than 16 periods the coordinator's echo of an old report number "
+                          "matches a newer report of the same number after the wrap")
 def test_report_number_wrap_within_lease():
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, lease=16, demands=watts([50, 400]))
     settle(sim)
@@ -833,8 +853,9 @@ def test_report_number_wrap_within_lease():
     sim.run(80 * PERIOD)
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError, reason="a lease of 2^(E+1) is shorter than a report's round trip through the next "
-                                       "visit, so leases run out with no loss")
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="a lease of 2^(E+1) is shorter than a report's round trip through the next visit, "
+                          "so leases run out with no loss")
 def test_shortest_lease_holds_without_loss():
     sim = SbxSystem(count=4, lease=11, delay=(100, 300), board=400 * WATT, demands=watts([50, 200, 100, 150]))
     sim.run(30 * PERIOD)

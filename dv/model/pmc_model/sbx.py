@@ -296,7 +296,7 @@ class SbxSocket:
         self.to_member: deque[int] = deque()
 
         # coordinator
-        self.table = [Entry() for _ in range(SOCKETS)]
+        self.table = [Entry(k=K_MAX if member < self.count else 0) for member in range(SOCKETS)]
         self.sk = K_MAX * self.count
         self.coord_stage: int | None = None
         self.to_coordinator: deque[int] = deque()
@@ -312,12 +312,9 @@ class SbxSocket:
 
     # ---- Registers -----------------------------------------------------------
 
-    def members(self) -> int:
-        return self.count
-
     def floor_sum(self, floors: list[int] | None = None) -> int:
         floors = self.floors if floors is None else floors
-        return sum(floors[:self.members()])
+        return sum(floors[:self.count])
 
     def lock(self) -> None:
         """CTRL.LOCK of pmc_top, cleared by reset only."""
@@ -325,7 +322,8 @@ class SbxSocket:
 
     def write(self, name: str, value: int, index: int = 0) -> bool:
         """A register write; returns False for a refused write, which changes nothing."""
-        accepted = not self.locked and self._write(name, value, index)
+        # the count clear is a pulse, not a setting, so the lock leaves it alone
+        accepted = (not self.locked or name == "SBX_CLEAR") and self._write(name, value, index)
         if not accepted and name == "SBX_BOARD":
             self.pending_events.append(("board_refused",))
         return accepted
