@@ -100,6 +100,10 @@ def test_member_message_layout():
     assert field(beat, 4, 0) == 0
     assert field(beat, 63, 56) == division_crc(field(beat, 55, 0))
     assert unpack(beat) == message
+    message.lost = 1
+    beat = pack(message)
+    assert field(beat, 4, 0) == 0x10
+    assert unpack(beat) == message
 
 
 def test_coordinator_message_layout():
@@ -251,10 +255,13 @@ def test_water_fill_random():
 def test_register_refusals():
     unit = SbxSocket(0, 4)
     assert not unit.write("SBX_PERIOD", 9) and not unit.write("SBX_PERIOD", 21)
-    assert not unit.write("SBX_PERIOD", 18)
-    assert unit.write("SBX_PERIOD", 17) and unit.period == 17
+    assert not unit.write("SBX_PERIOD", 17)
+    assert unit.write("SBX_PERIOD", 16) and unit.period == 16
     assert not unit.write("SBX_LEASE", 17) and not unit.write("SBX_LEASE", 24)
+    assert unit.write("SBX_LEASE", 18)
     assert unit.write("SBX_LEASE", 23)
+    assert not unit.write("SBX_PERIOD", 21) and unit.write("SBX_PERIOD", 20)
+    assert not unit.write("SBX_LEASE", 21) and unit.write("SBX_LEASE", 22)
     assert not unit.write("SBX_RETRY", 2175) and not unit.write("SBX_RETRY", 65536)
     assert unit.write("SBX_RETRY", 2176)
 
@@ -302,24 +309,34 @@ def test_member_apply_timing_and_lease():
     assert unit.resynced and unit.epoch == 6 and unit.lease_live
     assert unit.lease_end == join_time + 4096
 
+    # the first grant of an epoch can only lower the ceiling
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=0, grant=300 * WATT, floor=F_MIN, lease=12)))
+    unit.step(SbxInputs())
+    assert unit.c_in == F_MIN and unit.grants == 1 and unit.next_seq == 1
+
     take = unit.cycle
-    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=0, grant=300 * WATT, floor=20 * WATT, lease=12)))
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=1, grant=300 * WATT, floor=20 * WATT, lease=12)))
     assert take + 1 == unit.cycle
     outputs = unit.step(SbxInputs())
     assert outputs.ceiling == F_MIN
-    assert unit.c_in == 300 * WATT and unit.grants == 1
+    assert unit.c_in == 300 * WATT and unit.grants == 2
     outputs = unit.step(SbxInputs())
     assert outputs.ceiling == 300 * WATT
-    assert outputs.tx_valid and unpack(outputs.tx_data).kind == ACK and unpack(outputs.tx_data).seq == 0
+
+    # the ACK waits for the spacing after the JOIN, and the ACK of 1 replaced that of 0
+    while not outputs.tx_valid:
+        outputs = unit.step(SbxInputs())
+    assert unit.cycle - 1 == 2 ** (12 - 4) + 1
+    assert unpack(outputs.tx_data).kind == ACK and unpack(outputs.tx_data).seq == 1
+    assert unpack(outputs.tx_data).number == 1 and not unpack(outputs.tx_data).lost
 
     # a repeat is acknowledged again without being applied, others are ignored
-    events = offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=0, grant=400 * WATT, floor=WATT * 20,
-                                      lease=12)))
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=1, grant=400 * WATT, floor=WATT * 20, lease=12)))
     events = unit.step(SbxInputs()).events
     assert [event[0] for event in events] == ["repeat"]
-    assert unit.c_in == 300 * WATT and unit.grants == 1
-    for stale in (Message(GRANT, 0, 1, epoch=5, seq=1, grant=400 * WATT, lease=12),
-                  Message(GRANT, 0, 1, epoch=6, seq=2, grant=400 * WATT, lease=12)):
+    assert unit.c_in == 300 * WATT and unit.grants == 2 and ACK in unit.pending
+    for stale in (Message(GRANT, 0, 1, epoch=5, seq=2, grant=400 * WATT, lease=12),
+                  Message(GRANT, 0, 1, epoch=6, seq=3, grant=400 * WATT, lease=12)):
         offer(unit, pack(stale))
         assert not unit.step(SbxInputs()).events
         assert unit.c_in == 300 * WATT
@@ -329,13 +346,38 @@ def test_member_apply_timing_and_lease():
     assert unit.cycle == 4096
     events = unit.step(SbxInputs()).events
     assert ("lease", "member") in events
-    assert unit.step(SbxInputs()).ceiling == 20 * WATT
-    assert unit.lease_losses == 1
+    outputs = unit.step(SbxInputs())
+    assert outputs.ceiling == 20 * WATT
+    assert unit.lease_losses == 1 and unit.lost
+
+    # the report of that boundary carries LOST
+    assert outputs.tx_valid and unpack(outputs.tx_data).kind == REPORT and unpack(outputs.tx_data).lost
 
     # a grant at the next number needs a live lease, which only a renewal gives
-    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=1, grant=200 * WATT, floor=WATT * 20, lease=12)))
+    offer(unit, pack(Message(GRANT, 0, 1, number=0, epoch=6, seq=2, grant=200 * WATT, floor=WATT * 20, lease=12)))
     unit.step(SbxInputs())
-    assert unit.c_in == 20 * WATT and unit.grants == 1
+    assert unit.c_in == 20 * WATT and unit.grants == 2
+
+
+def test_member_message_spacing():
+    """Messages leave at least 2^(LEASE-4) cycles apart, one period's worth before the first RESYNC."""
+    sim = SbxSystem(count=4, delay=(1, 300), board=500 * WATT, demands=watts([50, 200, 100, 150]))
+    sent = {index: [] for index in range(4)}
+    sim.channel.filter = lambda src, dst, beat, now: sent[src].append((now, unpack(beat).kind)) and None
+    settle(sim)
+    sim.demands = watts([150, 100, 50, 200])
+    settle(sim)
+    sim.run(4 * PERIOD)
+    for index in (1, 2, 3):
+        times = [cycle for cycle, kind in sent[index]]
+        assert len(times) > 10
+        gaps = [later - earlier for earlier, later in zip(times, times[1:])]
+        assert min(gaps) >= 2 ** (12 - 4)
+        assert sent[index][0][1] == JOIN and sent[index][0][0] <= 1
+    member = sim.sockets[1]
+    assert member.spacing() == 2 ** 8
+    member.reset()
+    assert member.spacing() == 2 ** (16 - 4)
 
 
 def test_coordinator_grant_timing():
@@ -420,10 +462,28 @@ def test_busy_takes_idle_budget():
 
 
 @pytest.mark.xfail(strict=True, reason="with E = 10 an ACK can return after the next visit, so a raise that "
-                                       "waits for a donor's ACK takes three periods plus the link")
+                                       "waits for a donor's ACK takes three periods plus the link, which the "
+                                       "progress bound of invariant 5 no longer covers")
 def test_busy_takes_idle_budget_at_link_bound():
     latency, _ = busy_and_idle((1000, 1008))
     assert latency <= BOUND
+
+
+def test_progress_bound_at_link_bound():
+    """With E = 12 and delays at the link bound, decreases and raises from free budget meet the bound."""
+    period = 1 << 12
+    bound = 2 * period + 2 * D_LINK
+    sim = SbxSystem(count=4, period=12, lease=14, delay=(1000, 1008), board=600 * WATT,
+                    demands=watts([100, 100, 200, 100]))
+    settle(sim, 40 * period)
+    sim.run(period - sim.now % period + 1)
+    change = sim.now
+    sim.demands = watts([100, 150, 10, 100])
+    sim.run(bound)
+    donor = [cycle for cycle, grant in sim.history[2] if cycle >= change]
+    receiver = [cycle for cycle, grant in sim.history[1] if cycle >= change]
+    assert donor and donor[0] - change <= bound and sim.sockets[2].c_in == 10 * WATT
+    assert receiver and receiver[0] - change <= bound and sim.sockets[1].c_in == 150 * WATT
 
 
 def test_donor_average_falls_slowly():
@@ -596,8 +656,6 @@ def test_member_to_coordinator_loss():
     assert sim.sockets[1].c_in == 280 * WATT
 
 
-@pytest.mark.xfail(strict=True, reason="after coordinator-to-member loss the coordinator never expires the member, "
-                                       "which keeps reporting, so nothing sends the member a grant again")
 def test_coordinator_to_member_loss():
     sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
     settle(sim)
@@ -612,16 +670,18 @@ def test_coordinator_to_member_loss():
 
 
 def test_coordinator_to_member_loss_is_safe():
-    """The member falls to its floor while the coordinator still counts its grant."""
+    """The member falls to its floor first, and its next report, with LOST, expires it at the coordinator."""
     sim = SbxSystem(count=2, delay=(1, 300), board=500 * WATT, demands=watts([100, 300]))
     settle(sim)
     start = sim.now
     sim.channel.up[(0, 1)] = False
     sim.run(4 * 4096)
-    assert len(events_of(sim, "lease", 1, start)) == 1
+    member = events_of(sim, "lease", 1, start)
+    coordinator = [item for item in events_of(sim, "lease", 0, start) if item[2][1] == "coordinator"]
+    assert len(member) == 1 and coordinator
+    assert coordinator[0][0] > member[0][0]
     assert sim.sockets[1].c_in == F_MIN
-    assert sim.sockets[0].table[1].state == ACTIVE and sim.sockets[0].table[1].k >= 300 * WATT
-    assert not events_of(sim, "lease", 0, start)
+    assert sim.sockets[0].table[1].state in (SYNCING, EXPIRED) and sim.sockets[0].table[1].k >= F_MIN
 
 
 # =============================================================================
@@ -723,7 +783,8 @@ def test_disable_in_every_member_state(state):
     member.write("SBX_CTRL", 0)
     sim.step()
     assert member.c_in == f_app and not member.resynced and not member.lease_live
-    assert member.queue.get((0, LEAVE)) is not None or unpack(member.tx_beat).kind == LEAVE
+    assert LEAVE in member.pending or member.queue.get((0, LEAVE)) is not None \
+        or unpack(member.tx_beat).kind == LEAVE
     sim.channel.inject(0, pack(Message(ECHO, 0, 1, epoch=member.epoch, lease=12)), sim.now + 1)
     sim.channel.inject(0, pack(Message(ECHO, 0, 1, epoch=member.epoch, lease=12)) ^ 1, sim.now + 2)
     sim.run(2 * D_LINK)
@@ -801,15 +862,11 @@ def test_random_soak_with_disable(seed, count):
 
 
 # =============================================================================
-# Cases where the rules as written break an invariant
+# Rule cases of the exchange
 # =============================================================================
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
-                   reason="a grant to a SYNCING member counts as a decrease from K_max and is sent unchecked, "
-                          "yet it can raise the member while another member's decrease is still in flight")
-def test_first_grant_of_an_epoch_is_checked():
-    sim = SbxSystem(count=3, delay=(1, 100), board=500 * WATT, demands=watts([50, 400, 5]))
+def first_grant_case(sim: SbxSystem) -> None:
     settle(sim)
     sim.channel.up[(2, 0)] = False
     sim.channel.up[(0, 2)] = False
@@ -826,10 +883,35 @@ def test_first_grant_of_an_epoch_is_checked():
     sim.run(10 * PERIOD)
 
 
+def test_first_grant_of_an_epoch_only_lowers():
+    """The unchecked first grant of a rejoining member no longer raises it past P_in."""
+    sim = SbxSystem(count=3, delay=(1, 100), board=500 * WATT, demands=watts([50, 400, 5]))
+    sim.sk_bound = False
+    first_grant_case(sim)
+    assert sim.invariant_checks == sim.now
+
+
 @pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
-                   reason="a larger SBX_LEASE reaches the member in an ECHO while the coordinator's timer still "
-                          "runs with the smaller LM, so it expires the member too early")
+                   reason="the first grant of an epoch is sent unchecked as a decrease from K_max, and its ACK "
+                          "counts the member at A while a donor is still counted above its target, so SK "
+                          "exceeds P_in with every member ACTIVE (invariant 2)")
+def test_first_grant_of_an_epoch_is_checked():
+    sim = SbxSystem(count=3, delay=(1, 100), board=500 * WATT, demands=watts([50, 400, 5]))
+    first_grant_case(sim)
+
+
+@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
+                   reason="the first grant of an epoch sets C_in to the lower of GRANT and C_in but F_app to "
+                          "FLOOR, so a member that rejoins from F_min runs below a higher floor (invariant 3)")
+def test_first_grant_keeps_the_floor():
+    sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, floors=watts([5, 20]), demands=watts([100, 300]))
+    settle(sim)
+    sim.reset(1)
+    sim.run(6 * PERIOD)
+
+
 def test_lease_raise_keeps_timer_ahead():
+    """A larger SBX_LEASE lengthens the coordinator's running lease, so it never expires a member early."""
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, demands=watts([50, 400]))
     settle(sim)
     sim.channel.up[(1, 0)] = False
@@ -842,10 +924,8 @@ def test_lease_raise_keeps_timer_ahead():
     sim.run(30000)
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
-                   reason="with a lease of more than 16 periods the coordinator's echo of an old report number "
-                          "matches a newer report of the same number after the wrap")
 def test_report_number_wrap_within_lease():
+    """With the message spacing no echo of an old report number can match a newer report."""
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, lease=16, demands=watts([50, 400]))
     settle(sim)
     sim.channel.up[(1, 0)] = False
@@ -853,10 +933,8 @@ def test_report_number_wrap_within_lease():
     sim.run(80 * PERIOD)
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="a lease of 2^(E+1) is shorter than a report's round trip through the next visit, "
-                          "so leases run out with no loss")
 def test_shortest_lease_holds_without_loss():
-    sim = SbxSystem(count=4, lease=11, delay=(100, 300), board=400 * WATT, demands=watts([50, 200, 100, 150]))
+    """A lease of 2^(E+2) outlasts a report's round trip, so no lease runs out without loss."""
+    sim = SbxSystem(count=4, lease=12, delay=(100, 300), board=400 * WATT, demands=watts([50, 200, 100, 150]))
     sim.run(30 * PERIOD)
     assert [sock.lease_losses for sock in sim.sockets] == [0] * 4

@@ -79,6 +79,7 @@ class Message:
     grant: int = 0
     floor: int = 0
     lease: int = 0
+    lost: int = 0
 
 
 def crc8(data: int) -> int:
@@ -101,6 +102,7 @@ def pack(message: Message) -> int:
     else:
         body |= (message.average & 0xFFFF) << 29 | (message.demand & 0xFFFF) << 13
         body |= (message.epoch & NUMBER_MASK) << 9 | (message.seq & NUMBER_MASK) << 5
+        body |= (message.lost & 1) << 4
     return crc8(body) << 56 | body
 
 
@@ -118,6 +120,7 @@ def unpack(beat: int) -> Message:
         message.demand = (beat >> 13) & 0xFFFF
         message.epoch = (beat >> 9) & NUMBER_MASK
         message.seq = (beat >> 5) & NUMBER_MASK
+        message.lost = (beat >> 4) & 1
     return message
 
 
@@ -214,8 +217,9 @@ class Entry:
     demand: int = 0
     average: int = 0
     report_no: int = 0
-    lease_end: int = 0
+    t_r: int = 0
     lm: int = 0
+    resend: bool = False
     fb: int = 0
     k: int = K_MAX
     resync_pending: bool = False
@@ -290,8 +294,11 @@ class SbxSocket:
         self.sent_valid = [False] * 16
         self.lease_live = False
         self.lease_end = 0
-        self.lease_len = 0
+        self.lease_len: int | None = None
+        self.lost = False
         self.joined = False
+        self.pending: OrderedDict[int, int] = OrderedDict()
+        self.last_release: int | None = None
         self.member_stage: int | None = None
         self.to_member: deque[int] = deque()
 
@@ -332,7 +339,7 @@ class SbxSocket:
         if name == "SBX_CTRL":
             self.enable = bool(value & 1)
         elif name == "SBX_PERIOD":
-            if not PERIOD_MIN <= value <= PERIOD_MAX or self.lease < value + 1:
+            if not PERIOD_MIN <= value <= PERIOD_MAX or self.lease < value + 2:
                 return False
             self.period = value
         elif name == "SBX_RETRY":
@@ -340,7 +347,7 @@ class SbxSocket:
                 return False
             self.retry = value
         elif name == "SBX_LEASE":
-            if not self.period + 1 <= value <= LEASE_MAX:
+            if not self.period + 2 <= value <= LEASE_MAX:
                 return False
             self.lease = value
         elif name == "SBX_BOARD":
@@ -374,15 +381,32 @@ class SbxSocket:
 
     # ---- Member --------------------------------------------------------------
 
-    def member_send(self, kind: int, inputs: SbxInputs, seq: int | None = None) -> None:
+    def member_send(self, kind: int, seq: int | None = None) -> None:
+        """Queue a member message; a newer one of the same kind takes the place of the older."""
+        if kind == ACK:
+            self.pending[kind] = (self.epoch, seq)
+        else:
+            self.pending[kind] = None
+
+    def spacing(self) -> int:
+        lease = self.period if self.lease_len is None else self.lease_len
+        return 1 << (lease - 4)
+
+    def member_release(self, inputs: SbxInputs) -> None:
+        """Send the oldest queued message once the spacing since the previous one has passed."""
+        if not self.pending:
+            return
+        if self.last_release is not None and self.cycle - self.last_release < self.spacing():
+            return
+        kind, held = self.pending.popitem(last=False)
+        epoch, seq = held if kind == ACK else (self.epoch, self.last_applied or 0)
         number = self.report_next
         self.report_next = (number + 1) & NUMBER_MASK
         self.sent_time[number] = self.t
         self.sent_valid[number] = True
-        if seq is None:
-            seq = self.last_applied or 0
-        beat = pack(Message(kind, self.socket, 0, number, self.epoch, seq, inputs.average & 0xFFFF,
-                            inputs.demand & 0xFFFF))
+        self.last_release = self.cycle
+        beat = pack(Message(kind, self.socket, 0, number, epoch, seq, inputs.average & 0xFFFF,
+                            inputs.demand & 0xFFFF, lost=int(self.lost)))
         if self.socket == 0:
             self.to_coordinator.append(beat)
         else:
@@ -417,16 +441,18 @@ class SbxSocket:
             return
 
         if self.resynced and message.epoch == self.epoch and message.seq == self.next_seq and self.lease_live:
-            self.c_in = message.grant
+            # the first grant of an epoch can only lower the ceiling
+            self.c_in = min(message.grant, self.c_in) if message.seq == 0 else message.grant
             self.f_app = message.floor
+            self.lost = False
             self.grants = min(self.grants + 1, COUNT_MAX)
             self.last_applied = message.seq
             self.next_seq = (message.seq + 1) & NUMBER_MASK
             events.append(("apply", beat))
-            self.member_send(ACK, inputs, message.seq)
+            self.member_send(ACK, message.seq)
         elif message.epoch == self.epoch and self.last_applied is not None and message.seq == self.last_applied:
             events.append(("repeat", beat))
-            self.member_send(ACK, inputs, message.seq)
+            self.member_send(ACK, message.seq)
 
     def member_cycle(self, inputs: SbxInputs, events: list) -> None:
         enabled = self.enable
@@ -435,11 +461,13 @@ class SbxSocket:
                 self.c_in = self.f_app
                 self.resynced = False
                 self.lease_live = False
+                self.pending.clear()
                 if self.joined:
-                    self.member_send(LEAVE, inputs)
+                    self.member_send(LEAVE)
                 self.joined = False
             self.member_stage = None
             self.to_member.clear()
+            self.member_release(inputs)
             return
 
         beat = self.member_stage
@@ -450,15 +478,17 @@ class SbxSocket:
         if self.lease_live and self.t == self.lease_end:
             self.lease_live = False
             self.c_in = self.f_app
+            self.lost = True
             self.lease_losses = min(self.lease_losses + 1, COUNT_MAX)
             events.append(("lease", "member"))
 
         boundary = self.t & ((1 << self.period) - 1) == 0
         if not self.enabled_q:
             self.joined = True
-            self.member_send(JOIN, inputs)
+            self.member_send(JOIN)
         elif boundary:
-            self.member_send(REPORT if self.resynced else JOIN, inputs)
+            self.member_send(REPORT if self.resynced else JOIN)
+        self.member_release(inputs)
 
     # ---- Coordinator ---------------------------------------------------------
 
@@ -492,6 +522,7 @@ class SbxSocket:
         entry.state = SYNCING
         entry.a_valid = False
         entry.o_valid = False
+        entry.resend = False
         entry.lm = 0
         entry.resync_pending = True
         entry.resync_retry = self.cycle + self.retry
@@ -509,6 +540,11 @@ class SbxSocket:
         entry.demand = message.demand
         entry.average = message.average
         entry.report_no = message.number
+        entry.t_r = self.cycle
+
+        # a member that lost its lease is at its floor, so its A no longer holds
+        if message.lost and entry.state in (ACTIVE, SYNCING):
+            self.lease_expiry(member, events)
 
         if message.kind == JOIN:
             if not (entry.state == SYNCING and entry.resync_pending):
@@ -523,6 +559,7 @@ class SbxSocket:
                 entry.a_valid = True
                 entry.o_valid = False
                 entry.state = ACTIVE
+                entry.resend = message.seq == 0
         elif message.kind == LEAVE:
             if entry.state != ABSENT:
                 self.expire(entry)
@@ -530,8 +567,13 @@ class SbxSocket:
         if entry.state == SYNCING and entry.resync_pending and message.epoch == entry.epoch \
                 and message.kind != JOIN:
             entry.resync_pending = False
-        entry.lease_end = self.cycle + (1 << entry.lm) + APPLY_TIME
         self.recount(member)
+
+    def lease_expiry(self, member: int, events: list) -> None:
+        self.expire(self.table[member])
+        self.recount(member)
+        self.lease_losses = min(self.lease_losses + 1, COUNT_MAX)
+        events.append(("lease", "coordinator", member))
 
     def hold_raises(self) -> bool:
         if self.cycle >= self.hold:
@@ -542,12 +584,14 @@ class SbxSocket:
         """Cycle w of a grant visit; returns the beat to queue in w+1."""
         entry = self.table[member]
         target = self.targets[member]
-        if entry.state in (SYNCING, ACTIVE) and not entry.o_valid and (not entry.a_valid or target != entry.a):
+        if entry.state in (SYNCING, ACTIVE) and not entry.o_valid \
+                and (not entry.a_valid or target != entry.a or entry.resend):
             if target <= entry.k or (not self.hold_raises() and self.sk - entry.k + target <= self.p_in):
                 entry.o_valid = True
                 entry.o_grant = target
                 entry.o_seq = entry.seq
                 entry.o_floor = self.floors[member]
+                entry.resend = False
                 entry.seq = (entry.seq + 1) & NUMBER_MASK
                 entry.grant_retry = self.cycle + 1 + self.retry
                 self.recount(member)
@@ -572,6 +616,7 @@ class SbxSocket:
             entry.state = ABSENT
             entry.a_valid = False
             entry.o_valid = False
+            entry.resend = False
             entry.resync_pending = False
             entry.k = K_MAX if member < self.count else 0
         self.sk = K_MAX * self.count
@@ -581,6 +626,7 @@ class SbxSocket:
 
     def coord_cycle(self, events: list) -> None:
         if not self.enable:
+            self.to_coordinator.clear()
             if self.enabled_q:
                 for key in [key for key in self.queue if key[1] in COORDINATOR_TYPES]:
                     del self.queue[key]
@@ -624,11 +670,8 @@ class SbxSocket:
                 self.retries = min(self.retries + 1, COUNT_MAX)
                 beat = self.coord_send(member, GRANT, entry.o_grant, entry.o_floor, entry.o_seq)
                 events.append(("grant_formed", member, beat))
-            if entry.state in (SYNCING, ACTIVE) and now >= entry.lease_end:
-                self.expire(entry)
-                self.recount(member)
-                self.lease_losses = min(self.lease_losses + 1, COUNT_MAX)
-                events.append(("lease", "coordinator", member))
+            if entry.state in (SYNCING, ACTIVE) and now - entry.t_r >= (1 << entry.lm) + APPLY_TIME:
+                self.lease_expiry(member, events)
 
         # water-fill
         if self.t & ((1 << self.period) - 1) == 0:
@@ -812,6 +855,7 @@ class SbxSystem:
         self.applies = [0] * count
         self.history: list[list[tuple[int, int]]] = [[] for _ in range(count)]
         self.invariant_checks = 0
+        self.sk_bound = True
         self.log: list[tuple[int, int, tuple]] = []
 
     # ---- Setup ---------------------------------------------------------------
@@ -932,7 +976,7 @@ class SbxSystem:
             raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} disagrees with the table")
         if coordinator.sk < total:
             raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} below the sum of C_in {total}")
-        if coordinator.enable and all(entry.state == ACTIVE for entry in coordinator.table[:self.count]) \
+        if self.sk_bound and coordinator.enable and all(entry.state == ACTIVE for entry in coordinator.table[:self.count]) \
                 and coordinator.sk > coordinator.p_in:
             raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} above P_in {coordinator.p_in}")
         for index, sock in enumerate(self.sockets):
