@@ -59,6 +59,16 @@ module pmc_sbx
   assign active      = count > 3'd1;
   assign coordinator = active && socket_i == '0;
 
+  budget_t [NumSockets-1:0] floor_in;
+  budget_t [NumSockets-1:0] cap_in;
+
+  always_comb begin
+    for (int s = 0; s < NumSockets; s++) begin
+      floor_in[s] = (cfg_i.floor[s] < FloorMin) ? FloorMin : cfg_i.floor[s];
+      cap_in[s]   = (cfg_i.cap[s] < floor_in[s]) ? floor_in[s] : cfg_i.cap[s];
+    end
+  end
+
   logic                     enable_q;
   period_t                  period_q;
   lease_t                   lease_q;
@@ -86,12 +96,8 @@ module pmc_sbx
                   (cfg_i.lease > LeaseMax) ? LeaseMax : cfg_i.lease;
       retry_q  <= (cfg_i.retry < RetryMin) ? RetryMin : cfg_i.retry;
       board_q  <= cfg_i.board;
-      for (int s = 0; s < NumSockets; s++) begin
-        budget_t floor;
-        floor      = (cfg_i.floor[s] < FloorMin) ? FloorMin : cfg_i.floor[s];
-        floor_q[s] <= floor;
-        cap_q[s]   <= (cfg_i.cap[s] < floor) ? floor : cfg_i.cap[s];
-      end
+      floor_q  <= floor_in;
+      cap_q    <= cap_in;
       clear_q <= cfg_i.clear;
     end
   end
