@@ -320,7 +320,8 @@ is run out. Then the message acts as follows.
      - if RESYNCED is set, EPOCH is the member's epoch, SEQ is the next
        expected number and the lease is live after the renewal, the member
        sets C_in to GRANT, or for SEQ 0 to the lower of GRANT and C_in,
-       sets F_app to FLOOR, clears LOST, counts the
+       sets F_app to FLOOR limited to the range F_min to the new C_in,
+       clears LOST, counts the
        grant in SBX_GRANTS and sends an ACK of EPOCH and SEQ. If EPOCH is
        the member's and SEQ is the number last applied, it sends the ACK
        again and changes nothing. Otherwise it ignores the grant
@@ -328,7 +329,9 @@ is run out. Then the message acts as follows.
      - the renewal only
 
 The first grant of an epoch can only lower C_in, because the coordinator
-sends it while it counts the member at K_max and checks no raise for it. A
+sends it while it counts the member at K_max and checks no raise for it.
+F_app is kept between F_min and C_in, so a later lease loss never raises
+C_in even when the first grant was applied only in part. A
 grant is applied in the cycle after the beat is taken, and C_in reaches
 pmc_lim one cycle later. The ACK is formed after the grant is applied, so
 no acknowledgement can overtake its grant.
@@ -426,9 +429,12 @@ The member's lease at the coordinator runs out when T - T_R reaches
 epoch. A rise of LM therefore lengthens a lease that is already running,
 and the coordinator's lease never runs out before the member's, whatever
 SBX_LEASE was when each message left. A member message with LOST set, from
-a member in ACTIVE or SYNCING, is handled as a lease expiry (section `Lease
-expiry`_) before its own action, because the member has fallen to its
-floor and the coordinator's A no longer describes it. Then the message acts
+an ACTIVE member, is handled as a lease expiry (section `Lease expiry`_)
+before its own action, because the member has fallen to its floor and the
+coordinator's A no longer describes it. In SYNCING the flag is ignored: the
+member keeps LOST until it applies its first grant, K is K_max already,
+and an expiry there would start a new epoch with every report and could
+keep the member from ever being granted. Then the message acts
 as below.
 
 .. list-table::
