@@ -9,7 +9,7 @@ PYTHON ?= python3
 VENV   ?= build/venv
 PY     := $(VENV)/bin/python
 
-UNITS      := reg evt pwe tsn lim bud seq acc cpm drp ddt vtr ldo
+UNITS      := reg evt pwe tsn lim bud seq acc cpm drp ddt vtr ldo sbx
 
 # Each pytest worker builds and runs one simulator at a time. The count is
 # capped at six so that parallel builds of the top level stay well inside the

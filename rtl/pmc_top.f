@@ -9,6 +9,7 @@ rtl/lim/pmc_lim_pkg.sv
 rtl/seq/pmc_seq_pkg.sv
 rtl/seq/pmc_seq_vid_pkg.sv
 rtl/cpm/pmc_cpm_pkg.sv
+rtl/sbx/pmc_sbx_pkg.sv
 rtl/common/pmc_sync.sv
 rtl/common/pmc_rst_sync.sv
 rtl/common/pmc_fifo.sv
@@ -17,6 +18,7 @@ rtl/reg/pmc_reg_decode.sv
 rtl/reg/pmc_reg_cfg.sv
 rtl/reg/pmc_reg_global.sv
 rtl/reg/pmc_reg_status.sv
+rtl/reg/pmc_reg_sbx.sv
 rtl/reg/pmc_reg.sv
 rtl/evt/pmc_evt.sv
 rtl/pwe/pmc_pwe_mul.sv
@@ -59,4 +61,8 @@ rtl/vtr/pmc_vtr.sv
 rtl/ldo/pmc_ldo_core.sv
 rtl/ldo/pmc_ldo_cluster.sv
 rtl/ldo/pmc_ldo.sv
+rtl/sbx/pmc_sbx_link.sv
+rtl/sbx/pmc_sbx_member.sv
+rtl/sbx/pmc_sbx_coord.sv
+rtl/sbx/pmc_sbx.sv
 rtl/top/pmc_top.sv

@@ -27,6 +27,8 @@ module pmc_bud
     input budget_t       [NumDomains-1:0] demand_i,
     input budget_entry_t [NumDomains-1:0] table_i,
     input logic                           commit_i,
+    // LIM_PL1, for the socket demand only; open where no exchange reads it
+    input budget_t                        pl1_i = '1,
 
     output commit_rsp_t                  commit_o,
     output budget_sum_t                  floor_sum_o,
@@ -34,7 +36,8 @@ module pmc_bud
     output logic                         grant_valid_o,
     output logic                         grant_drop_o,
     output budget_t                      budget_o,
-    output budget_t     [NumDomains-1:0] grant_o
+    output budget_t     [NumDomains-1:0] grant_o,
+    output budget_t                      socket_demand_o
 );
 
   `include "pmc_assert.svh"
@@ -296,6 +299,73 @@ module pmc_bud
   assign grant_o       = grant_out_q;
 
   // ===========================================================================
+  // Socket demand
+  // ===========================================================================
+
+  // The pass's latched table and demands are summed one domain per cycle
+  // from its first running cycle, long before the publication, and the
+  // result is published with the grants.
+  localparam int unsigned DomainIdxW = $clog2(NumDomains + 1);
+  localparam int unsigned DemandSumW = BudgetW + DomainIdxW;
+
+  typedef logic [DemandSumW-1:0] demand_sum_t;
+
+  logic    [DomainIdxW-1:0] sum_index_q;
+  logic                     term_valid_q;
+  budget_t                  term_q;
+  demand_sum_t              demand_sum_q;
+  budget_t                  socket_demand_q;
+  budget_t                  sum_floor;
+  budget_t                  sum_cap;
+  budget_t                  sum_request;
+  budget_t                  term;
+  budget_t                  demand_sat;
+
+  always_comb begin
+    sum_floor   = '0;
+    sum_cap     = '0;
+    sum_request = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (sum_index_q == DomainIdxW'(d)) begin
+        sum_floor   = pass_entry_q[d].floor;
+        sum_cap     = pass_entry_q[d].cap;
+        sum_request = pass_demand_q[d];
+      end
+    end
+    term = (sum_request < sum_cap) ? sum_request : sum_cap;
+    if (term < sum_floor) term = sum_floor;
+  end
+
+  assign demand_sat = (demand_sum_q > demand_sum_t'(BudgetMax)) ? BudgetMax
+                                                               : budget_t'(demand_sum_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_index_q     <= '0;
+      term_valid_q    <= 1'b0;
+      term_q          <= '0;
+      demand_sum_q    <= '0;
+      socket_demand_q <= '0;
+    end else if (start) begin
+      sum_index_q  <= '0;
+      term_valid_q <= 1'b0;
+      demand_sum_q <= '0;
+    end else if (running_q) begin
+      term_valid_q <= sum_index_q < DomainIdxW'(NumDomains);
+      if (sum_index_q < DomainIdxW'(NumDomains)) begin
+        sum_index_q <= sum_index_q + 1'b1;
+        term_q      <= term;
+      end
+      if (term_valid_q) demand_sum_q <= demand_sum_q + demand_sum_t'(term_q);
+      if (phase_q == PhasePublish) begin
+        socket_demand_q <= (pl1_i < demand_sat) ? pl1_i : demand_sat;
+      end
+    end
+  end
+
+  assign socket_demand_o = socket_demand_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -327,6 +397,9 @@ module pmc_bud
   `PMC_ASSERT(PulsesExclusive, !(grant_valid_q && grant_drop_q))
   `PMC_ASSERT(CommitAnswerOne, !(commit_q.done && commit_q.refused))
   `PMC_ASSERT(TableStableAtCommit, !commit_point || table_q == table_i)
+  `PMC_ASSERT(SumIndexInRange, sum_index_q <= DomainIdxW'(NumDomains))
+  `PMC_ASSERT(DemandSummedBeforePublish, !(running_q && phase_q == PhasePublish) ||
+                                        (sum_index_q == DomainIdxW'(NumDomains) && !term_valid_q))
   `PMC_ASSERT_SEQ(DropOnlyOnAlert, grant_drop_q |-> $past(start && budget_i.alert))
   `PMC_ASSERT_SEQ(OutputsHeld, !(grant_valid_q || grant_drop_q) |-> $stable(budget_q) && $stable
                                (grant_out_q))

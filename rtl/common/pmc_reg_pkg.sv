@@ -46,26 +46,29 @@ package pmc_reg_pkg;
   // Interrupt status bits
   // ===========================================================================
 
-  localparam int unsigned IntPstDone     = 0;
-  localparam int unsigned IntPstRefused  = 1;
-  localparam int unsigned IntPstFailed   = 2;
-  localparam int unsigned IntCoefDone    = 3;
-  localparam int unsigned IntTblDone     = 4;
-  localparam int unsigned IntTblRefused  = 5;
-  localparam int unsigned IntTlmError    = 6;
-  localparam int unsigned IntTlmGap      = 7;
-  localparam int unsigned IntTlmStale    = 8;
-  localparam int unsigned IntSensorError = 9;
-  localparam int unsigned IntVrTimeout   = 10;
-  localparam int unsigned IntVrBadAck    = 11;
-  localparam int unsigned IntDivTimeout  = 12;
-  localparam int unsigned IntCritTrip    = 13;
-  localparam int unsigned IntHotChange   = 14;
-  localparam int unsigned IntDroop       = 15;
-  localparam int unsigned IntAlert       = 16;
-  localparam int unsigned IntFloorBind   = 17;
-  localparam int unsigned IntLdoFault    = 18;
-  localparam int unsigned NumInterrupts  = 19;
+  localparam int unsigned IntPstDone         = 0;
+  localparam int unsigned IntPstRefused      = 1;
+  localparam int unsigned IntPstFailed       = 2;
+  localparam int unsigned IntCoefDone        = 3;
+  localparam int unsigned IntTblDone         = 4;
+  localparam int unsigned IntTblRefused      = 5;
+  localparam int unsigned IntTlmError        = 6;
+  localparam int unsigned IntTlmGap          = 7;
+  localparam int unsigned IntTlmStale        = 8;
+  localparam int unsigned IntSensorError     = 9;
+  localparam int unsigned IntVrTimeout       = 10;
+  localparam int unsigned IntVrBadAck        = 11;
+  localparam int unsigned IntDivTimeout      = 12;
+  localparam int unsigned IntCritTrip        = 13;
+  localparam int unsigned IntHotChange       = 14;
+  localparam int unsigned IntDroop           = 15;
+  localparam int unsigned IntAlert           = 16;
+  localparam int unsigned IntFloorBind       = 17;
+  localparam int unsigned IntLdoFault        = 18;
+  localparam int unsigned IntSbxLease        = 19;
+  localparam int unsigned IntSbxBoardRefused = 20;
+  localparam int unsigned IntSbxDrop         = 21;
+  localparam int unsigned NumInterrupts      = 22;
 
   // ===========================================================================
   // Telemetry ingest (pmc_evt)
@@ -399,6 +402,71 @@ package pmc_reg_pkg;
   localparam int unsigned LdoBoostWindowMin    = 1;
   localparam int unsigned LdoBoostWindowMax    = 4;
   localparam int unsigned LdoBoostThresholdMin = 1;
+
+  // ===========================================================================
+  // Socket budget exchange (pmc_sbx)
+  // ===========================================================================
+
+  localparam reg_addr_t SbxCtrl         = 16'h3000;
+  localparam reg_addr_t SbxPeriod       = 16'h3004;
+  localparam reg_addr_t SbxRetry        = 16'h3008;
+  localparam reg_addr_t SbxLease        = 16'h300C;
+  localparam reg_addr_t SbxBoard        = 16'h3010;
+  localparam reg_addr_t SbxStatus       = 16'h3014;
+  localparam reg_addr_t SbxMember       = 16'h3018;
+  localparam reg_addr_t SbxNumbers      = 16'h301C;
+  localparam reg_addr_t SbxFloor        = 16'h3020;
+  localparam reg_addr_t SbxCap          = 16'h3030;
+  localparam reg_addr_t SbxGrant        = 16'h3040;
+  localparam reg_addr_t SbxOutstanding  = 16'h3050;
+  localparam reg_addr_t SbxDemand       = 16'h3060;
+  localparam reg_addr_t SbxGrants       = 16'h3070;
+  localparam reg_addr_t SbxRetries      = 16'h3074;
+  localparam reg_addr_t SbxDropped      = 16'h3078;
+  localparam reg_addr_t SbxLeaseLosses  = 16'h307C;
+  localparam reg_addr_t SbxClear        = 16'h3080;
+
+  // exchange off, 2^16-cycle period, 500 W board, 5 W floors, 500 W caps
+  localparam logic [31:0] SbxCtrlReset   = 32'h0000_0000;
+  localparam logic [31:0] SbxPeriodReset = 32'h0000_0010;
+  localparam logic [31:0] SbxRetryReset  = 32'h0000_1000;
+  localparam logic [31:0] SbxLeaseReset  = 32'h0000_0012;
+  localparam logic [31:0] SbxBoardReset  = 32'h0000_FA00;
+  localparam logic [31:0] SbxFloorReset  = 32'h0000_0280;
+  localparam logic [31:0] SbxCapReset    = 32'h0000_FA00;
+
+  localparam int unsigned SbxEnableBit            = 0;
+  localparam int unsigned SbxStatusBoardLsb       = 0;
+  localparam int unsigned SbxStatusActiveBit      = 18;
+  localparam int unsigned SbxStatusCoordinatorBit = 19;
+  localparam int unsigned SbxStatusSocketLsb      = 20;
+  localparam int unsigned SbxStatusCountLsb       = 22;
+  localparam int unsigned SbxStatusResyncedBit    = 25;
+  localparam int unsigned SbxStatusLeaseBit       = 26;
+  localparam int unsigned SbxStatusLostBit        = 27;
+  localparam int unsigned SbxMemberCeilingLsb     = 0;
+  localparam int unsigned SbxMemberFloorLsb       = 16;
+  localparam int unsigned SbxNumbersEpochLsb      = 0;
+  localparam int unsigned SbxNumbersSeqLsb        = 4;
+  localparam int unsigned SbxNumbersReportLsb     = 8;
+  localparam int unsigned SbxGrantAckedLsb        = 0;
+  localparam int unsigned SbxGrantCountedLsb      = 16;
+  localparam int unsigned SbxOutGrantLsb          = 0;
+  localparam int unsigned SbxOutValidBit          = 16;
+  localparam int unsigned SbxOutStateLsb          = 17;
+  localparam int unsigned SbxOutEpochLsb          = 20;
+  localparam int unsigned SbxOutSeqLsb            = 24;
+  localparam int unsigned SbxDemandLsb            = 0;
+  localparam int unsigned SbxAverageLsb           = 16;
+
+  // SBX_PERIOD, SBX_RETRY, SBX_LEASE and SBX_FLOOR writes outside these are
+  // refused, and LEASE must stay at least SbxLeaseGap above E
+  localparam int unsigned SbxPeriodMin  = 10;
+  localparam int unsigned SbxPeriodMax  = 20;
+  localparam int unsigned SbxRetryMin   = 2176;
+  localparam int unsigned SbxLeaseMax   = 23;
+  localparam int unsigned SbxLeaseGap   = 2;
+  localparam int unsigned SbxFloorMin   = 640;
 
   // ===========================================================================
   // Tables

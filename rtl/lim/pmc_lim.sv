@@ -20,6 +20,11 @@ module pmc_lim
     input budget_sum_t           floor_sum_i,
     input logic [NumDomains-1:0] vid_falling_i,
 
+    // Socket ceiling of the exchange. Instances without the exchange leave
+    // both open, and the defaults keep LIM_PL1 alone in force.
+    input budget_t ceiling_i        = '1,
+    input logic    ceiling_active_i = 1'b0,
+
     output budget_req_t budget_o,
     output lim_status_t status_o
 );
@@ -75,6 +80,7 @@ module pmc_lim
   cfg_lim_t               cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   temp_t                  hottest_q;
+  budget_t                pl1_q;
   loop_avg_t              power_fine_q;
   logic                   hold_q;
   logic                   current_bound_q;
@@ -83,8 +89,10 @@ module pmc_lim
   localparam loop_avg_t PowerFineMax = '1;
 
   loop_avg_t power_fine;
+  budget_t   pl1_in_force;
 
   assign sample = estimate_i.valid & enable_i;
+  assign pl1_in_force = (ceiling_active_i && ceiling_i < cfg_i.pl1) ? ceiling_i : cfg_i.pl1;
   assign power_fine = (|estimate_i.package_power[PackagePowerW-1:LoopPowerShift+LoopAvgW]) ?
       PowerFineMax : estimate_i.package_power[LoopPowerShift+:LoopAvgW];
 
@@ -94,6 +102,7 @@ module pmc_lim
       tick_q       <= 1'b0;
       cfg_q        <= '0;
       hottest_q    <= '0;
+      pl1_q        <= '0;
       power_fine_q <= '0;
       hold_q       <= 1'b0;
     end else if (!enable_i) begin
@@ -104,6 +113,7 @@ module pmc_lim
         tick_q       <= estimate_i.tick;
         cfg_q        <= cfg_i;
         hottest_q    <= thermal_i.hottest;
+        pl1_q        <= pl1_in_force;
         power_fine_q <= power_fine;
         hold_q       <= |vid_falling_i && current_bound_q;
       end
@@ -251,7 +261,7 @@ module pmc_lim
       {hottest_q[TempW-1], hottest_q}
   );
 
-  assign error[LoopPl1] = to_power_error(cfg_q.pl1, pl1_fine);
+  assign error[LoopPl1] = to_power_error(pl1_q, pl1_fine);
   assign error[LoopPl2] = to_power_error(cfg_q.pl2, forecast);
   assign error[LoopCurrent] = (to_error(cfg_q.current) - to_error(current)) <<< CurrentErrShift;
   assign error[LoopThermal] = error_t'(temp_error) <<< ThermalErrShift;
@@ -297,7 +307,7 @@ module pmc_lim
   assign bind_rule[LoopPl2] = 1'b1;
   assign bind_rule[LoopCurrent] = 1'b0;
   assign bind_rule[LoopThermal] = 1'b0;
-  assign limit[LoopPl1] = to_fine(cfg_q.pl1);
+  assign limit[LoopPl1] = to_fine(pl1_q);
   assign limit[LoopPl2] = to_fine(cfg_q.pl2);
   assign limit[LoopCurrent] = '0;
   assign limit[LoopThermal] = '0;
@@ -518,6 +528,8 @@ module pmc_lim
   assign forecast_between = (forecast_q >= lead_average_q && forecast_q <= lead_power_q) ||
                             (forecast_q <= lead_average_q && forecast_q >= lead_power_q);
 
+  `PMC_ASSERT(Pl1WithinLimit, pl1_q <= cfg_q.pl1)
+  `PMC_ASSERT(Pl1AloneWithoutCeiling, ceiling_active_i || !sample || pl1_in_force == cfg_i.pl1)
   `PMC_ASSERT(ForecastBetween, !(run_q[StageError] && tick_q) || forecast_between)
   `PMC_ASSERT(IssueCoversMinimum, !(issue_tick || issue_alert) || issue_budget >= emin_now_q)
   `PMC_ASSERT(ProposalsInBounds, !(run_q[StageSelect] && tick_q) || proposals_in_bounds)

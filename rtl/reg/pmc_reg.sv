@@ -35,6 +35,7 @@ module pmc_reg
     output cfg_ddt_t cfg_ddt_o,
     output cfg_vtr_t cfg_vtr_o,
     output cfg_ldo_t cfg_ldo_o,
+    output pmc_sbx_pkg::sbx_cfg_t cfg_sbx_o,
 
     // flop tables and commits
     output leak_table_t                     leak_table_o,
@@ -87,7 +88,8 @@ module pmc_reg
     input seq_trim_t   [NumClusters-1:0] seq_trim_i,
     input vtr_status_t vtr_status_i,
     input ldo_status_t ldo_status_i,
-    input logic        [NumClusters-1:0] ldo_bypass_i
+    input logic        [NumClusters-1:0] ldo_bypass_i,
+    input pmc_sbx_pkg::sbx_status_t sbx_status_i
 );
 
   localparam logic [3:0] FullStrobe = 4'b1111;
@@ -138,6 +140,7 @@ module pmc_reg
   logic detect_refused;
   logic vtr_refused;
   logic ldo_refused;
+  logic sbx_refused;
 
   assign capture = psel_i && !busy_q;
 
@@ -245,6 +248,7 @@ module pmc_reg
                                       detect_refused ||
                                       vtr_refused ||
                                       ldo_refused ||
+                                      sbx_refused ||
                                       |(decode.group & pending)));
 
   // A register read takes one wait state. The setup cycle registers the
@@ -263,6 +267,7 @@ module pmc_reg
   block_e       read_block_q;
   local_index_t read_index_q;
   logic [1:0]   ldo_page_q;
+  logic         sbx_page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,12 +275,14 @@ module pmc_reg
       read_block_q <= BlockNone;
       read_index_q <= '0;
       ldo_page_q   <= '0;
+      sbx_page_q   <= 1'b0;
     end else begin
       read_q <= read_capture;
       if (read_capture) begin
         read_block_q <= read_block;
         read_index_q <= decode.local_index;
         ldo_page_q   <= paddr_i[15:10] == LdoPagesAddress ? paddr_i[9:8] : 2'b00;
+        sbx_page_q   <= decode.block == BlockSbx;
       end
     end
   end
@@ -312,6 +319,12 @@ module pmc_reg
       ldo_read = ldo_page_read[ldo_page_q-2'd1];
     end
   end
+
+  // the exchange page joins at the same point
+  data_t sbx_page_read;
+  data_t sbx_read;
+
+  assign sbx_read = sbx_page_q ? sbx_page_read : '0;
 
   // ===========================================================================
   // Access state
@@ -393,7 +406,7 @@ module pmc_reg
       // register read, first access cycle: data from the held address
       if (read_q) begin
         pready_q <= 1'b1;
-        prdata_q <= block_select_read | ldo_read;
+        prdata_q <= block_select_read | ldo_read | sbx_read;
       end
 
       // table answer, completes one cycle later
@@ -470,6 +483,8 @@ module pmc_reg
   logic [    NumCores-1:0] ldo_fault_clear_q;
   logic [ NumClusters-1:0] ldo_clear_q;
   logic                    ldo_fault_write;
+  logic                    sbx_clear_q;
+  logic                    sbx_board_refused_q;
 
   function automatic logic hits(block_e decoded, local_index_t index, block_e block,
                                 local_index_t word);
@@ -493,6 +508,8 @@ module pmc_reg
       vtr_clear_q       <= '0;
       ldo_fault_clear_q <= '0;
       ldo_clear_q       <= '0;
+      sbx_clear_q       <= 1'b0;
+      sbx_board_refused_q <= 1'b0;
     end else begin
       evt_clear_q <= write_ok && pulse_bit && hits(
           decode.block, decode.local_index, BlockEvt, EvtClearWord
@@ -521,6 +538,14 @@ module pmc_reg
       ldo_clear_q <= write_ok && hits(
           decode.block, decode.local_index, BlockLdo, LdoClearWord
       ) ? pwdata_i[NumClusters-1:0] : '0;
+      sbx_clear_q <= write_ok && pulse_bit && hits(
+          decode.block, decode.local_index, BlockSbx, SbxClearWord
+      );
+
+      // every refused SBX_BOARD write is an interrupt event, lock included
+      sbx_board_refused_q <= capture && pwrite_i && access_error && hits(
+          decode.block, decode.local_index, BlockSbx, SbxBoardWord
+      );
 
       // a write of 1 to bit j of LDO_FAULT[c] clears core 8c + j
       for (int c = 0; c < NumClusters; c++) begin
@@ -566,6 +591,28 @@ module pmc_reg
   );
 
   // ===========================================================================
+  // Exchange registers
+  // ===========================================================================
+
+  logic sbx_check;
+
+  pmc_reg_sbx u_sbx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .check_index_i(decode.local_index),
+      .check_data_i (pwdata_i),
+      .refused_o    (sbx_check),
+      .write_i      (reg_write),
+      .read_index_i (read_index_q),
+      .read_data_o  (sbx_page_read),
+      .clear_i      (sbx_clear_q),
+      .cfg_o        (cfg_sbx_o),
+      .status_i     (sbx_status_i)
+  );
+
+  assign sbx_refused = decode.block == BlockSbx && sbx_check;
+
+  // ===========================================================================
   // Control, commits and interrupts
   // ===========================================================================
 
@@ -586,6 +633,9 @@ module pmc_reg
     unit_events[pmc_reg_pkg::IntAlert]       = lim_status_i.alert_event;
     unit_events[pmc_reg_pkg::IntFloorBind]   = lim_status_i.floor_event;
     unit_events[pmc_reg_pkg::IntLdoFault]    = ldo_status_i.fault_event;
+    unit_events[pmc_reg_pkg::IntSbxLease]    = sbx_status_i.lease_event;
+    unit_events[pmc_reg_pkg::IntSbxDrop]     = sbx_status_i.drop_event;
+    unit_events[pmc_reg_pkg::IntSbxBoardRefused] = sbx_board_refused_q;
   end
 
   pmc_reg_global u_global (
@@ -675,6 +725,7 @@ module pmc_reg
                                       (table_req))
   `PMC_ASSERT(TableNotWhileReady, !(table_valid_q && pready_q))
   `PMC_ASSERT(LdoReadAlone, !read_q || block_select_read == '0 || ldo_read == '0)
+  `PMC_ASSERT(SbxReadAlone, !read_q || !sbx_page_q || (block_select_read == '0 && ldo_read == '0))
   `PMC_ASSERT(ReadDataIdle, busy_q || prdata_q == '0)
   `PMC_ASSERT(ReadInAccess, !read_q || (busy_q && !pready_q && !table_valid_q))
   // a register read completes exactly one cycle after its first access cycle

@@ -258,7 +258,35 @@ module pmc_reg_decode
     endcase
   end
 
-  assign decode_o     = ldo_decode.mapped ? ldo_decode : unit_decode;
+  // ===========================================================================
+  // Exchange page
+  // ===========================================================================
+
+  // Decoded apart like the LDO pages, so the read block select stays as it
+  // was. The settings are words 0 to 4 and 8 to 15, SBX_CLEAR is word 32.
+  decode_t sbx_decode;
+
+  always_comb begin
+    sbx_decode             = '0;
+    sbx_decode.block       = BlockNone;
+    sbx_decode.local_index = word;
+    sbx_decode.table_index = table_index;
+
+    if (page == SbxPage) begin
+      sbx_decode.block     = BlockSbx;
+      sbx_decode.mapped    = word <= SbxClearWord;
+      sbx_decode.read_only = (word >= SbxStatusWord && word < SbxFloorWord) ||
+                             (word >= SbxGrantWord && word < SbxClearWord);
+      sbx_decode.lockable  = word <= SbxBoardWord || (word >= SbxFloorWord && word < SbxGrantWord);
+    end
+  end
+
+  always_comb begin
+    decode_o = unit_decode;
+    if (ldo_decode.mapped) decode_o = ldo_decode;
+    else if (sbx_decode.mapped) decode_o = sbx_decode;
+  end
+
   assign read_block_o = unit_decode.block;
 
   // ===========================================================================
@@ -271,5 +299,6 @@ module pmc_reg_decode
       decode_o.table_access == (decode_o.block inside {BlockOffset, BlockCal, BlockCoef, BlockPst}))
   `PMC_ASSERT(ReadOnlyNotLocked, !(decode_o.read_only && decode_o.lockable))
   `PMC_ASSERT(LdoWordsApart, !(ldo_decode.mapped && unit_decode.mapped))
+  `PMC_ASSERT(SbxWordsApart, !(sbx_decode.mapped && (unit_decode.mapped || ldo_decode.mapped)))
 
 endmodule

@@ -12,8 +12,8 @@ package pmc_reg_map_pkg;
 
   // Blocks below NumLocalBlocks are read and written inside the register
   // block, the four after them go over the table bus. The three LDO pages
-  // are local too but are read through their own multiplexer, which joins
-  // the others just before the read data flop.
+  // and the exchange page are local too but are read through their own
+  // multiplexers, which join the others just before the read data flop.
   typedef enum logic [4:0] {
     BlockGlobal   = 5'd0,
     BlockEvt      = 5'd1,
@@ -37,7 +37,8 @@ package pmc_reg_map_pkg;
     BlockLdoCount = 5'd19,
     BlockLdoCore  = 5'd20,
     BlockLdo      = 5'd21,
-    BlockNone     = 5'd22
+    BlockSbx      = 5'd22,
+    BlockNone     = 5'd23
   } block_e;
 
   localparam int unsigned NumLocalBlocks = 15;
@@ -72,6 +73,32 @@ package pmc_reg_map_pkg;
   // count page: the six counts from word 16, eight words each
   localparam int unsigned LdoCountWord = 16;
   localparam int unsigned NumLdoCounts = 6;
+
+  // ===========================================================================
+  // Exchange page
+  // ===========================================================================
+
+  // page 0x30, words 0 to 32
+  localparam logic [7:0] SbxPage = 8'h30;
+
+  localparam logic [5:0] SbxCtrlWord        = 6'd0;
+  localparam logic [5:0] SbxPeriodWord      = 6'd1;
+  localparam logic [5:0] SbxRetryWord       = 6'd2;
+  localparam logic [5:0] SbxLeaseWord       = 6'd3;
+  localparam logic [5:0] SbxBoardWord       = 6'd4;
+  localparam logic [5:0] SbxStatusWord      = 6'd5;
+  localparam logic [5:0] SbxMemberWord      = 6'd6;
+  localparam logic [5:0] SbxNumbersWord     = 6'd7;
+  localparam logic [5:0] SbxFloorWord       = 6'd8;
+  localparam logic [5:0] SbxCapWord         = 6'd12;
+  localparam logic [5:0] SbxGrantWord       = 6'd16;
+  localparam logic [5:0] SbxOutstandingWord = 6'd20;
+  localparam logic [5:0] SbxDemandWord      = 6'd24;
+  localparam logic [5:0] SbxGrantsWord      = 6'd28;
+  localparam logic [5:0] SbxRetriesWord     = 6'd29;
+  localparam logic [5:0] SbxDroppedWord     = 6'd30;
+  localparam logic [5:0] SbxLossesWord      = 6'd31;
+  localparam logic [5:0] SbxClearWord       = 6'd32;
 
   // ===========================================================================
   // Shadow groups

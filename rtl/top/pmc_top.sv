@@ -73,7 +73,17 @@ module pmc_top
   // per-core LDO comparators, legs and reference
   input  logic [NumCores-1:0][LdoCmpW-1:0]    ldo_cmp_i,
   output logic [NumCores-1:0][LegW-1:0]       ldo_legs_o,
-  output logic [NumCores-1:0][VidW-1:0]       ldo_vref_o
+  output logic [NumCores-1:0][VidW-1:0]       ldo_vref_o,
+
+  // socket budget exchange
+  output logic                                sbx_tx_tvalid_o,
+  input  logic                                sbx_tx_tready_i,
+  output logic [63:0]                         sbx_tx_tdata_o,
+  input  logic                                sbx_rx_tvalid_i,
+  output logic                                sbx_rx_tready_o,
+  input  logic [63:0]                         sbx_rx_tdata_i,
+  input  logic [1:0]                          sbx_socket_i,
+  input  logic [2:0]                          sbx_count_i
 );
 
   `include "pmc_assert.svh"
@@ -105,6 +115,7 @@ module pmc_top
   cfg_ddt_t                            cfg_ddt;
   cfg_vtr_t                            cfg_vtr;
   cfg_ldo_t                            cfg_ldo;
+  pmc_sbx_pkg::sbx_cfg_t               cfg_sbx;
 
   leak_table_t                         leak_table;
   logic                                leak_commit;
@@ -179,6 +190,11 @@ module pmc_top
   ddt_status_t                         ddt_status;
   vtr_status_t                         vtr_status;
   ldo_status_t                         ldo_status;
+  pmc_sbx_pkg::sbx_status_t            sbx_status;
+
+  budget_t                             sbx_ceiling;
+  logic                                sbx_active;
+  budget_t                             socket_demand;
 
   trim_cmd_e [NumClusters-1:0]         trim_cmd;
   // The uncore entry of the trim state has no reader, because the uncore has
@@ -224,6 +240,7 @@ module pmc_top
     .cfg_ddt_o           (cfg_ddt),
     .cfg_vtr_o           (cfg_vtr),
     .cfg_ldo_o           (cfg_ldo),
+    .cfg_sbx_o           (cfg_sbx),
     .leak_table_o        (leak_table),
     .leak_commit_o       (leak_commit),
     .leak_commit_i       (leak_commit_rsp),
@@ -268,7 +285,8 @@ module pmc_top
     .seq_trim_i          (seq_trim[NumClusters-1:0]),
     .vtr_status_i        (vtr_status),
     .ldo_status_i        (ldo_status),
-    .ldo_bypass_i        (ldo_bypass)
+    .ldo_bypass_i        (ldo_bypass),
+    .sbx_status_i        (sbx_status)
   );
 
   // ===========================================================================
@@ -356,6 +374,8 @@ module pmc_top
     .alert_i             (vr_alert_i),
     .vid_falling_i       (vid_falling),
     .floor_sum_i         (floor_sum),
+    .ceiling_i           (sbx_ceiling),
+    .ceiling_active_i    (sbx_active),
     .budget_o            (budget_req),
     .status_o            (lim_status)
   );
@@ -385,13 +405,15 @@ module pmc_top
     .demand_i            (demand),
     .table_i             (budget_entries),
     .commit_i            (budget_commit),
+    .pl1_i               (cfg_lim.pl1),
     .commit_o            (budget_commit_rsp),
     .floor_sum_o         (floor_sum),
     .busy_o              (bud_busy),
     .grant_valid_o       (grant_valid),
     .grant_drop_o        (grant_drop),
     .budget_o            (grant_budget),
-    .grant_o             (grant)
+    .grant_o             (grant),
+    .socket_demand_o     (socket_demand)
   );
 
   assign grants.valid        = grant_valid;
@@ -622,6 +644,29 @@ module pmc_top
   );
 
   // ===========================================================================
+  // Socket budget exchange
+  // ===========================================================================
+
+  pmc_sbx u_sbx (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .socket_i            (sbx_socket_i),
+    .count_i             (sbx_count_i),
+    .cfg_i               (cfg_sbx),
+    .tx_tvalid_o         (sbx_tx_tvalid_o),
+    .tx_tready_i         (sbx_tx_tready_i),
+    .tx_tdata_o          (sbx_tx_tdata_o),
+    .rx_tvalid_i         (sbx_rx_tvalid_i),
+    .rx_tready_o         (sbx_rx_tready_o),
+    .rx_tdata_i          (sbx_rx_tdata_i),
+    .average_i           (lim_status.pl1_average),
+    .demand_i            (socket_demand),
+    .ceiling_o           (sbx_ceiling),
+    .active_o            (sbx_active),
+    .status_o            (sbx_status)
+  );
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
@@ -644,6 +689,9 @@ module pmc_top
 
   // The estimator's table and copy bounds hold for records at least three
   // cycles apart, which the three-beat telemetry frame gives.
+  // with one socket the exchange leaves the limiter alone
+  `PMC_ASSERT_CLK(SbxIdleAlone, sbx_active || !sbx_tx_tvalid_o, clk_i, rst_n)
+
   `PMC_ASSERT_SEQ_CLK(RecordsThreeApart, record_valid && record_ready |=> !(record_valid && record_ready) [* 2], clk_i, rst_n)
 
 endmodule

@@ -71,6 +71,14 @@ class TopEnv:
         dut.tlm_tvalid_i.value = 0
         dut.ths_tvalid_i.value = 0
 
+        # a single socket: the exchange stays idle and its ceiling unused
+        if hasattr(dut, "sbx_count_i"):
+            dut.sbx_count_i.value = 1
+            dut.sbx_socket_i.value = 0
+            dut.sbx_rx_tvalid_i.value = 0
+            dut.sbx_rx_tdata_i.value = 0
+            dut.sbx_tx_tready_i.value = 1
+
         self.clock_reset = ClockReset(dut)
         self.clock_reset.start()
         self.watchdog = Watchdog(dut.clk_i, self.config.watchdog_cycles)
