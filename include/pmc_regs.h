@@ -61,7 +61,10 @@
 #define PMC_INT_ALERT             (1u << 16)
 #define PMC_INT_FLOOR_BIND        (1u << 17)
 #define PMC_INT_LDO_FAULT         (1u << 18)
-#define PMC_NUM_INTERRUPTS        19
+#define PMC_INT_SBX_LEASE         (1u << 19)
+#define PMC_INT_SBX_BOARD_REFUSED (1u << 20)
+#define PMC_INT_SBX_DROP          (1u << 21)
+#define PMC_NUM_INTERRUPTS        22
 
 /* ========================================================================== */
 /* Telemetry ingest                                                           */
@@ -394,6 +397,73 @@
 #define PMC_LDO_BOOST_WINDOW_MIN    1u
 #define PMC_LDO_BOOST_WINDOW_MAX    4u
 #define PMC_LDO_BOOST_THRESHOLD_MIN 1u
+
+/* ========================================================================== */
+/* Socket budget exchange                                                     */
+/* ========================================================================== */
+
+#define PMC_SBX_CTRL              0x3000u
+#define PMC_SBX_PERIOD            0x3004u
+#define PMC_SBX_RETRY             0x3008u
+#define PMC_SBX_LEASE             0x300Cu
+#define PMC_SBX_BOARD             0x3010u
+#define PMC_SBX_STATUS            0x3014u
+#define PMC_SBX_MEMBER            0x3018u
+#define PMC_SBX_NUMBERS           0x301Cu
+#define PMC_SBX_FLOOR(s)          (0x3020u + 4u * (s))
+#define PMC_SBX_CAP(s)            (0x3030u + 4u * (s))
+#define PMC_SBX_GRANT(s)          (0x3040u + 4u * (s))
+#define PMC_SBX_OUTSTANDING(s)    (0x3050u + 4u * (s))
+#define PMC_SBX_DEMAND(s)         (0x3060u + 4u * (s))
+#define PMC_SBX_GRANTS            0x3070u
+#define PMC_SBX_RETRIES           0x3074u
+#define PMC_SBX_DROPPED           0x3078u
+#define PMC_SBX_LEASE_LOSSES      0x307Cu
+#define PMC_SBX_CLEAR             0x3080u
+
+#define PMC_SBX_CTRL_RESET        0x0u
+#define PMC_SBX_PERIOD_RESET      16u
+#define PMC_SBX_RETRY_RESET       4096u
+#define PMC_SBX_LEASE_RESET       18u
+#define PMC_SBX_BOARD_RESET       0x0000FA00u
+#define PMC_SBX_FLOOR_RESET       0x00000280u
+#define PMC_SBX_CAP_RESET         0x0000FA00u
+
+#define PMC_SBX_CTRL_ENABLE            (1u << 0)
+#define PMC_SBX_STATUS_BOARD_LSB       0
+#define PMC_SBX_STATUS_ACTIVE          (1u << 18)
+#define PMC_SBX_STATUS_COORDINATOR     (1u << 19)
+#define PMC_SBX_STATUS_SOCKET_LSB      20
+#define PMC_SBX_STATUS_COUNT_LSB       22
+#define PMC_SBX_STATUS_RESYNCED        (1u << 25)
+#define PMC_SBX_STATUS_LEASE_LIVE      (1u << 26)
+#define PMC_SBX_STATUS_LOST            (1u << 27)
+#define PMC_SBX_MEMBER_CEILING_LSB     0
+#define PMC_SBX_MEMBER_FLOOR_LSB       16
+#define PMC_SBX_NUMBERS_EPOCH_LSB      0
+#define PMC_SBX_NUMBERS_SEQ_LSB        4
+#define PMC_SBX_NUMBERS_REPORT_LSB     8
+#define PMC_SBX_GRANT_ACKED_LSB        0
+#define PMC_SBX_GRANT_COUNTED_LSB      16
+#define PMC_SBX_OUTSTANDING_GRANT_LSB  0
+#define PMC_SBX_OUTSTANDING_VALID      (1u << 16)
+#define PMC_SBX_OUTSTANDING_STATE_LSB  17
+#define PMC_SBX_OUTSTANDING_EPOCH_LSB  20
+#define PMC_SBX_OUTSTANDING_SEQ_LSB    24
+#define PMC_SBX_DEMAND_LSB             0
+#define PMC_SBX_AVERAGE_LSB            16
+
+#define PMC_SBX_STATE_ABSENT      0u
+#define PMC_SBX_STATE_SYNCING     1u
+#define PMC_SBX_STATE_ACTIVE      2u
+#define PMC_SBX_STATE_EXPIRED     3u
+
+#define PMC_SBX_PERIOD_MIN        10u
+#define PMC_SBX_PERIOD_MAX        20u
+#define PMC_SBX_RETRY_MIN         2176u
+#define PMC_SBX_LEASE_MAX         23u
+#define PMC_SBX_LEASE_GAP         2u
+#define PMC_SBX_FLOOR_MIN         0x0280u
 
 /* ========================================================================== */
 /* Tables                                                                     */
