@@ -23,9 +23,12 @@ its table VID while the cluster's monitors show spare timing margin. Each core
 is fed from its cluster's rail through its own digital LDO, whose leg count
 the block sets every cycle from the regulator's comparators. A core with
 spare margin runs a few VID steps below the rail, and the steps that all
-eight cores of a cluster share are moved into the rail.
+eight cores of a cluster share are moved into the rail. On a board with more
+than one socket, the sockets exchange their long-window demand over a stream
+link, and each socket's PL1 limit follows the share of the board power that
+the exchange grants it.
 
-The block is built from thirteen units under ``pmc_top``.
+The block is built from fourteen units under ``pmc_top``.
 
 .. code-block:: text
 
@@ -65,6 +68,10 @@ The block is built from thirteen units under ``pmc_top``.
    LDO comparators ------------>|       |---> leg counts, references
                                 +---+---+
                                     +----> bypass to pmc_seq, core supply to pmc_pwe
+
+   socket     +-------+  ceiling to pmc_lim
+   AXI-S <--->|pmc_sbx|<------------------- PL1 average of pmc_lim, demand of pmc_bud
+              +-------+
 
 The following table gives every unit and its job.
 
@@ -111,6 +118,9 @@ The following table gives every unit and its job.
        hints, core trim at the window ends, reference VID and charged
        supply, transfer of the shared trim to the rail, comparator faults,
        LDO counts
+   * - pmc_sbx
+     - socket budget exchange: member and coordinator of the board power,
+       message link, PL1 ceiling of the socket
 
 Index rules
 -----------
@@ -156,10 +166,11 @@ its only clock domain. The parts outside it (cores, sensors, clock
 generators and the regulator controller) are not reset with it and keep their
 state. While the internal reset is asserted the block behaves as follows:
 
-* ``tlm_tready_o``, ``ths_tready_o`` and ``pready_o`` are low, so no port
-  accepts a transfer.
-* ``vr_req_valid_o``, ``div_req_o``, ``interval_strobe_o`` and ``irq_o`` are
-  low.
+* ``tlm_tready_o``, ``ths_tready_o`` and ``pready_o`` are low, so these
+  ports accept no transfer. ``sbx_rx_tready_o`` is high, and a beat offered
+  on it is taken and lost.
+* ``vr_req_valid_o``, ``div_req_o``, ``interval_strobe_o``, ``irq_o`` and
+  ``sbx_tx_tvalid_o`` are low.
 * ``skip_ratio_o``, ``throttle_o`` and ``crit_trip_o`` are zero.
 * ``ldo_legs_o`` is 255 for every core, so every leg is on and every core is
   in bypass, and ``ldo_vref_o`` is zero.
@@ -339,6 +350,30 @@ flattened vector.
      - out
      - 64 x 8
      - reference VID of the LDO of each core
+   * - ``sbx_tx_tvalid_o``, ``sbx_tx_tready_i``
+     - out, in
+     - 1 each
+     - exchange output stream handshake
+   * - ``sbx_tx_tdata_o``
+     - out
+     - 64
+     - exchange message beat to another socket
+   * - ``sbx_rx_tvalid_i``, ``sbx_rx_tready_o``
+     - in, out
+     - 1 each
+     - exchange input stream handshake
+   * - ``sbx_rx_tdata_i``
+     - in
+     - 64
+     - exchange message beat from another socket
+   * - ``sbx_socket_i``
+     - in
+     - 2
+     - socket number strap, 0 to 3
+   * - ``sbx_count_i``
+     - in
+     - 3
+     - socket count strap, 1 to 4, other values taken as 1
 
 APB4
 ----
@@ -458,6 +493,22 @@ every count stays at 255, so a part without LDOs ties ``ldo_cmp_i`` to any
 value and leaves both outputs open. The loops are described in section
 `Per-core LDO control (pmc_ldo)`_.
 
+Socket exchange
+---------------
+
+``sbx_socket_i`` and ``sbx_count_i`` are straps, held from before reset for
+as long as the block runs. A part on a board with a single socket ties
+``sbx_count_i`` to 1, ``sbx_rx_tvalid_i`` low and ``sbx_tx_tready_i`` high,
+and leaves ``sbx_tx_tdata_o`` open. The block then sends nothing, and its
+limits, budgets and grants are those of the part without the exchange. On a
+board with more sockets, the interconnect carries each beat of
+``sbx_tx_tdata_o`` to the socket that its DST field names. Both streams follow
+the AXI4-Stream handshake, with one 64-bit message per beat and no
+``tlast``. ``sbx_rx_tready_o`` is always high, and ``sbx_tx_tvalid_o`` holds
+its beat until ``sbx_tx_tready_i``. The messages, the link's delivery bound
+and the protocol are described in section `Socket budget exchange
+(pmc_sbx)`_.
+
 Number formats
 ==============
 
@@ -490,6 +541,9 @@ bits, S\ *m*.\ *n* is two's complement.
    * - Budget sum, floor sum
      - U13.7
      - watts, 20 bits
+   * - Board power
+     - U11.7
+     - watts, 18 bits, 500 W is ``18'h0FA00``
    * - Weight
      - U0.16
      - fraction of the package budget
@@ -611,6 +665,8 @@ The exact latency of each step is given in the unit's section.
 .. include:: spec/vtr.rst
 
 .. include:: spec/ldo.rst
+
+.. include:: spec/sbx.rst
 
 .. include:: spec/errors.rst
 

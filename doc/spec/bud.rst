@@ -7,8 +7,10 @@ weighted by the firmware weights, limited by each domain's cap, its operating
 system request and, for a hot domain, its weighted share of B, and never
 below its floor. A tick pass publishes its budget and grants together when it
 completes, so the pair in force changes in one step. An alert pass first
-drops every grant to its floor and then raises the grants again. The unit
-also holds the active budget table and applies its commits. The number of
+drops every grant to its floor and then raises the grants again. With the
+grants it publishes the socket demand, the power the socket would draw if
+every domain had its request, for the socket budget exchange. The unit also
+holds the active budget table and applies its commits. The number of
 domains is the parameter ``NumDomains`` (9 in ``pmc_top``, 2 in the proof).
 
 Cycle t below is a cycle of ``clk_i``, with the convention of the limiter
@@ -57,6 +59,10 @@ The unit's ports are listed below.
      - in
      - 1
      - budget commit pending (TBL_COMMIT bit 1)
+   * - ``pl1_i``
+     - in
+     - U9.7
+     - LIM_PL1, the upper bound of the socket demand
    * - ``commit_o``
      - out
      - ``commit_rsp_t``
@@ -86,6 +92,11 @@ The unit's ports are listed below.
      - out
      - NumDomains x U9.7
      - published grants (BUD_GRANT)
+   * - ``socket_demand_o``
+     - out
+     - U9.7
+     - socket demand DEM of the last published pass (``demand_i`` of
+       pmc_sbx)
 
 Every output comes from a flop. ``budget_o`` and ``grant_o`` form the
 published pair. They change only in a cycle in which ``grant_valid_o`` or
@@ -225,17 +236,38 @@ the floors sum to at most Bp.
      - s+1, s+2
    * - trial of bit 31-i, i = 0 to 31 (three stages each)
      - s+3+3i to s+5+3i
-   * - ``grant_valid_o`` with ``budget_o`` = Bp and the grants
+   * - socket demand, one domain per cycle
+     - s+1 to s+NumDomains+1
+   * - ``grant_valid_o`` with ``budget_o`` = Bp and the grants,
+       ``socket_demand_o``
      - s+100
 
 A pass thus ends within 100 cycles of its start, inside the 128 cycles of the
 chain step.
 
+Socket demand
+-------------
+
+Every pass also sums the demand of the socket from the table and the
+demands that it latched in cycle s, one domain per cycle from cycle s+1,
+while the water-fill runs:
+
+.. code-block:: text
+
+   DEM = min(65535, sum over d of max(floor[d], min(cap[d], demand[d])))
+   socket_demand_o = min(DEM, pl1_i)                 pl1_i of cycle s+99
+
+Each term is what domain d would be granted with an unlimited budget and no
+hot set. The sum is exact in 20 bits before it saturates, and the result is
+published in cycle s+100, in the same edge as the grants, by every pass that
+publishes them. An alert drop in cycle s+1 leaves it unchanged, and an
+aborted pass publishes no demand. Reset sets ``socket_demand_o`` to 0.
+
 Enable and reset
 ----------------
 
-Reset clears the active table, ``floor_sum_o``, the published budget and
-grants, and every pass state, so no budget is in force after reset. While
+Reset clears the active table, ``floor_sum_o``, the published budget,
+grants and socket demand, and every pass state, so no budget is in force after reset. While
 ``enable_i`` is low a start is ignored, a running pass completes and commits
 are applied as usual. The published pair stays in force across a low
 ``enable_i``.
@@ -254,7 +286,8 @@ The following properties are concurrent assertions in every simulation:
 * ``floor_sum_o`` equals the sum of the active floors and is at most
   ``16'hFFFF``;
 * ``table_i`` at a commit point equals its value of the cycle before;
-* while no budget is in force, ``budget_o`` and every ``grant_o[d]`` are 0.
+* while no budget is in force, ``budget_o`` and every ``grant_o[d]`` are 0;
+* the demand sum of a pass is complete before the pass publishes.
 
 The grant sum, the drop rule and every other property above that needs no
 temporal operator are also proved by the job ``dv/formal/bud_grants``, which

@@ -65,6 +65,15 @@ The unit's ports are listed below.
      - 9
      - one bit per domain, high while a VID decrease requested by the
        sequencer is in flight and not yet acknowledged
+   * - ``ceiling_i``
+     - in
+     - U9.7
+     - PL1 ceiling C_in of the socket (``ceiling_o`` of pmc_sbx)
+   * - ``ceiling_active_i``
+     - in
+     - 1
+     - the ceiling is in use, high while the socket count strap is above
+       one (``active_o`` of pmc_sbx)
    * - ``budget_o``
      - out
      - ``budget_req_t``
@@ -101,7 +110,8 @@ Processing of an estimate
 
 While ``enable_i`` is high, every ``estimate_i.valid`` starts one run of the
 pipeline below. The unit samples ``cfg_i``, ``estimate_i.package_power``,
-``estimate_i.tick`` and ``thermal_i.hottest`` in cycle e, and forms the hold
+``estimate_i.tick``, ``thermal_i.hottest`` and the PL1 limit P1 (section
+`PL1 limit in force`_) in cycle e, and forms the hold
 flag of the current loop (section `PI loops`_) from ``vid_falling_i`` of
 cycle e. Every later step
 of that run uses the sampled copies, except the issue step, which uses
@@ -140,6 +150,25 @@ follow only when ``estimate_i.tick`` was high.
      - e+21
 
 Estimates are at least 256 cycles apart, so two runs never overlap.
+
+PL1 limit in force
+------------------
+
+The PL1 loop works to the PL1 limit P1, which the unit forms in cycle e:
+
+.. code-block:: text
+
+   P1 = min(LIM_PL1, ceiling_i)    if ceiling_active_i is high
+        LIM_PL1                    otherwise
+
+The ceiling is the socket's share of the board power from the exchange
+(section `Socket budget exchange (pmc_sbx)`_). While the socket count strap
+is one, ``ceiling_active_i`` is low and P1 is LIM_PL1 exactly, so the loops
+behave as in a part without the exchange. With a count above one the ceiling
+applies whether the exchange is enabled or not. A change of the ceiling
+takes effect from the next estimate, like a write of LIM_PL1. The PL2,
+current and thermal loops, the alert clamp and the budget bounds do not use
+the ceiling.
 
 Averages
 --------
@@ -241,7 +270,7 @@ in 28 signed bits.
      - Proportional error perr (signed)
      - Unit of one error LSB
    * - PL1
-     - LIM_PL1 x 2^10 - af1
+     - P1 x 2^10 - af1
      - err
      - 2^-17 W
    * - PL2
@@ -286,7 +315,7 @@ computes, with I as stored before the tick,
           clamp(I + gain_ki(err))                    otherwise
    u    = clamp(p + I1)                              proposed budget, fine
 
-where L is LIM_PL1 for the PL1 loop and LIM_PL2 for the PL2 loop, as sampled
+where L is P1 for the PL1 loop and LIM_PL2 for the PL2 loop, as sampled
 in cycle e. I1 is formed in cycle e+16 and u in cycle e+17. The sums are
 signed and wide enough not to wrap. Integrator clamping stops windup at both
 bounds, so a tenfold limit step in one write moves u by at most the clamp
@@ -545,5 +574,7 @@ The following concurrent assertions run in every simulation:
 * in the select step every proposal u lies within the clamp bounds of its
   tick;
 * a forecast lies between the PL2 loop average and the latest power;
+* the sampled P1 is never above the sampled LIM_PL1, and equals it on every
+  estimate with ``ceiling_active_i`` low;
 * tracking never raises an integrator, and a tracked integrator is not
   below the issued budget.

@@ -15,7 +15,8 @@ listed read as zero and ignore writes, so a write stores only the bits of the
 listed fields. The clamped registers of section `Estimator registers`_ are
 the exception. "Lock" marks a register covered by the lock bit (section
 `Access rules`_). Reset values are hexadecimal when written with 0x and
-decimal otherwise, and a register without a reset value is write-only.
+decimal otherwise, and a register without a reset value is write-only or,
+in the exchange group, reads the live state of pmc_sbx.
 
 Access types
 ------------
@@ -1186,6 +1187,169 @@ adds WINDOW.
 
 The other words of 0xE00 to 0xFFC are unmapped.
 
+Socket budget exchange registers
+--------------------------------
+
+The exchange registers set and observe pmc_sbx (section `Socket budget
+exchange (pmc_sbx)`_), and s = 0 to 3 is the socket. Every setting is under
+the lock bit and reaches pmc_sbx in the cycle after the completion cycle of
+its write. The floors in use are SBX_FLOOR[0] to SBX_FLOOR[N-1], where N is
+the socket count in use, which SBX_STATUS.COUNT reads. Six kinds of write are
+refused with PSLVERR and change nothing (section `Access rules`_), so the
+stored settings always meet the rules of the exchange:
+
+* a write to SBX_PERIOD with E (bits [4:0]) outside 10 to 20 or above
+  SBX_LEASE - 2;
+* a write to SBX_RETRY with bits [15:0] below 2,176;
+* a write to SBX_LEASE with LEASE (bits [4:0]) below SBX_PERIOD + 2 or
+  above 23;
+* a write to SBX_BOARD with bits [17:0] below the sum of the floors in use;
+* a write to SBX_FLOOR[s] with bits [15:0] below 0x0280 or above SBX_CAP[s],
+  or with which the floors in use would sum above SBX_BOARD;
+* a write to SBX_CAP[s] with bits [15:0] below SBX_FLOOR[s].
+
+Every write to SBX_BOARD that ends with PSLVERR, under the lock as well,
+sets the SBX_BOARD_REFUSED interrupt. To lower the board power below the
+floors, software first lowers the floors, and to raise a floor above the
+board power it first raises SBX_BOARD.
+
+SBX_STATUS to SBX_NUMBERS read the socket's own member, and SBX_GRANT[s] to
+SBX_DEMAND[s] read member s as the coordinator holds it, which is
+meaningful on socket 0 only. These registers follow the straps and the state
+of pmc_sbx and have no reset value of their own. STATE reads 0 for ABSENT,
+1 for SYNCING, 2 for ACTIVE and 3 for EXPIRED. The four counts are 32 bits,
+saturate at 2^32 - 1 and are cleared together by SBX_CLEAR.
+
+The registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 14 42
+
+   * - Offset
+     - Name
+     - Type
+     - Lock
+     - Reset
+     - Fields
+   * - 0x3000
+     - SBX_CTRL
+     - RW
+     - yes
+     - 0
+     - [0] ENABLE
+   * - 0x3004
+     - SBX_PERIOD
+     - RW
+     - yes
+     - 16
+     - [4:0] E, period of 2^E cycles, 10 to 20 and at most SBX_LEASE - 2
+   * - 0x3008
+     - SBX_RETRY
+     - RW
+     - yes
+     - 4096
+     - [15:0] retransmit timeout in cycles, 2,176 to 65,535
+   * - 0x300C
+     - SBX_LEASE
+     - RW
+     - yes
+     - 18
+     - [4:0] LEASE, lease of 2^LEASE cycles, SBX_PERIOD + 2 to 23
+   * - 0x3010
+     - SBX_BOARD
+     - RW
+     - yes
+     - 0x0FA00
+     - [17:0] P_board requested, U11.7 W, at least the sum of the floors
+       in use
+   * - 0x3014
+     - SBX_STATUS
+     - RO
+     -
+     -
+     - [17:0] P_board in force, U11.7 W, [18] ACTIVE, [19] COORDINATOR,
+       [21:20] SOCKET, strap, [24:22] COUNT, socket count in use, [25]
+       RESYNCED, [26] LEASE_LIVE, [27] LOST
+   * - 0x3018
+     - SBX_MEMBER
+     - RO
+     -
+     -
+     - [15:0] CEILING, ceiling C_in, [31:16] FLOOR, floor F_app of the
+       last applied grant
+   * - 0x301C
+     - SBX_NUMBERS
+     - RO
+     -
+     -
+     - [3:0] EPOCH, member epoch, [7:4] SEQ, next expected grant number,
+       [11:8] REPORT, report number
+   * - 0x3020 + 4s
+     - SBX_FLOOR[s]
+     - RW
+     - yes
+     - 0x0280
+     - [15:0] floor F[s] of socket s, U9.7 W
+   * - 0x3030 + 4s
+     - SBX_CAP[s]
+     - RW
+     - yes
+     - 0xFA00
+     - [15:0] cap C[s] of socket s, U9.7 W
+   * - 0x3040 + 4s
+     - SBX_GRANT[s]
+     - RO
+     -
+     -
+     - [15:0] ACKED, acknowledged grant A, [31:16] COUNTED, counted
+       value K
+   * - 0x3050 + 4s
+     - SBX_OUTSTANDING[s]
+     - RO
+     -
+     -
+     - [15:0] GRANT, outstanding grant O, [16] VALID, a grant is
+       outstanding, [18:17] STATE, [23:20] EPOCH, [27:24] SEQ, number of
+       the next grant
+   * - 0x3060 + 4s
+     - SBX_DEMAND[s]
+     - RO
+     -
+     -
+     - [15:0] DEMAND, reported demand D, [31:16] AVERAGE, reported
+       average V
+   * - 0x3070
+     - SBX_GRANTS
+     - RO
+     -
+     - 0
+     - grants applied by the member
+   * - 0x3074
+     - SBX_RETRIES
+     - RO
+     -
+     - 0
+     - grants sent again by the coordinator
+   * - 0x3078
+     - SBX_DROPPED
+     - RO
+     -
+     - 0
+     - beats dropped at the input
+   * - 0x307C
+     - SBX_LEASE_LOSSES
+     - RO
+     -
+     - 0
+     - leases lost at the member or expired at the coordinator
+   * - 0x3080
+     - SBX_CLEAR
+     - WO
+     -
+     -
+     - [0] clear the four counts
+
 Tables
 ------
 
@@ -1245,7 +1409,8 @@ reset to zero.
 
 The mapped table ranges are 0x1000 to 0x10FC, 0x1400 to 0x15FC, 0x1800 to
 0x1A3C, 0x2000 to 0x2FFC and 0x4000 to 0x48FC. Every other address above
-0x0FFF is unmapped, including the P-state space of domains 9 and above.
+0x0FFF is unmapped, including the P-state space of domains 9 and above,
+except the exchange registers at 0x3000 to 0x3080.
 
 Access rules
 ------------
@@ -1272,6 +1437,9 @@ above. Every other address is unmapped, including the gaps inside a group
 * a write to LDO_LOOP[c] with COARSE or RAMP equal to 0;
 * a write to LDO_BOOST[c] with WINDOW outside 1 to 4 or THRESHOLD equal
   to 0;
+* a write to SBX_PERIOD, SBX_RETRY, SBX_LEASE, SBX_BOARD, SBX_FLOOR[s] or
+  SBX_CAP[s] that breaks its rule in section `Socket budget exchange
+  registers`_;
 * a write to a shadow whose commit is pending (a P-state domain with its
   PST_COMMIT bit set, a coefficient word of a cluster with its COEF_COMMIT
   bit set, the leakage or budget table with its TBL_COMMIT bit set);
@@ -1291,14 +1459,16 @@ VTR_CLEAR among them) keep working while locked. The predictor settings
 DDT_CTRL, DDT_DETECT, DDT_RESPONSE and DDT_TIMING are locked, and so are the
 trimming settings VTR_CTRL, VTR_LIMIT, VTR_TARGET and VTR_WINDOW, and the
 LDO settings LDO_CTRL, LDO_LIMIT, LDO_TARGET, LDO_LOOP and LDO_BOOST.
-LDO_FAULT and LDO_CLEAR are not locked.
+LDO_FAULT and LDO_CLEAR are not locked. The exchange settings SBX_CTRL to
+SBX_BOARD, SBX_FLOOR and SBX_CAP are locked, and SBX_CLEAR is not.
 
 Lock and pending state are checked in the setup cycle of the access (section
 `APB timing`_). Neither can become set between the setup cycle and the end
 of the access, because only an APB write sets them. A commit that completes
 in the setup cycle or later still counts as pending for that access. A
 VTR_LIMIT write is decided in the setup cycle too, on VTR_CTRL[c].ENABLE and
-the untrimmed state that pmc_seq reports in that cycle.
+the untrimmed state that pmc_seq reports in that cycle. The exchange write
+checks read the settings and the socket count of the setup cycle as well.
 
 APB timing
 ----------
@@ -1563,6 +1733,18 @@ one-cycle event pulses from the units.
      - LDO_FAULT
      - a comparator fault of any core set (``status_o.fault_event`` of
        pmc_ldo)
+   * - 19
+     - SBX_LEASE
+     - a lease lost at the member or expired at the coordinator
+       (``status_o.lease_event`` of pmc_sbx)
+   * - 20
+     - SBX_BOARD_REFUSED
+     - a write to SBX_BOARD refused with PSLVERR, an event in the
+       completion cycle of the write
+   * - 21
+     - SBX_DROP
+     - a beat dropped at the exchange input (``status_o.drop_event`` of
+       pmc_sbx)
 
 Requests that meet
 ------------------
@@ -1634,3 +1816,9 @@ cycle.
    * - refused VTR_LIMIT, VTR_TARGET or VTR_WINDOW write and any trimming
        activity
      - the write changes nothing, and trimming runs on with the old settings
+   * - SBX_CLEAR and a counted exchange event in cycle A or A + 1
+     - the event is not counted, because pmc_sbx clears the counts in
+       cycle A + 1, and every count reads 0 from cycle A + 2
+   * - write of an exchange setting and a step of pmc_sbx in cycle A
+     - the step of cycle A uses the old value, and the new value reaches
+       pmc_sbx from cycle A + 1
