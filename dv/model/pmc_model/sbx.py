@@ -247,6 +247,12 @@ def floor_bound(entry: Entry) -> int:
 class SbxSocket:
     """pmc_sbx of one socket, its member and, on socket 0, the coordinator."""
 
+    # coordinator states in which a member message with LOST set is taken as a lease expiry
+    lost_states = (ACTIVE, SYNCING)
+
+    # the first grant of an epoch sets F_app to FLOOR, which can leave C_in below it
+    first_floor_min = False
+
     def __init__(self, socket: int, count: int, hold: int = HOLD) -> None:
         self.socket = socket
         self.count_strap = count
@@ -434,6 +440,8 @@ class SbxSocket:
             self.resynced = True
             self.next_seq = 0
             self.last_applied = None
+            # a JOIN still waiting for the spacing is no longer wanted once an epoch has started
+            self.pending.pop(JOIN, None)
             events.append(("resync", beat))
         if self.resynced and message.epoch == self.epoch:
             self.renew(message)
@@ -443,7 +451,8 @@ class SbxSocket:
         if self.resynced and message.epoch == self.epoch and message.seq == self.next_seq and self.lease_live:
             # the first grant of an epoch can only lower the ceiling
             self.c_in = min(message.grant, self.c_in) if message.seq == 0 else message.grant
-            self.f_app = message.floor
+            self.f_app = min(message.floor, self.c_in) if message.seq == 0 and self.first_floor_min \
+                else message.floor
             self.lost = False
             self.grants = min(self.grants + 1, COUNT_MAX)
             self.last_applied = message.seq
@@ -543,7 +552,7 @@ class SbxSocket:
         entry.t_r = self.cycle
 
         # a member that lost its lease is at its floor, so its A no longer holds
-        if message.lost and entry.state in (ACTIVE, SYNCING):
+        if message.lost and entry.state in self.lost_states:
             self.lease_expiry(member, events)
 
         if message.kind == JOIN:
