@@ -747,7 +747,7 @@ module pmc_reg_cfg
   `PMC_ASSERT(ThermalInRange,
               pwe_q.thermal_len >= PeriodLenMin && pwe_q.thermal_len <= PeriodLenMax)
   `PMC_ASSERT(WriteLocal, !write_i.valid || write_i.block < block_e'(NumLocalBlocks) ||
-                          write_i.block == BlockLdo)
+                          write_i.block inside {BlockLdo, BlockSbx})
 
   `PMC_ASSERT(VtrWriteSettings, !vtr_write || !write_i.index[VtrSettingsBit])
 
