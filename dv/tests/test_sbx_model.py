@@ -380,6 +380,49 @@ def test_member_message_spacing():
     assert member.spacing() == 2 ** (16 - 4)
 
 
+def test_waiting_join_dropped_by_resync():
+    """A JOIN that waits for the spacing is not sent once a RESYNC has started the epoch."""
+    unit = SbxSocket(1, 2)
+    unit.write("SBX_PERIOD", 10)
+    unit.write("SBX_LEASE", 12)
+    for _ in range(PERIOD - 20):
+        unit.step(SbxInputs())
+    unit.write("SBX_CTRL", 1)
+    sent = []
+    for _ in range(30):
+        outputs = unit.step(SbxInputs())
+        if outputs.tx_valid:
+            sent.append(unpack(outputs.tx_data).kind)
+    assert sent == [JOIN] and JOIN in unit.pending
+    offer(unit, pack(Message(RESYNC, 0, 1, number=0, epoch=3, lease=12)))
+    for _ in range(PERIOD // 2):
+        assert not unit.step(SbxInputs()).tx_valid
+    assert unit.resynced and not unit.pending
+
+
+def test_lost_flag_only_expires_an_active_member():
+    """LOST from a SYNCING member is ignored, and from an ACTIVE one it expires the member first."""
+    unit = enabled_socket(0, count=2)
+    for _ in range(D_LINK + 4):
+        unit.step(SbxInputs())
+    offer(unit, pack(Message(JOIN, 1, 0, number=0, demand=100 * WATT)))
+    unit.step(SbxInputs())
+    entry = unit.table[1]
+    assert entry.state == SYNCING
+    epoch = entry.epoch
+    offer(unit, pack(Message(REPORT, 1, 0, number=1, epoch=epoch, demand=100 * WATT, lost=1)))
+    unit.step(SbxInputs())
+    assert entry.state == SYNCING and entry.epoch == epoch and unit.lease_losses == 0
+
+    entry.state = ACTIVE
+    entry.a, entry.af, entry.a_valid = 50 * WATT, 10 * WATT, True
+    unit.recount(1)
+    offer(unit, pack(Message(REPORT, 1, 0, number=2, epoch=epoch, demand=100 * WATT, lost=1)))
+    events = unit.step(SbxInputs()).events
+    assert ("lease", "coordinator", 1) in events and unit.lease_losses == 1
+    assert entry.state == SYNCING and entry.epoch == (epoch + 1) & 0xF
+
+
 def test_coordinator_grant_timing():
     """Grant beats leave w+1 after the visits that follow an 18 x N + 2 cycle water-fill."""
     for count in (2, 4):
@@ -900,14 +943,15 @@ def test_first_grant_of_an_epoch_is_checked():
     first_grant_case(sim)
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
-                   reason="the first grant of an epoch sets C_in to the lower of GRANT and C_in but F_app to "
-                          "FLOOR, so a member that rejoins from F_min runs below a higher floor (invariant 3)")
 def test_first_grant_keeps_the_floor():
+    """A member that rejoins from F_min takes F_app no higher than its C_in, then the full floor."""
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, floors=watts([5, 20]), demands=watts([100, 300]))
     settle(sim)
     sim.reset(1)
     sim.run(6 * PERIOD)
+    first = [event[1] for _, index, event in sim.log if index == 1 and event[0] == "apply"]
+    assert unpack(first[-2]).seq == 0 and unpack(first[-2]).floor == 20 * WATT
+    assert sim.settled() and sim.sockets[1].f_app == 20 * WATT
 
 
 def test_lease_raise_keeps_timer_ahead():

@@ -247,11 +247,6 @@ def floor_bound(entry: Entry) -> int:
 class SbxSocket:
     """pmc_sbx of one socket, its member and, on socket 0, the coordinator."""
 
-    # coordinator states in which a member message with LOST set is taken as a lease expiry
-    lost_states = (ACTIVE, SYNCING)
-
-    # the first grant of an epoch sets F_app to FLOOR, which can leave C_in below it
-    first_floor_min = False
 
     def __init__(self, socket: int, count: int, hold: int = HOLD) -> None:
         self.socket = socket
@@ -451,8 +446,8 @@ class SbxSocket:
         if self.resynced and message.epoch == self.epoch and message.seq == self.next_seq and self.lease_live:
             # the first grant of an epoch can only lower the ceiling
             self.c_in = min(message.grant, self.c_in) if message.seq == 0 else message.grant
-            self.f_app = min(message.floor, self.c_in) if message.seq == 0 and self.first_floor_min \
-                else message.floor
+            # F_app stays within F_min to C_in, so a partly applied first grant keeps the floor below C_in
+            self.f_app = max(F_MIN, min(message.floor, self.c_in))
             self.lost = False
             self.grants = min(self.grants + 1, COUNT_MAX)
             self.last_applied = message.seq
@@ -551,8 +546,9 @@ class SbxSocket:
         entry.report_no = message.number
         entry.t_r = self.cycle
 
-        # a member that lost its lease is at its floor, so its A no longer holds
-        if message.lost and entry.state in self.lost_states:
+        # a member that lost its lease is at its floor, so its A no longer holds; in SYNCING it is
+        # counted at K_max already, and an expiry would restart the epoch with every report
+        if message.lost and entry.state == ACTIVE:
             self.lease_expiry(member, events)
 
         if message.kind == JOIN:

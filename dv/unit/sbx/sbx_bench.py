@@ -26,8 +26,6 @@ TX_SLACK    = int(os.environ.get("PMC_SBX_TX_SLACK", "4"))
 INTERNAL_SLACK = int(os.environ.get("PMC_SBX_INTERNAL_SLACK", "2"))
 TRACE = os.environ.get("PMC_SBX_TRACE", "0") == "1"
 ENABLE_LAG = int(os.environ.get("PMC_SBX_ENABLE_LAG", "0"))
-FIRST_FLOOR_MIN = os.environ.get("PMC_SBX_FIRST_FLOOR_MIN", "0") == "1"
-LOST_ACTIVE_ONLY = os.environ.get("PMC_SBX_LOST_ACTIVE_ONLY", "0") == "1"
 STATUS_SLACK = int(os.environ.get("PMC_SBX_STATUS_SLACK", "3"))
 
 # ---- Packed layouts of pmc_sbx_pkg, most significant field first ------------------
@@ -292,9 +290,6 @@ class Board:
             if inputs[index] is None:
                 continue
             model = self.models[index]
-            if LOST_ACTIVE_ONLY:
-                model.lost_states = (ACTIVE,)
-            model.first_floor_min = FIRST_FLOOR_MIN
             self.settings[index].apply(model)
             self.enables[index].append(self.settings[index].enable)
             model.enable = bool(self.enables[index][0])
