@@ -641,10 +641,12 @@ under the lock bit, and a refused write changes nothing.
        floors above SBX_BOARD
    * - SBX_CAP[s]
      - C[s], reset 500 W, refused below F[s]
-   * - SBX_STATUS
-     - P_in, the straps, coordinator flag, member state
-   * - SBX_SOCKET[s]
-     - STATE, A, O, K, D and V of member s at the coordinator
+   * - SBX_STATUS, SBX_MEMBER, SBX_NUMBERS
+     - P_in, the straps, coordinator flag and the member's state, ceiling,
+       floor and numbers
+   * - SBX_GRANT[s], SBX_OUTSTANDING[s], SBX_DEMAND[s]
+     - A, K, O, STATE, epoch, next grant number, D and V of member s at the
+       coordinator
    * - SBX_GRANTS, SBX_RETRIES, SBX_DROPPED, SBX_LEASE_LOSSES
      - saturating 32-bit counts, cleared by SBX_CLEAR
 
