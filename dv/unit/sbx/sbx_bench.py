@@ -17,8 +17,8 @@ if str(DV / "model") not in sys.path:
 
 from pmc_model import sbx  # noqa: E402
 from pmc_model.sbx import (ABSENT, ACK, ACTIVE, ECHO, EXPIRED, F_MIN, GRANT, JOIN, K_MAX,  # noqa: E402
-                           LEAVE, REPORT, RESYNC, SOCKETS, SYNCING, Channel, SbxInputs, SbxSocket, unpack,
-                           water_fill)
+                           LEAVE, REPORT, RESYNC, SOCKETS, SYNCING, Channel, Message, SbxInputs, SbxSocket,
+                           pack, unpack, water_fill)
 
 WATT        = 1 << 7
 BEAT_MASK   = (1 << 64) - 1
@@ -44,7 +44,8 @@ CFG_W = sum(width for _, width in CFG_FIELDS)
 STATUS_W = sum(width for _, width in STATUS_FIELDS)
 
 MEMBER_KEYS = ("active", "coordinator", "socket", "count", "board_in_force", "ceiling", "floor", "resynced",
-               "lease_live", "lost", "epoch", "next_seq", "grants", "retries", "dropped", "lease_losses")
+               "lease_live", "lost", "epoch", "next_seq", "report_no", "grants", "retries", "dropped",
+               "lease_losses")
 
 
 def pack_fields(fields: list[tuple[str, int]], values: dict) -> int:
@@ -220,7 +221,12 @@ class Board:
         self.delivered = [deque(maxlen=8) for _ in range(SOCKETS)]
         self.sampled = [deque(maxlen=2 * TX_SLACK + 4) for _ in range(SOCKETS)]
         self.last_sent: list[int | None] = [None] * SOCKETS
+        self.last_number = [0] * SOCKETS
+        self.spacings = [deque(maxlen=4 * TX_SLACK + 8) for _ in range(SOCKETS)]
         self.presented: list[int | None] = [None] * SOCKETS
+        self.own_report = 0
+        self.own_formed: dict[int, int] = {}
+        self.own_released: set[int] = set()
         self.enables = [deque([1] * (ENABLE_LAG + 1), maxlen=ENABLE_LAG + 1) for _ in range(SOCKETS)]
         self.mismatch = [dict() for _ in range(SOCKETS)]
         self.trackers = [ApplyTracker(index) for index in range(SOCKETS)]
@@ -229,7 +235,6 @@ class Board:
         self.before: list[dict | None] = [None] * SOCKETS
         self.spec_floor_breaks = 0
         self.spec_sk_breaks = 0
-        self.trace_floor = [None] * SOCKETS
         self.model_over = deque(maxlen=STATUS_SLACK + 2)
         self.averages_over = 0
         self.check_averages = False
@@ -295,6 +300,7 @@ class Board:
             model.enable = bool(self.enables[index][0])
             before = model_status(model)
             self.before[index] = before
+            self.spacings[index].append((now, model.spacing()))
             fields = compared_fields(model, before)
             outputs = model.step(inputs[index])
             seen = observed[index]
@@ -314,21 +320,8 @@ class Board:
             self.match_tx(index)
             for event in outputs.events:
                 self.log.append((now, index, event))
-        if TRACE:
-            for index in range(SOCKETS):
-                if inputs[index] is None:
-                    continue
-                pair = (observed[index].status["floor"], observed[index].ceiling, self.before[index]["floor"],
-                        self.before[index]["ceiling"])
-                if pair != self.trace_floor[index]:
-                    print(f"floor {now} socket {index}: rtl floor/ceiling {pair[:2]} model {pair[2:]}")
-                    self.trace_floor[index] = pair
-        if TRACE and inputs[0] is not None and self.count > 1:
-            rtl = [entry["counted"] for entry in observed[0].status["sockets"][:self.count]]
-            mod = [entry["counted"] for entry in self.before[0]["sockets"][:self.count]]
-            if (rtl, mod) != getattr(self, "_last_counted", None):
-                print(f"counted {now}: rtl {rtl} model {mod} p_in {observed[0].status['board_in_force']}")
-                self._last_counted = (rtl, mod)
+            if index == 0:
+                self.own_member_sent(model, before, seen)
         self.invariants(inputs)
         for index in range(SOCKETS):
             if inputs[index] is not None:
@@ -358,6 +351,10 @@ class Board:
                     self.rtl_tx[index].clear()
                     self.last_sent[index] = None
                     self.presented[index] = None
+                    if index == 0:
+                        self.own_report = 0
+                        self.own_formed.clear()
+                        self.own_released.clear()
 
     # ---- Comparison ------------------------------------------------------------
 
@@ -386,6 +383,9 @@ class Board:
         if not outputs.active and seen.tx_valid:
             self.fail(index, f"count of one but sent {describe(seen.tx_data)}")
         got = compared_fields(model, seen.status)
+        # the status may show the count strap as wired or as taken, which the specification leaves open
+        if got["count"] == sbx.strap_count(fields["count"]):
+            got["count"] = fields["count"]
         for key, want in fields.items():
             if got.get(key) != want:
                 counts[key] = counts.get(key, 0) + 1
@@ -395,23 +395,31 @@ class Board:
                 counts.pop(key, None)
 
     def match_tx(self, index: int) -> None:
+        """Pair the beats of both sides; the output queue's order between kinds is left to the unit,
+        so beats due together may leave in either order."""
         model_tx, rtl_tx = self.model_tx[index], self.rtl_tx[index]
-        while model_tx and rtl_tx:
-            (model_cycle, model_beat), (rtl_cycle, rtl_beat) = model_tx[0], rtl_tx[0]
-            if not self.same_beat(index, model_beat, rtl_beat, rtl_cycle) \
-                    or abs(model_cycle - rtl_cycle) > TX_SLACK:
-                self.fail(index, f"sent {describe(rtl_beat)} at {rtl_cycle}, model {describe(model_beat)} "
-                                 f"at {model_cycle}")
-            if index != 0:
-                self.member_sent(index, rtl_beat, rtl_cycle)
-            if TRACE:
-                print(f"tx {index}: model {model_cycle} rtl {rtl_cycle} {describe(rtl_beat)}")
-            model_tx.popleft()
-            rtl_tx.popleft()
-        if model_tx and self.now - model_tx[0][0] > TX_SLACK:
+        for rtl_item in list(rtl_tx):
+            rtl_cycle, rtl_beat = rtl_item
+            for model_item in model_tx:
+                model_cycle, model_beat = model_item
+                if abs(model_cycle - rtl_cycle) <= TX_SLACK and self.same_beat(index, model_beat, rtl_beat,
+                                                                                  rtl_cycle):
+                    if TRACE:
+                        print(f"tx {index}: model {model_cycle} rtl {rtl_cycle} {describe(rtl_beat)}")
+                    model_tx.remove(model_item)
+                    rtl_tx.remove(rtl_item)
+                    if index != 0:
+                        self.member_sent(index, rtl_beat, rtl_cycle)
+                    break
+        late = self.now - TX_SLACK
+        if rtl_tx and rtl_tx[0][0] < late:
+            rtl_cycle, rtl_beat = rtl_tx[0]
+            if model_tx:
+                self.fail(index, f"sent {describe(rtl_beat)} at {rtl_cycle}, model {describe(model_tx[0][1])} "
+                                 f"at {model_tx[0][0]}")
+            self.fail(index, f"sent {describe(rtl_beat)} at {rtl_cycle}, model nothing")
+        if model_tx and model_tx[0][0] < late:
             self.fail(index, f"sent nothing, model {describe(model_tx[0][1])} at {model_tx[0][0]}")
-        if rtl_tx and self.now - rtl_tx[0][0] > TX_SLACK:
-            self.fail(index, f"sent {describe(rtl_tx[0][1])} at {rtl_tx[0][0]}, model nothing")
 
     def same_beat(self, index: int, model_beat: int, rtl_beat: int, rtl_cycle: int) -> bool:
         """Equal beats, except that a member message may sample its inputs in any of the last cycles."""
@@ -427,23 +435,42 @@ class Board:
         return any((message.average, message.demand) == (average, demand)
                    for cycle, average, demand in self.sampled[index] if cycle <= rtl_cycle)
 
+    def own_member_sent(self, model: SbxSocket, before: dict, seen: Observed) -> None:
+        """Socket 0's member talks to its coordinator inside the unit, so the cycle it forms a message
+        is taken from its report number in the status, which steps in the cycle after."""
+        if seen.status["report_no"] != self.own_report:
+            self.own_report = seen.status["report_no"]
+            self.own_formed[(self.own_report - 1) & 0xF] = self.now - 1
+        if model.report_next != before["report_no"]:
+            self.own_released.add(before["report_no"])
+        for number in [number for number in self.own_released if number in self.own_formed]:
+            cycle = self.own_formed.pop(number)
+            self.own_released.discard(number)
+            self.member_sent(0, pack(Message(JOIN, 0, 0, number)), cycle + 1)
+
     def member_sent(self, index: int, beat: int, cycle: int) -> None:
         """A member times its lease and its spacing from the cycle it forms a message, one before the
         beat shows on the output, and the unit sets that cycle within the spacing rule."""
         model = self.models[index]
         ago = self.now - (cycle - 1)
-        spacing = model.spacing()
+        # the spacing in force when the later message was formed
+        spacing = min((value for when, value in self.spacings[index] if when == cycle - 1),
+                      default=min(value for _, value in self.spacings[index]))
         previous = self.last_sent[index]
         if previous is not None and cycle - previous < spacing:
             self.fail(index, f"two messages {cycle - previous} cycles apart, below the spacing {spacing}")
+        number = unpack(beat).number
+        if previous is not None and number != (self.last_number[index] + 1) & 0xF:
+            self.fail(index, f"report number {number} after {self.last_number[index]}")
         self.last_sent[index] = cycle
-        model.sent_time[unpack(beat).number] = (model.t - 1 - ago) & sbx.T_MASK
+        self.last_number[index] = number
+        model.sent_time[number] = (model.t - 1 - ago) & sbx.T_MASK
         model.last_release = model.cycle - 1 - ago
 
     # ---- Invariants --------------------------------------------------------------
 
     def invariants(self, inputs: list[SbxInputs | None]) -> None:
-        if self.count < 2 or inputs[0] is None:
+        if sbx.strap_count(self.count) < 2 or inputs[0] is None:
             return
         members = range(self.count)
         ceilings = [F_MIN if inputs[index] is None else self.observed[index].ceiling for index in members]

@@ -189,6 +189,36 @@ async def one_way_loss(board: Board) -> None:
     await board.settle()
 
 
+async def lease_raised(board: Board) -> None:
+    """A larger SBX_LEASE while reports are lost lengthens the coordinator's lease with the member's."""
+    board.demands = watts([50, 400, 0, 0])
+    await board.settle()
+    board.channel.up[(1, 0)] = False
+    board.set_all(lease=16)
+    await board.run(1400)
+    check(board.models[1].lease_left() > LEASE + 2 * PERIOD, "member lease not lengthened")
+    board.channel.up[(0, 1)] = False
+    board.demands = watts([450, 400, 0, 0])
+    await board.run(80000, until=lambda item: item.observed[1].ceiling == F_MIN)
+    check(board.observed[1].ceiling == F_MIN, "member not at its floor")
+    await board.run(2 * PERIOD)
+    check(board.models[0].table[1].state == EXPIRED, "coordinator did not expire the member")
+    board.channel.up[(1, 0)] = True
+    board.channel.up[(0, 1)] = True
+    await board.settle(60 * PERIOD)
+
+
+async def long_lease_spacing(board: Board) -> None:
+    """With LEASE 16 a member's messages are 4,096 cycles apart, so ACKs and REPORTs wait together."""
+    board.set_all(lease=16)
+    board.demands = watts([100, 100, 0, 0])
+    await board.settle(80 * PERIOD)
+    for demand in (150, 120, 200):
+        await board.run(PERIOD // 2 + 3 * PERIOD)
+        board.demands = watts([100, demand, 0, 0])
+        await board.settle(80 * PERIOD)
+
+
 async def lease_expiry(board: Board) -> None:
     board.set_all(floors=watts([5, 5, 20, 5]))
     board.demands = watts([100, 100, 200, 100])
@@ -369,9 +399,15 @@ async def receive_checks(board: Board) -> None:
         check([event[2][1] for event in dropped] == [reason], f"{reason}: model drops {dropped}")
     await board.settle()
 
+    # the count clear
+    for item in board.settings:
+        item.clear = 1
+    await board.run(4)
+    check(all(board.observed[index].status["dropped"] == 0 for index in range(3)), "drop counts not cleared")
+
 
 async def count_one(board: Board) -> None:
-    """Every socket strapped to a count of one: idle, silent, and deaf without counting."""
+    """Every socket strapped to a count of one, or to 0 or 5 taken as one: idle, silent, deaf, uncounted."""
     board.demands = watts([100, 150, 100, 100])
     for _ in range(4):
         for index in range(4):
@@ -421,12 +457,16 @@ SETUPS = {
     "quiet_then_grant": (dict(count=2), quiet_then_grant),
     "one_way_loss": (dict(count=2), one_way_loss),
     "lease_expiry": (dict(count=3), lease_expiry),
+    "lease_raised": (dict(count=2), lease_raised),
+    "long_lease_spacing": (dict(count=2), long_lease_spacing),
     "stale_across_member_reset": (dict(count=2), stale_across_member_reset),
     "stale_across_coordinator_reset": (dict(), stale_across_coordinator_reset),
     "disable_member_states": (dict(count=2), disable_member_states),
     "disable_coordinator": (dict(), disable_coordinator),
     "receive_checks": (dict(count=3), receive_checks),
     "count_one": (dict(count=1, running=[0, 1, 2, 3]), count_one),
+    "count_zero": (dict(count=0, running=[0, 1, 2, 3]), count_one),
+    "count_five": (dict(count=5, running=[0, 1, 2, 3]), count_one),
     "random_soak_1": (dict(seed=1, drop=0.02, corrupt=0.01, stall=0.2),
                       lambda board: random_soak(board, 1, 50)),
     "random_soak_2": (dict(seed=2, count=3, drop=0.03, corrupt=0.02, stall=0.1),
