@@ -124,6 +124,9 @@ PAIRS = {
     "IntAlert":           "bit(PMC_INT_ALERT)",
     "IntFloorBind":       "bit(PMC_INT_FLOOR_BIND)",
     "IntLdoFault":        "bit(PMC_INT_LDO_FAULT)",
+    "IntSbxLease":        "bit(PMC_INT_SBX_LEASE)",
+    "IntSbxBoardRefused": "bit(PMC_INT_SBX_BOARD_REFUSED)",
+    "IntSbxDrop":         "bit(PMC_INT_SBX_DROP)",
     "NumInterrupts":      "PMC_NUM_INTERRUPTS",
     "EvtStatus":          "PMC_EVT_STATUS",
     "EvtAccepted":        "PMC_EVT_ACCEPTED",
@@ -354,6 +357,60 @@ PAIRS = {
     "LdoBoostWindowMin":    "PMC_LDO_BOOST_WINDOW_MIN",
     "LdoBoostWindowMax":    "PMC_LDO_BOOST_WINDOW_MAX",
     "LdoBoostThresholdMin": "PMC_LDO_BOOST_THRESHOLD_MIN",
+    "SbxCtrl":            "PMC_SBX_CTRL",
+    "SbxPeriod":          "PMC_SBX_PERIOD",
+    "SbxRetry":           "PMC_SBX_RETRY",
+    "SbxLease":           "PMC_SBX_LEASE",
+    "SbxBoard":           "PMC_SBX_BOARD",
+    "SbxStatus":          "PMC_SBX_STATUS",
+    "SbxMember":          "PMC_SBX_MEMBER",
+    "SbxNumbers":         "PMC_SBX_NUMBERS",
+    "SbxFloor":           "PMC_SBX_FLOOR(0)",
+    "SbxCap":             "PMC_SBX_CAP(0)",
+    "SbxGrant":           "PMC_SBX_GRANT(0)",
+    "SbxOutstanding":     "PMC_SBX_OUTSTANDING(0)",
+    "SbxDemand":          "PMC_SBX_DEMAND(0)",
+    "SbxGrants":          "PMC_SBX_GRANTS",
+    "SbxRetries":         "PMC_SBX_RETRIES",
+    "SbxDropped":         "PMC_SBX_DROPPED",
+    "SbxLeaseLosses":     "PMC_SBX_LEASE_LOSSES",
+    "SbxClear":           "PMC_SBX_CLEAR",
+    "SbxCtrlReset":       "PMC_SBX_CTRL_RESET",
+    "SbxPeriodReset":     "PMC_SBX_PERIOD_RESET",
+    "SbxRetryReset":      "PMC_SBX_RETRY_RESET",
+    "SbxLeaseReset":      "PMC_SBX_LEASE_RESET",
+    "SbxBoardReset":      "PMC_SBX_BOARD_RESET",
+    "SbxFloorReset":      "PMC_SBX_FLOOR_RESET",
+    "SbxCapReset":        "PMC_SBX_CAP_RESET",
+    "SbxEnableBit":       "bit(PMC_SBX_CTRL_ENABLE)",
+    "SbxStatusBoardLsb":  "PMC_SBX_STATUS_BOARD_LSB",
+    "SbxStatusActiveBit": "bit(PMC_SBX_STATUS_ACTIVE)",
+    "SbxStatusCoordinatorBit": "bit(PMC_SBX_STATUS_COORDINATOR)",
+    "SbxStatusSocketLsb": "PMC_SBX_STATUS_SOCKET_LSB",
+    "SbxStatusCountLsb":  "PMC_SBX_STATUS_COUNT_LSB",
+    "SbxStatusResyncedBit": "bit(PMC_SBX_STATUS_RESYNCED)",
+    "SbxStatusLeaseBit":  "bit(PMC_SBX_STATUS_LEASE_LIVE)",
+    "SbxStatusLostBit":   "bit(PMC_SBX_STATUS_LOST)",
+    "SbxMemberCeilingLsb": "PMC_SBX_MEMBER_CEILING_LSB",
+    "SbxMemberFloorLsb":  "PMC_SBX_MEMBER_FLOOR_LSB",
+    "SbxNumbersEpochLsb": "PMC_SBX_NUMBERS_EPOCH_LSB",
+    "SbxNumbersSeqLsb":   "PMC_SBX_NUMBERS_SEQ_LSB",
+    "SbxNumbersReportLsb": "PMC_SBX_NUMBERS_REPORT_LSB",
+    "SbxGrantAckedLsb":   "PMC_SBX_GRANT_ACKED_LSB",
+    "SbxGrantCountedLsb": "PMC_SBX_GRANT_COUNTED_LSB",
+    "SbxOutGrantLsb":     "PMC_SBX_OUTSTANDING_GRANT_LSB",
+    "SbxOutValidBit":     "bit(PMC_SBX_OUTSTANDING_VALID)",
+    "SbxOutStateLsb":     "PMC_SBX_OUTSTANDING_STATE_LSB",
+    "SbxOutEpochLsb":     "PMC_SBX_OUTSTANDING_EPOCH_LSB",
+    "SbxOutSeqLsb":       "PMC_SBX_OUTSTANDING_SEQ_LSB",
+    "SbxDemandLsb":       "PMC_SBX_DEMAND_LSB",
+    "SbxAverageLsb":      "PMC_SBX_AVERAGE_LSB",
+    "SbxPeriodMin":       "PMC_SBX_PERIOD_MIN",
+    "SbxPeriodMax":       "PMC_SBX_PERIOD_MAX",
+    "SbxRetryMin":        "PMC_SBX_RETRY_MIN",
+    "SbxLeaseMax":        "PMC_SBX_LEASE_MAX",
+    "SbxLeaseGap":        "PMC_SBX_LEASE_GAP",
+    "SbxFloorMin":        "PMC_SBX_FLOOR_MIN",
     "TblLeak":            "PMC_TBL_LEAK_BASE",
     "TblMonOffset":       "PMC_TBL_MON_OFFSET_BASE",
     "TblSensorCal":       "PMC_TBL_SENSOR_CAL_BASE",
@@ -373,6 +430,7 @@ C_ONLY_PATTERNS = {
     r"^PMC_REASON_\w+$":    "reason codes are decoded by software only",
     r"^PMC_RESIDENCY_\w+$": "residency indices are decoded by software only",
     r"^PMC_LDO_MODE_\w+$":  "LDO_CORE mode codes are decoded by software only",
+    r"^PMC_SBX_STATE_\w+$": "exchange member state codes are decoded by software only",
     r"^PMC_LEAK$":          "table word macro, checked against the base",
     r"^PMC_MON_OFFSET$":    "table word macro, checked against the base",
     r"^PMC_SENSOR_CAL$":    "table word macro, checked against the base",
@@ -424,6 +482,11 @@ STRIDES = [
     ("PMC_LDO_FAULT",       "LdoFault",      4, 8),
     ("PMC_LDO_BOOSTS",      "LdoBoosts",     4, 8),
     ("PMC_LDO_BOOST",       "LdoBoost",      4, 8),
+    ("PMC_SBX_FLOOR",       "SbxFloor",      4, 4),
+    ("PMC_SBX_CAP",         "SbxCap",        4, 4),
+    ("PMC_SBX_GRANT",       "SbxGrant",      4, 4),
+    ("PMC_SBX_OUTSTANDING", "SbxOutstanding", 4, 4),
+    ("PMC_SBX_DEMAND",      "SbxDemand",     4, 4),
     ("PMC_LEAK",            "TblLeak",       4, 64),
     ("PMC_MON_OFFSET",      "TblMonOffset",  4, 128),
     ("PMC_SENSOR_CAL",      "TblSensorCal",  4, 144),
@@ -530,7 +593,7 @@ REGISTER_COLUMNS = ["Offset", "Name", "Type", "Lock", "Reset", "Fields"]
 TABLE_COLUMNS = ["Offset", "Name", "Type", "Lock", "Layout"]
 
 # index letters of the tables and the ranges the specification gives them
-INDEX_COUNTS = {"d": regmap.NUM_DOMAINS, "c": regmap.NUM_CLUSTERS, "k": regmap.NUM_CORES, "r": 9}
+INDEX_COUNTS = {"d": regmap.NUM_DOMAINS, "c": regmap.NUM_CLUSTERS, "k": regmap.NUM_CORES, "r": 9, "s": 4}
 
 _OFFSET = re.compile(r"^0x([0-9A-F]+)(?:\s*\+\s*(\d*)([a-z]))?$")
 _NAME = re.compile(r"^([A-Z][A-Z0-9_]*)(?:\[([a-z])\])?$")
@@ -726,6 +789,13 @@ SPEC_RESETS = {
     "PMC_LDO_LIMIT_RESET":      "LDO_LIMIT[0]",
     "PMC_LDO_TARGET_RESET":     "LDO_TARGET[0]",
     "PMC_LDO_LOOP_RESET":       "LDO_LOOP[0]",
+    "PMC_SBX_CTRL_RESET":       "SBX_CTRL",
+    "PMC_SBX_PERIOD_RESET":     "SBX_PERIOD",
+    "PMC_SBX_RETRY_RESET":      "SBX_RETRY",
+    "PMC_SBX_LEASE_RESET":      "SBX_LEASE",
+    "PMC_SBX_BOARD_RESET":      "SBX_BOARD",
+    "PMC_SBX_FLOOR_RESET":      "SBX_FLOOR[0]",
+    "PMC_SBX_CAP_RESET":        "SBX_CAP[0]",
 }
 
 
@@ -745,6 +815,7 @@ SPEC_INTERRUPTS = [
     "PST_DONE", "PST_REFUSED", "PST_FAILED", "COEF_DONE", "TBL_DONE", "TBL_REFUSED",
     "TLM_ERROR", "TLM_GAP", "TLM_STALE", "SENSOR_ERROR", "VR_TIMEOUT", "VR_BAD_ACK",
     "DIV_TIMEOUT", "CRIT_TRIP", "HOT_CHANGE", "DROOP", "ALERT", "FLOOR_BIND", "LDO_FAULT",
+    "SBX_LEASE", "SBX_BOARD_REFUSED", "SBX_DROP",
 ]
 
 
@@ -871,3 +942,130 @@ def test_model_ldo_limit_rule(register_model):
         assert registers.write_error(register_model.BY_NAME[name].offset, 0xF, 0x0101) == "locked", name
     for name in ("LDO_FAULT[3]", "LDO_CLEAR"):
         assert registers.write_error(register_model.BY_NAME[name].offset, 0xF, 0xFF) is None, name
+
+
+# =============================================================================
+# Exchange fields and write checks
+# =============================================================================
+
+SBX_FIELDS = {
+    ("SBX_CTRL", "ENABLE"):        "bit(PMC_SBX_CTRL_ENABLE)",
+    ("SBX_PERIOD", "E"):           "0",
+    ("SBX_LEASE", "LEASE"):        "0",
+    ("SBX_STATUS", "ACTIVE"):      "bit(PMC_SBX_STATUS_ACTIVE)",
+    ("SBX_STATUS", "COORDINATOR"): "bit(PMC_SBX_STATUS_COORDINATOR)",
+    ("SBX_STATUS", "SOCKET"):      "PMC_SBX_STATUS_SOCKET_LSB",
+    ("SBX_STATUS", "COUNT"):       "PMC_SBX_STATUS_COUNT_LSB",
+    ("SBX_STATUS", "RESYNCED"):    "bit(PMC_SBX_STATUS_RESYNCED)",
+    ("SBX_STATUS", "LEASE_LIVE"):  "bit(PMC_SBX_STATUS_LEASE_LIVE)",
+    ("SBX_STATUS", "LOST"):        "bit(PMC_SBX_STATUS_LOST)",
+    ("SBX_MEMBER", "CEILING"):     "PMC_SBX_MEMBER_CEILING_LSB",
+    ("SBX_MEMBER", "FLOOR"):       "PMC_SBX_MEMBER_FLOOR_LSB",
+    ("SBX_NUMBERS", "EPOCH"):      "PMC_SBX_NUMBERS_EPOCH_LSB",
+    ("SBX_NUMBERS", "SEQ"):        "PMC_SBX_NUMBERS_SEQ_LSB",
+    ("SBX_NUMBERS", "REPORT"):     "PMC_SBX_NUMBERS_REPORT_LSB",
+    ("SBX_GRANT", "ACKED"):        "PMC_SBX_GRANT_ACKED_LSB",
+    ("SBX_GRANT", "COUNTED"):      "PMC_SBX_GRANT_COUNTED_LSB",
+    ("SBX_OUTSTANDING", "GRANT"):  "PMC_SBX_OUTSTANDING_GRANT_LSB",
+    ("SBX_OUTSTANDING", "VALID"):  "bit(PMC_SBX_OUTSTANDING_VALID)",
+    ("SBX_OUTSTANDING", "STATE"):  "PMC_SBX_OUTSTANDING_STATE_LSB",
+    ("SBX_OUTSTANDING", "EPOCH"):  "PMC_SBX_OUTSTANDING_EPOCH_LSB",
+    ("SBX_OUTSTANDING", "SEQ"):    "PMC_SBX_OUTSTANDING_SEQ_LSB",
+    ("SBX_DEMAND", "DEMAND"):      "PMC_SBX_DEMAND_LSB",
+    ("SBX_DEMAND", "AVERAGE"):     "PMC_SBX_AVERAGE_LSB",
+}
+
+
+@pytest.mark.parametrize("register, field", sorted(SBX_FIELDS))
+def test_sbx_field_matches_specification(register, field):
+    high, low = spec_fields()[register][field]
+    assert _c_value(SBX_FIELDS[(register, field)]) == low, f"{register}.{field} at [{high}:{low}]"
+
+
+# SBX_STATUS is left out: its board field is named in prose, which the field pattern does not read
+@pytest.mark.parametrize("register", ["SBX_CTRL", "SBX_PERIOD", "SBX_LEASE", "SBX_MEMBER",
+                                      "SBX_NUMBERS", "SBX_GRANT", "SBX_OUTSTANDING", "SBX_DEMAND"])
+def test_sbx_model_mask_is_the_fields(register_model, register):
+    mask = 0
+    for high, low in spec_fields()[register].values():
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    name = register if register in register_model.BY_NAME else f"{register}[3]"
+    assert register_model.BY_NAME[name].mask == mask
+
+
+def test_sbx_state_codes_match_specification():
+    text = " ".join(SPECIFICATION.read_text().split())
+    match = re.search(r"STATE reads (\d) for ABSENT, (\d) for SYNCING, (\d) for ACTIVE and (\d) for EXPIRED", text)
+    assert match, "state codes of the exchange not found in the specification"
+    assert (regmap.PMC_SBX_STATE_ABSENT, regmap.PMC_SBX_STATE_SYNCING, regmap.PMC_SBX_STATE_ACTIVE,
+            regmap.PMC_SBX_STATE_EXPIRED) == tuple(int(code) for code in match.groups())
+
+
+# writes from reset settings (E 16, LEASE 18, 500 W board, 5 W floors, 500 W caps), count 2
+SBX_WRITES = [
+    ("SBX_PERIOD", 9, True),
+    ("SBX_PERIOD", 10, False),
+    ("SBX_PERIOD", 16, False),
+    ("SBX_PERIOD", 17, True),
+    ("SBX_PERIOD", 21, True),
+    ("SBX_PERIOD", 0xFFFF_FFE0 | 12, False),
+    ("SBX_RETRY", 2175, True),
+    ("SBX_RETRY", 2176, False),
+    ("SBX_RETRY", 0xFFFF, False),
+    ("SBX_RETRY", 0x1_0000, True),
+    ("SBX_LEASE", 17, True),
+    ("SBX_LEASE", 18, False),
+    ("SBX_LEASE", 23, False),
+    ("SBX_LEASE", 24, True),
+    ("SBX_BOARD", 2 * 0x280 - 1, True),
+    ("SBX_BOARD", 2 * 0x280, False),
+    ("SBX_BOARD", 0x3FFFF, False),
+    ("SBX_BOARD", 0x4_0000 | 0x100, True),
+    ("SBX_FLOOR[0]", 0x27F, True),
+    ("SBX_FLOOR[1]", 0x280, False),
+    ("SBX_FLOOR[1]", 0xFA00 - 0x280, False),
+    ("SBX_FLOOR[1]", 0xFA00 - 0x27F, True),
+    ("SBX_FLOOR[1]", 0xFA01, True),
+    ("SBX_FLOOR[2]", 0xFA00, False),
+    ("SBX_CAP[0]", 0x27F, True),
+    ("SBX_CAP[3]", 0x280, False),
+    ("SBX_CAP[3]", 0xFFFF, False),
+    ("SBX_CTRL", 0xFFFF_FFFF, False),
+    ("SBX_CLEAR", 0xFFFF_FFFF, False),
+]
+
+
+@pytest.mark.parametrize("name, data, refused", SBX_WRITES)
+def test_model_sbx_write_rules(register_model, name, data, refused):
+    registers = register_model.RegisterModel()
+    registers.sbx_count = 2
+    reason = registers.write_error(register_model.BY_NAME[name].offset, 0xF, data)
+    assert (reason is not None) == refused, f"{name} = 0x{data:08X}: {reason}"
+
+
+def test_model_sbx_floor_sum_rules(register_model):
+    registers = register_model.RegisterModel()
+    registers.sbx_count = 3
+    offset = {name: register_model.BY_NAME[name].offset for name in
+              ("SBX_BOARD", "SBX_FLOOR[0]", "SBX_FLOOR[1]", "SBX_FLOOR[2]", "SBX_FLOOR[3]")}
+
+    # a 30 W board holds floors of 10 W, 10 W and 10 W, and socket 3 is not in use
+    assert not registers.write(offset["SBX_BOARD"], 30 << 7).error
+    for socket in range(3):
+        assert not registers.write(offset[f"SBX_FLOOR[{socket}]"], 10 << 7).error
+    assert registers.write(offset["SBX_FLOOR[2]"], (10 << 7) + 1).error
+    assert not registers.write(offset["SBX_FLOOR[3]"], 400 << 7).error
+    assert registers.write(offset["SBX_BOARD"], (30 << 7) - 1).error
+
+    # the refused board write raised its interrupt, under the lock as well
+    bit = 1 << register_model.INT["SBX_BOARD_REFUSED"]
+    assert registers.get("INT_STATUS") & bit
+    registers.write(regmap.PMC_GLB_INT_STATUS, bit)
+    registers.write(regmap.PMC_GLB_CTRL, regmap.PMC_CTRL_LOCK)
+    assert registers.write(offset["SBX_BOARD"], 100 << 7).error
+    assert registers.get("INT_STATUS") & bit
+
+    # the lock covers the settings but not SBX_CLEAR
+    for name in ("SBX_CTRL", "SBX_PERIOD", "SBX_RETRY", "SBX_LEASE", "SBX_BOARD", "SBX_FLOOR[1]", "SBX_CAP[2]"):
+        assert registers.write_error(register_model.BY_NAME[name].offset, 0xF, 0x3000) == "locked", name
+    assert registers.write_error(register_model.BY_NAME["SBX_CLEAR"].offset, 0xF, 1) is None

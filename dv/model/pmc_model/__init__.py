@@ -21,6 +21,7 @@ MASK32 = 0xFFFF_FFFF
 
 NUM_DOMAINS = regmap.NUM_DOMAINS
 NUM_CLUSTERS = regmap.NUM_CLUSTERS
+SBX_SOCKETS = 4
 
 # interrupt status bits
 INT = {
@@ -253,6 +254,31 @@ def _build_map() -> list[Register]:
         add(f"LDO_BOOST[{c}]", ldo.BOOST_BASE + 4 * c, RW, True, ldo.BOOST_RESET,
             _bits(0) | _bits(10, 8) | _bits(19, 16) | _bits(31, 24))
 
+    # socket budget exchange; the member and coordinator views follow pmc_sbx and have no reset value
+    if hasattr(r, "PMC_SBX_CTRL"):
+        add("SBX_CTRL",    r.PMC_SBX_CTRL,    RW, True, r.PMC_SBX_CTRL_RESET,   _bits(0))
+        add("SBX_PERIOD",  r.PMC_SBX_PERIOD,  RW, True, r.PMC_SBX_PERIOD_RESET, _bits(4))
+        add("SBX_RETRY",   r.PMC_SBX_RETRY,   RW, True, r.PMC_SBX_RETRY_RESET,  _bits(15))
+        add("SBX_LEASE",   r.PMC_SBX_LEASE,   RW, True, r.PMC_SBX_LEASE_RESET,  _bits(4))
+        add("SBX_BOARD",   r.PMC_SBX_BOARD,   RW, True, r.PMC_SBX_BOARD_RESET,  _bits(17))
+        add("SBX_STATUS",  r.PMC_SBX_STATUS,  RO, False, None, _bits(27), live=True)
+        add("SBX_MEMBER",  r.PMC_SBX_MEMBER,  RO, False, None, MASK32, live=True)
+        add("SBX_NUMBERS", r.PMC_SBX_NUMBERS, RO, False, None, _bits(11), live=True)
+        for s in range(SBX_SOCKETS):
+            add(f"SBX_FLOOR[{s}]", r.PMC_SBX_FLOOR(s), RW, True, r.PMC_SBX_FLOOR_RESET, _bits(15))
+        for s in range(SBX_SOCKETS):
+            add(f"SBX_CAP[{s}]", r.PMC_SBX_CAP(s), RW, True, r.PMC_SBX_CAP_RESET, _bits(15))
+        for s in range(SBX_SOCKETS):
+            add(f"SBX_GRANT[{s}]", r.PMC_SBX_GRANT(s), RO, False, None, MASK32, live=True)
+        for s in range(SBX_SOCKETS):
+            add(f"SBX_OUTSTANDING[{s}]", r.PMC_SBX_OUTSTANDING(s), RO, False, None, _bits(18) | _bits(27, 20),
+                live=True)
+        for s in range(SBX_SOCKETS):
+            add(f"SBX_DEMAND[{s}]", r.PMC_SBX_DEMAND(s), RO, False, None, MASK32, live=True)
+        for name in ("GRANTS", "RETRIES", "DROPPED", "LEASE_LOSSES"):
+            add(f"SBX_{name}", regmap.CONSTANTS[f"PMC_SBX_{name}"], RO, False, 0, MASK32, live=True)
+        add("SBX_CLEAR", r.PMC_SBX_CLEAR, WO, False, 0, _bits(0))
+
     # tables; RAM shadows and the leakage table have no reset value
     for i in range(regmap.NUM_LEAK_POINTS):
         add(f"LEAK[{i}]", r.PMC_LEAK(i), RW, True, None, _bits(15), shadow=("TBL", 0), table="leak")
@@ -319,6 +345,8 @@ class RegisterModel:
         self.untrimmed = [True] * NUM_CLUSTERS
         # bypass_o of pmc_ldo per cluster in the setup cycle, kept by the bench
         self.ldo_bypass = [True] * NUM_CLUSTERS
+        # socket count in use (SBX_STATUS.COUNT), from the strap the bench drives
+        self.sbx_count = 1
 
     # ---- helpers ------------------------------------------------------------
 
@@ -373,7 +401,45 @@ class RegisterModel:
                 return "ldo_enabled"
             if not self.ldo_bypass[cluster]:
                 return "ldo_regulating"
+        if data is not None and reg.name.startswith("SBX_") and self.sbx_refused(reg.name, data):
+            return "range"
         return None
+
+    # ---- exchange write rules ----------------------------------------------
+
+    def sbx_floor_sum(self, replace: tuple[int, int] | None = None) -> int:
+        """Floors of the sockets in use added up, with socket replace[0] taking replace[1]."""
+        total = 0
+        for s in range(self.sbx_count):
+            floor = self.get(f"SBX_FLOOR[{s}]")
+            if replace is not None and replace[0] == s:
+                floor = replace[1]
+            total += floor
+        return total
+
+    def sbx_refused(self, name: str, data: int) -> bool:
+        """Range and consistency rules of the exchange settings."""
+        if name == "SBX_PERIOD":
+            period = data & _bits(4)
+            return not regmap.PMC_SBX_PERIOD_MIN <= period <= regmap.PMC_SBX_PERIOD_MAX or \
+                period > self.get("SBX_LEASE") - regmap.PMC_SBX_LEASE_GAP
+        if name == "SBX_RETRY":
+            return data & _bits(15) < regmap.PMC_SBX_RETRY_MIN
+        if name == "SBX_LEASE":
+            lease = data & _bits(4)
+            return lease < self.get("SBX_PERIOD") + regmap.PMC_SBX_LEASE_GAP or lease > regmap.PMC_SBX_LEASE_MAX
+        if name == "SBX_BOARD":
+            return data & _bits(17) < self.sbx_floor_sum()
+        if name.startswith("SBX_FLOOR["):
+            socket = int(name[len("SBX_FLOOR["):-1])
+            floor = data & _bits(15)
+            if floor < regmap.PMC_SBX_FLOOR_MIN or floor > self.get(f"SBX_CAP[{socket}]"):
+                return True
+            return self.sbx_floor_sum((socket, floor)) > self.get("SBX_BOARD")
+        if name.startswith("SBX_CAP["):
+            socket = int(name[len("SBX_CAP["):-1])
+            return data & _bits(15) < self.get(f"SBX_FLOOR[{socket}]")
+        return False
 
     # ---- APB ---------------------------------------------------------------
 
@@ -389,6 +455,10 @@ class RegisterModel:
         """Apply one APB write; hardware_sets are status bits set in the same cycle."""
         reason = self.write_error(offset, strobe, data)
         if reason is not None:
+            reg = BY_OFFSET.get(offset & ~0x3)
+            if reg is not None and reg.name == "SBX_BOARD":
+                # every refused board write raises the interrupt, a locked or bad-strobe one too
+                self.interrupt("SBX_BOARD_REFUSED")
             self.hardware_set(hardware_sets or {})
             return Access(error=True)
 
