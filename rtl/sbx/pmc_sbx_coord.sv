@@ -368,8 +368,10 @@ module pmc_sbx_coord
   logic    queue_grant_q;
   socket_t queue_member_q;
 
-  // a visit waits for a message of its member in m+1
-  assign visit_go   = visit_active_q && enable_i && !(stage_valid_q && source == visit_q);
+  // A visit waits while any member message is in m+1. A message of the
+  // same member would be overwritten, and one of another member can raise
+  // that member's K in the cycle the raise is checked against SK.
+  assign visit_go   = visit_active_q && enable_i && !stage_valid_q;
   assign visited    = table_q[visit_q];
   assign target     = target_q[visit_q];
   assign visit_last = SocketCountW'(visit_q) == count_i - 1'b1;
@@ -600,12 +602,13 @@ module pmc_sbx_coord
   end
 
   // A lower board value waits until the counted sum is within it, and never
-  // lands in the cycle of a raise that was checked against the old value.
+  // lands in the cycle of a raise that was checked against the old value or
+  // of a message update that can raise a K.
   always_comb begin
     p_in_d = p_in_q;
     if (!coordinator_i || board_i > p_in_q) begin
       p_in_d = board_i;
-    end else if (board_i < p_in_q && sk_q <= board_i && !raise) begin
+    end else if (board_i < p_in_q && sk_q <= board_i && !raise && !update) begin
       p_in_d = board_i;
     end
   end
@@ -697,7 +700,8 @@ module pmc_sbx_coord
   `PMC_ASSERT(RaiseWithinBoard, !raise || (int'(sk_q) - int'(visited.counted) + int'(target) <=
                                            int'(p_in_q)))
   `PMC_ASSERT(RaiseAfterHold, !raise || !hold_raise)
-  `PMC_ASSERT(VisitAfterMessage, !visit_go || !(stage_valid_q && source == visit_q))
+  `PMC_ASSERT(VisitAfterMessage, !visit_go || !stage_valid_q)
+  `PMC_ASSERT(RaiseSumWithinBoard, !raise || sk_d <= p_in_q)
   `PMC_ASSERT(GrantWithinCap, !grant_issue || target <= higher(snap_upper_q[visit_q],
                                                                 snap_floor_q[visit_q]))
   `PMC_ASSERT(LeaseLengthKnown, !(enabled_q && table_q[0].state inside {SbxActive, SbxSyncing}) ||
