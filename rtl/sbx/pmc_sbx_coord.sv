@@ -188,6 +188,7 @@ module pmc_sbx_coord
   logic            new_epoch;
   logic            lost_expire;
   number_t         epoch_base;
+  number_t         epoch_distance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,7 +247,9 @@ module pmc_sbx_coord
       default: ;
     endcase
 
-    epoch_base = (message.epoch > updated.epoch) ? message.epoch : updated.epoch;
+    // the later of the two epochs in wrapping order, so the new one differs from both
+    epoch_distance = message.epoch - updated.epoch;
+    epoch_base     = !epoch_distance[NumberW-1] ? message.epoch : updated.epoch;
     if (new_epoch) begin
       updated.epoch          = epoch_base + 1'b1;
       updated.seq            = '0;
