@@ -444,8 +444,9 @@ as below.
    * - Message
      - Action
    * - JOIN
-     - a new epoch, one above the higher of the stored epoch and the EPOCH
-       of the JOIN, STATE SYNCING, O cleared, a RESYNC queued
+     - a new epoch, one above the later, in wrapping order, of the stored
+       epoch and the EPOCH of the JOIN (a difference below 8 modulo 16
+       counts as later), STATE SYNCING, O cleared, a RESYNC queued
    * - REPORT
      - in ABSENT or EXPIRED, a new epoch as for a JOIN; in SYNCING, if its
        EPOCH is the coordinator's, no further RESYNC is needed
@@ -544,19 +545,28 @@ stages are listed below.
    * - Cycle
      - Work
    * - m
-     - the beat is checked and the member's table entry read
+     - the beat is taken and checked, and a passing member message is
+       registered
    * - m+1
-     - the entry and K[s] are written, SK updated, and any RESYNC queued
+     - the member's entry is read, updated and written, and any RESYNC
+       queued
    * - w
      - a grant visit reads the entry, checks a raise against SK and P_in,
-       and writes O, SEQ, K[s] and SK
+       and writes O, SEQ and K[s]
    * - w+1
-     - the grant beat is queued for the output
+     - the grant or ECHO is queued for the output
 
-A grant visit stalls while a message of the same member is in cycle m+1,
-and a message update of a member forwards the K[s] and SK written by a grant
-visit in the cycle before. The output queue holds one pending message per
-member and kind, and a newer one of the same kind replaces an older one.
+The entry is read and written in the same cycle m+1, so a message always
+sees every earlier write, and SK is formed in every cycle as the sum of the
+K values being written. A grant visit waits while any member message is in
+cycle m+1, so a raise is never checked in a cycle in which another write can
+raise a K, and a lower P_board is not put in force in such a cycle either.
+A lease expiry of a member waits for a cycle in which neither a message nor
+a visit of that member writes its entry. The visits of one period therefore
+end within 18 x N + 2 + N cycles of the boundary plus one cycle per member
+message taken meanwhile, which the member spacing bounds. The output queue
+holds one pending message per member and kind, and a newer one of the same
+kind replaces an older one.
 
 Ports
 -----
