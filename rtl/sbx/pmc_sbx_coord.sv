@@ -367,6 +367,7 @@ module pmc_sbx_coord
   logic    grant_issue;
   logic    raise;
   logic    visit_last;
+  logic    first_grant;
   logic    queue_valid_q;
   logic    queue_grant_q;
   socket_t queue_member_q;
@@ -388,12 +389,16 @@ module pmc_sbx_coord
   assign grant_issue = visit_go && eligible && (lower || (!hold_raise && !room[RemainW-1]));
   assign raise       = grant_issue && !lower;
 
+  // A member counted at K_max may run at any ceiling up to it, so its first
+  // grant carries F_min, which it applies exactly and which no check needs.
+  assign first_grant = visited.state == SbxSyncing;
+
   always_comb begin
     granted           = visited;
     granted.out_valid = 1'b1;
-    granted.out_grant = target;
+    granted.out_grant = first_grant ? FloorMin : target;
     granted.out_seq   = visited.seq;
-    granted.out_floor = floor_i[visit_q];
+    granted.out_floor = first_grant ? FloorMin : floor_i[visit_q];
     granted.seq       = visited.seq + 1'b1;
     granted.resend    = 1'b0;
     granted.counted   = lower ? visited.counted : target;

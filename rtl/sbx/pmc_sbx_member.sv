@@ -127,6 +127,7 @@ module pmc_sbx_member
   sbx_time_t      ahead;
   sbx_time_t      left;
   logic           renew;
+  logic           echo_live;
   logic           live_now;
   logic           apply;
   logic           repeat_ack;
@@ -140,16 +141,18 @@ module pmc_sbx_member
   assign is_resync = stage_valid_q && enable_i && stage_q.kind == MsgResync;
   assign is_grant  = stage_valid_q && enable_i && stage_q.kind == MsgGrant;
 
-  // RESYNC of a new epoch
-  assign take_resync = is_resync && (payload.epoch != epoch_q || !resynced_q);
+  // The echo of a RESYNC must name a report sent since the last reset or
+  // enable, so a RESYNC left over from before them is never taken and can
+  // not restart the grant numbers of an epoch already used.
+  assign ahead       = stage_end_q - time_i;
+  assign left        = end_q - time_i;
+  assign echo_live   = stage_known_q && (ahead != '0) && (ahead <= TimeHalf);
+  assign take_resync = is_resync && (payload.epoch != epoch_q || !resynced_q) && echo_live;
 
-  // renewal, later end only
+  // renewal, later end only, except that a new epoch sets the end afresh
   assign ours  = stage_valid_q && enable_i && (resynced_q || take_resync) &&
                  (take_resync || payload.epoch == epoch_q);
-  assign ahead = stage_end_q - time_i;
-  assign left  = end_q - time_i;
-  assign renew = ours && stage_known_q && (ahead != '0) && (ahead <= TimeHalf) &&
-                 (!live_q || ahead > left);
+  assign renew = ours && echo_live && (take_resync || !live_q || ahead > left);
   assign live_now = live_q || renew;
 
   // grant in order, of this epoch, under a live lease
@@ -385,8 +388,14 @@ module pmc_sbx_member
     end else begin
       gap_q <= gap_d;
       if (send) begin
-        report_no_q               <= report_no_q + 1'b1;
-        sent_time_q[report_no_q]  <= time_i;
+        report_no_q              <= report_no_q + 1'b1;
+        sent_time_q[report_no_q] <= time_i;
+      end
+
+      // an enable forgets every earlier report, and one sent in that cycle
+      if (enable_i && !enabled_q) begin
+        sent_valid_q <= '0;
+      end else if (send) begin
         sent_valid_q[report_no_q] <= 1'b1;
       end
     end
