@@ -301,10 +301,14 @@ Coordinator messages
 
 A coordinator message of the member's epoch (a RESYNC that the member takes
 included) first sets the member's lease length to its LEASE and then renews
-the lease: if the member sent report ECHO_NO at T_sent, the lease end
-becomes the later of its current value and T_sent + 2^LEASE. A message of
-another epoch renews nothing. Before the first RESYNC after reset the lease
-is run out. Then the message acts as follows.
+the lease: if the member sent report ECHO_NO at T_sent since its last reset
+or enable, the lease end becomes the later of its current value and
+T_sent + 2^LEASE. A RESYNC that the member takes sets the lease end to
+T_sent + 2^LEASE even if that is earlier, so a lease renewed in an earlier
+epoch with a longer LEASE cannot outlast the coordinator's timer of the new
+one. An echo of a report sent before the member's last reset or enable, and
+a message of another epoch, renew nothing. Before the first RESYNC after
+reset the lease is run out. Then the message acts as follows.
 
 .. list-table::
    :header-rows: 1
@@ -313,9 +317,11 @@ is run out. Then the message acts as follows.
    * - Message
      - Action
    * - RESYNC
-     - if EPOCH differs from the member's epoch or RESYNCED is clear, the
-       epoch becomes EPOCH, RESYNCED is set and the next expected number
-       becomes 0; otherwise it is ignored
+     - if EPOCH differs from the member's epoch or RESYNCED is clear, and
+       its echo renews the lease, the epoch becomes EPOCH, RESYNCED is set
+       and the next expected number becomes 0; otherwise it is ignored. A
+       RESYNC left over from before the member's reset or enable therefore
+       cannot restart the numbers of an epoch whose grants were applied
    * - GRANT
      - if RESYNCED is set, EPOCH is the member's epoch, SEQ is the next
        expected number and the lease is live after the renewal, the member
@@ -328,11 +334,10 @@ is run out. Then the message acts as follows.
    * - ECHO
      - the renewal only
 
-The first grant of an epoch can only lower C_in, because the coordinator
-sends it while it counts the member at K_max and checks no raise for it.
-F_app is kept between F_min and C_in, so a later lease loss never raises
-C_in even when the first grant was applied only in part. A
-grant is applied in the cycle after the beat is taken, and C_in reaches
+The coordinator sends the first grant of an epoch with F_min as GRANT and
+FLOOR (section `Grants`_), so it can only lower C_in. The member's rule for
+SEQ 0 and its limit on F_app keep that true for any GRANT and FLOOR, so a
+later lease loss never raises C_in. A grant is applied in the cycle after the beat is taken, and C_in reaches
 pmc_lim one cycle later. The ACK is formed after the grant is applied, so
 no acknowledgement can overtake its grant.
 
@@ -491,8 +496,12 @@ differs from A (or when no A exists in this epoch), as follows.
 * No raise is sent to any member while any member is ABSENT or SYNCING
   after the coordinator's reset, until the reset hold H has passed since
   the reset.
-* After the ACK of the first grant of an epoch (SEQ 0), which the member
-  may have applied only in part, the next visit sends W[s] again under the
+* The first grant of an epoch, to a member in SYNCING, carries F_min as
+  GRANT and FLOOR instead of W[s] and F[s]. Such a member is counted at
+  K_max because it may be running at any ceiling, so a grant of W[s] would
+  raise it with no check, and two members granted that way can together
+  exceed P_in. After its ACK the member is at F_min exactly and is counted
+  at the higher of F_min and V, and the next visit sends W[s] under the
   rules above even if it equals A.
 
 A grant carries the member's current epoch, SEQ (then incremented), W[s],
@@ -667,8 +676,10 @@ The following hold in every reachable state with the count above one, and
 the message model and the unit bench check them.
 
 1. The sum over the members of C_in is at most P_in.
-2. While every member is ACTIVE, SK is at most P_in, and SK is at least the
-   sum of C_in.
+2. SK is at least the sum of C_in, and while every member is ACTIVE the sum
+   of the acknowledged and outstanding grants is at most P_in. SK itself can
+   exceed P_in while a reported average V is above the grants, because V
+   reaches the coordinator late, which only delays raises.
 3. No member's C_in is below F_min, and an ACTIVE member's C_in is at least
    the floor carried by its last applied grant.
 4. No grant is applied twice, out of order or from another epoch.
