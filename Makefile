@@ -28,7 +28,7 @@ COVERAGE ?= 0
 # the testbench, so a value given on the command line must not reach the tests
 unexport COVERAGE
 
-.PHONY: all ci venv lint test elab formal mutants coverage coverage-report synth pnr gatesim target3 didt clean
+.PHONY: all ci venv lint test elab formal mutants model coverage coverage-report synth pnr gatesim target3 didt clean
 
 all: lint test elab
 
@@ -80,6 +80,10 @@ formal:
 
 mutants: | $(PY)
 	$(PY) scripts/mutants.py run
+
+# Murphi models of the exchange protocols, each run to the end by Rumur
+model:
+	scripts/model.sh
 
 synth:
 	scripts/synth.sh
