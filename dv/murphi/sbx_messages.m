@@ -44,9 +44,10 @@
 --   times in a run, and at most LOSSES beats are lost. FLOORS, BOARDS and
 --   AVERAGES switch floor writes, board writes and average moves on.
 --   The run below has two members with EVENTS, CHANGES and the three
---   switches at their smallest, which is what finishes within five minutes.
---   The same model with MEMBERS 1 and every switch on covers resets, writes
---   and averages for one member, without the collisions of two.
+--   switches at their smallest, and it still does not finish within five
+--   minutes (more than 13 million states). The same model with MEMBERS 1,
+--   EVENTS, LOSSES and CHANGES 2 and every switch on finishes, but without
+--   the collisions of two members.
 --   The bounded response of invariant 5 is not checked.
 --   Powers are whole units with F_min 1, caps 4 and K_max 5.
 
