@@ -423,6 +423,54 @@ def test_lost_flag_only_expires_an_active_member():
     assert entry.state == SYNCING and entry.epoch == (epoch + 1) & 0xF
 
 
+def test_resync_needs_a_live_echo():
+    """A RESYNC echoing a report from before the enable is ignored; a taken one sets the lease end."""
+    unit = SbxSocket(1, 2)
+    unit.write("SBX_PERIOD", 10)
+    unit.write("SBX_LEASE", 16)
+    unit.write("SBX_CTRL", 1)
+    for _ in range(4):
+        unit.step(SbxInputs())
+    offer(unit, pack(Message(RESYNC, 0, 1, number=0, epoch=2, lease=16)))
+    unit.step(SbxInputs())
+    assert unit.resynced and unit.lease_end == 1 << 16
+
+    # disable and enable: the old echo no longer counts
+    unit.write("SBX_CTRL", 0)
+    unit.step(SbxInputs())
+    unit.write("SBX_CTRL", 1)
+    for _ in range(4):
+        unit.step(SbxInputs())
+    offer(unit, pack(Message(RESYNC, 0, 1, number=0, epoch=3, lease=16)))
+    unit.step(SbxInputs())
+    assert not unit.resynced and unit.epoch == 2
+
+    # the JOIN after the enable waits for the spacing; its echo with LEASE 12 sets an earlier end
+    while unit.pending:
+        unit.step(SbxInputs())
+    number = (unit.report_next - 1) & 0xF
+    sent = unit.sent_time[number]
+    offer(unit, pack(Message(RESYNC, 0, 1, number=number, epoch=3, lease=12)))
+    unit.step(SbxInputs())
+    assert unit.resynced and unit.epoch == 3 and unit.lease_end == sent + (1 << 12)
+
+
+def test_new_epoch_in_wrapping_order():
+    unit = enabled_socket(0, count=2)
+    for _ in range(D_LINK + 4):
+        unit.step(SbxInputs())
+    entry = unit.table[1]
+    number = 0
+    for joined, expect in ((14, 15), (2, 3), (12, 4)):
+        offer(unit, pack(Message(JOIN, 1, 0, number=number, epoch=joined)))
+        unit.step(SbxInputs())
+        assert entry.epoch == expect
+        # a message of the new epoch ends the RESYNC, so the next JOIN starts another epoch
+        offer(unit, pack(Message(REPORT, 1, 0, number=number + 1, epoch=entry.epoch)))
+        unit.step(SbxInputs())
+        number += 2
+
+
 def test_coordinator_grant_timing():
     """Grant beats leave w+1 after the visits that follow an 18 x N + 2 cycle water-fill."""
     for count in (2, 4):
@@ -565,7 +613,7 @@ def test_lowered_board_waits_for_sk():
         sim.step()
         waited += 1
         if coordinator.p_in == 800 * WATT:
-            assert coordinator.sk > 500 * WATT
+            assert coordinator.sk > 500 * WATT or coordinator.update_busy
     assert coordinator.p_in == 500 * WATT and coordinator.sk <= 500 * WATT
     assert waited > PERIOD
     settle(sim)
@@ -891,10 +939,7 @@ def test_random_soak(seed, count):
 
 @pytest.mark.parametrize("seed, count", [
     (5, 4),
-    pytest.param(6, 2, marks=pytest.mark.xfail(
-        strict=True, raises=sbx.InvariantError,
-        reason="the unchecked first grant of a rejoining member fills P while a donor's average is still above "
-               "its grant, so SK exceeds P_in with every member ACTIVE")),
+    (6, 2),
 ])
 def test_random_soak_with_disable(seed, count):
     """Members leave and rejoin on top of loss, corruption and delay."""
@@ -934,23 +979,20 @@ def test_first_grant_of_an_epoch_only_lowers():
     assert sim.invariant_checks == sim.now
 
 
-@pytest.mark.xfail(strict=True, raises=sbx.InvariantError,
-                   reason="the first grant of an epoch is sent unchecked as a decrease from K_max, and its ACK "
-                          "counts the member at A while a donor is still counted above its target, so SK "
-                          "exceeds P_in with every member ACTIVE (invariant 2)")
 def test_first_grant_of_an_epoch_is_checked():
+    """The first grant of an epoch carries F_min, so the grants stay within P_in with every member ACTIVE."""
     sim = SbxSystem(count=3, delay=(1, 100), board=500 * WATT, demands=watts([50, 400, 5]))
     first_grant_case(sim)
 
 
 def test_first_grant_keeps_the_floor():
-    """A member that rejoins from F_min takes F_app no higher than its C_in, then the full floor."""
+    """A member that rejoins is brought to F_min by its first grant, then to its target and floor."""
     sim = SbxSystem(count=2, delay=(1, 100), board=500 * WATT, floors=watts([5, 20]), demands=watts([100, 300]))
     settle(sim)
     sim.reset(1)
     sim.run(6 * PERIOD)
-    first = [event[1] for _, index, event in sim.log if index == 1 and event[0] == "apply"]
-    assert unpack(first[-2]).seq == 0 and unpack(first[-2]).floor == 20 * WATT
+    applied = [unpack(event[1]) for _, index, event in sim.log if index == 1 and event[0] == "apply"]
+    assert applied[-2].seq == 0 and applied[-2].grant == applied[-2].floor == F_MIN
     assert sim.settled() and sim.sockets[1].f_app == 20 * WATT
 
 

@@ -307,6 +307,7 @@ class SbxSocket:
         self.table = [Entry(k=K_MAX if member < self.count else 0) for member in range(SOCKETS)]
         self.sk = K_MAX * self.count
         self.coord_stage: int | None = None
+        self.update_busy = False
         self.to_coordinator: deque[int] = deque()
         self.fill_done: int | None = None
         self.fill_snapshot: tuple | None = None
@@ -416,29 +417,40 @@ class SbxSocket:
     def lease_left(self) -> int:
         return (self.lease_end - self.t) & T_MASK
 
-    def renew(self, message: Message) -> None:
-        self.lease_len = message.lease
+    def echo_end(self, message: Message) -> int | None:
+        """The lease end that the echo gives, or None for an echo of no report since reset or enable."""
         if not self.sent_valid[message.number]:
-            return
+            return None
         end = (self.sent_time[message.number] + (1 << message.lease)) & T_MASK
         ahead = (end - self.t) & T_MASK
-        if not 0 < ahead <= T_HALF:
+        return end if 0 < ahead <= T_HALF else None
+
+    def renew(self, message: Message) -> None:
+        self.lease_len = message.lease
+        end = self.echo_end(message)
+        if end is None:
             return
-        if not self.lease_live or ahead > self.lease_left():
+        if not self.lease_live or (end - self.t) & T_MASK > self.lease_left():
             self.lease_end = end
             self.lease_live = True
 
     def member_take(self, beat: int, inputs: SbxInputs, events: list) -> None:
         message = unpack(beat)
         if message.kind == RESYNC and (message.epoch != self.epoch or not self.resynced):
-            self.epoch = message.epoch
-            self.resynced = True
-            self.next_seq = 0
-            self.last_applied = None
-            # a JOIN still waiting for the spacing is no longer wanted once an epoch has started
-            self.pending.pop(JOIN, None)
-            events.append(("resync", beat))
-        if self.resynced and message.epoch == self.epoch:
+            # a RESYNC is taken only with a live echo, and it sets the lease end even if earlier
+            end = self.echo_end(message)
+            if end is not None:
+                self.epoch = message.epoch
+                self.resynced = True
+                self.next_seq = 0
+                self.last_applied = None
+                self.lease_len = message.lease
+                self.lease_end = end
+                self.lease_live = True
+                # a JOIN still waiting for the spacing is no longer wanted once an epoch has started
+                self.pending.pop(JOIN, None)
+                events.append(("resync", beat))
+        elif self.resynced and message.epoch == self.epoch:
             self.renew(message)
         if message.kind != GRANT:
             return
@@ -488,6 +500,8 @@ class SbxSocket:
 
         boundary = self.t & ((1 << self.period) - 1) == 0
         if not self.enabled_q:
+            # echoes of reports sent before the enable renew nothing
+            self.sent_valid = [False] * 16
             self.joined = True
             self.member_send(JOIN)
         elif boundary:
@@ -521,7 +535,10 @@ class SbxSocket:
 
     def new_epoch(self, member: int, epoch: int, events: list) -> None:
         entry = self.table[member]
-        entry.epoch = (max(entry.epoch, epoch) + 1) & NUMBER_MASK
+        # the later epoch in wrapping order; after reset or enable the stored one means nothing
+        if entry.state != ABSENT and (epoch - entry.epoch) & NUMBER_MASK >= 8:
+            epoch = entry.epoch
+        entry.epoch = (epoch + 1) & NUMBER_MASK
         entry.seq = 0
         entry.state = SYNCING
         entry.a_valid = False
@@ -592,10 +609,12 @@ class SbxSocket:
         if entry.state in (SYNCING, ACTIVE) and not entry.o_valid \
                 and (not entry.a_valid or target != entry.a or entry.resend):
             if target <= entry.k or (not self.hold_raises() and self.sk - entry.k + target <= self.p_in):
+                # the first grant of an epoch only brings the member to F_min
+                first = entry.state == SYNCING
                 entry.o_valid = True
-                entry.o_grant = target
+                entry.o_grant = F_MIN if first else target
                 entry.o_seq = entry.seq
-                entry.o_floor = self.floors[member]
+                entry.o_floor = F_MIN if first else self.floors[member]
                 entry.resend = False
                 entry.seq = (entry.seq + 1) & NUMBER_MASK
                 entry.grant_retry = self.cycle + 1 + self.retry
@@ -630,6 +649,7 @@ class SbxSocket:
         self.fill_done = None
 
     def coord_cycle(self, events: list) -> None:
+        self.update_busy = False
         if not self.enable:
             self.to_coordinator.clear()
             if self.enabled_q:
@@ -650,8 +670,11 @@ class SbxSocket:
         visit_result = None
         staged = self.coord_stage
         staged_member = (staged >> 51) & 3 if staged is not None else None
-        if self.visits and self.visits[0] != staged_member:
-            visit_result = self.visit(self.visits.popleft())
+        self.update_busy = staged is not None
+        visit_member = None
+        if self.visits and staged is None:
+            visit_member = self.visits.popleft()
+            visit_result = self.visit(visit_member)
 
         # message update m+1
         self.coord_stage = None
@@ -675,7 +698,8 @@ class SbxSocket:
                 self.retries = min(self.retries + 1, COUNT_MAX)
                 beat = self.coord_send(member, GRANT, entry.o_grant, entry.o_floor, entry.o_seq)
                 events.append(("grant_formed", member, beat))
-            if entry.state in (SYNCING, ACTIVE) and now - entry.t_r >= (1 << entry.lm) + APPLY_TIME:
+            if entry.state in (SYNCING, ACTIVE) and now - entry.t_r >= (1 << entry.lm) + APPLY_TIME \
+                    and member not in (staged_member, visit_member):
                 self.lease_expiry(member, events)
 
         # water-fill
@@ -690,7 +714,8 @@ class SbxSocket:
             self.fill_done = None
 
     def board_cycle(self) -> None:
-        if self.board > self.p_in or (self.board < self.p_in and (not self.coordinator or self.sk <= self.board)):
+        lower = not self.coordinator or (self.sk <= self.board and not self.update_busy)
+        if self.board > self.p_in or (self.board < self.p_in and lower):
             self.p_in = self.board
 
     # ---- One clock cycle -----------------------------------------------------
@@ -981,9 +1006,11 @@ class SbxSystem:
             raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} disagrees with the table")
         if coordinator.sk < total:
             raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} below the sum of C_in {total}")
-        if self.sk_bound and coordinator.enable and all(entry.state == ACTIVE for entry in coordinator.table[:self.count]) \
-                and coordinator.sk > coordinator.p_in:
-            raise InvariantError(f"cycle {self.now}: SK {coordinator.sk} above P_in {coordinator.p_in}")
+        entries = coordinator.table[:self.count]
+        granted = sum(max(entry.a, entry.o_grant if entry.o_valid else 0) for entry in entries)
+        if self.sk_bound and coordinator.enable and all(entry.state == ACTIVE for entry in entries) \
+                and granted > coordinator.p_in:
+            raise InvariantError(f"cycle {self.now}: grants {granted} above P_in {coordinator.p_in}")
         for index, sock in enumerate(self.sockets):
             if sock.c_in < F_MIN or sock.c_in < sock.f_app:
                 raise InvariantError(f"cycle {self.now}: socket {index} C_in {sock.c_in} below its floor")

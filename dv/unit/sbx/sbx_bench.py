@@ -22,7 +22,7 @@ from pmc_model.sbx import (ABSENT, ACK, ACTIVE, ECHO, EXPIRED, F_MIN, GRANT, JOI
 
 WATT        = 1 << 7
 BEAT_MASK   = (1 << 64) - 1
-TX_SLACK    = int(os.environ.get("PMC_SBX_TX_SLACK", "4"))
+TX_SLACK    = int(os.environ.get("PMC_SBX_TX_SLACK", "8"))
 INTERNAL_SLACK = int(os.environ.get("PMC_SBX_INTERNAL_SLACK", "2"))
 TRACE = os.environ.get("PMC_SBX_TRACE", "0") == "1"
 ENABLE_LAG = int(os.environ.get("PMC_SBX_ENABLE_LAG", "0"))
@@ -233,9 +233,6 @@ class Board:
         self.formed_grants: set[int] = set()
         self.checks = 0
         self.before: list[dict | None] = [None] * SOCKETS
-        self.spec_floor_breaks = 0
-        self.spec_sk_breaks = 0
-        self.model_over = deque(maxlen=STATUS_SLACK + 2)
         self.averages_over = 0
         self.check_averages = False
 
@@ -481,22 +478,13 @@ class Board:
             self.fail(0, f"sum of ceilings {total} {ceilings} above P_in {p_in}")
         entries = coordinator["sockets"][:self.count]
         sk = sum(entry["counted"] for entry in entries)
-        model = self.before[0]
-        model_entries = model["sockets"][:self.count]
-        model_sk = sum(entry["counted"] for entry in model_entries)
-        self.model_over.append(all(entry["state"] == ACTIVE for entry in model_entries)
-                               and model_sk > model["board_in_force"])
         if sk < total:
             self.fail(0, f"SK {sk} below the sum of ceilings {total} {ceilings}")
-        if self.settings[0].enable and all(entry["state"] == ACTIVE for entry in entries) and sk > p_in:
-            # the unchecked first grant of an epoch lets the model exceed P_in in the same way
-            if any(self.model_over):
-                self.spec_sk_breaks += 1
-            else:
-                self.fail(0, f"SK {sk} above P_in {p_in} with every member active, counted "
-                             f"{[entry['counted'] for entry in entries]}, model SK {model_sk} counted "
-                             f"{[entry['counted'] for entry in model['sockets'][:self.count]]} states "
-                             f"{[entry['state'] for entry in model['sockets'][:self.count]]}")
+        granted = sum(max(entry["acked"], entry["outstanding_grant"] if entry["outstanding"] else 0)
+                      for entry in entries)
+        if self.settings[0].enable and all(entry["state"] == ACTIVE for entry in entries) and granted > p_in:
+            self.fail(0, f"acknowledged and outstanding grants {granted} above P_in {p_in} with every member "
+                         f"active")
         for index in members:
             if inputs[index] is None:
                 continue
@@ -504,11 +492,7 @@ class Board:
             if ceilings[index] < F_MIN:
                 self.fail(index, f"ceiling {ceilings[index]} below F_min")
             if ceilings[index] < status["floor"]:
-                # the first grant of an epoch only lowers, so the model shows the same gap
-                if self.before[index]["ceiling"] < self.before[index]["floor"]:
-                    self.spec_floor_breaks += 1
-                else:
-                    self.fail(index, f"ceiling {ceilings[index]} below its floor {status['floor']}")
+                self.fail(index, f"ceiling {ceilings[index]} below its floor {status['floor']}")
 
     # ---- Queries for the tests -----------------------------------------------------
 

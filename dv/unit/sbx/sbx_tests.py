@@ -71,8 +71,7 @@ def make_test(name: str):
         await adapter.start(board)
         await scenario(board)
         await board.finish()
-        dut._log.info(f"{name}: {board.now} cycles checked, spec floor gaps {board.spec_floor_breaks}, "
-                      f"spec SK above P_in {board.spec_sk_breaks}, link lost {board.channel.lost} "
+        dut._log.info(f"{name}: {board.now} cycles checked, link lost {board.channel.lost} "
                       f"corrupted {board.channel.corrupted}")
     test.__name__ = name
     test.__qualname__ = name
