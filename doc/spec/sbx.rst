@@ -629,7 +629,9 @@ The unit's ports are listed below.
 
 ``rx_tready_o`` is high in every cycle after reset, so a beat is taken in
 the cycle it is offered. ``tx_tvalid_o`` holds its beat until
-``tx_tready_i``.
+``tx_tready_i``. The unit registers ``cfg_i``, so a change of any setting,
+ENABLE included, acts from the cycle after it reaches the unit. A member's
+output queue sends a waiting LEAVE first, then an ACK, a JOIN and a REPORT.
 
 Registers
 ---------

@@ -395,12 +395,14 @@ class SbxSocket:
         return 1 << (lease - 4)
 
     def member_release(self, inputs: SbxInputs) -> None:
-        """Send the oldest queued message once the spacing since the previous one has passed."""
+        """Send a queued message once the spacing since the previous one has passed, LEAVE first,
+        then ACK, JOIN and REPORT."""
         if not self.pending:
             return
         if self.last_release is not None and self.cycle - self.last_release < self.spacing():
             return
-        kind, held = self.pending.popitem(last=False)
+        kind = next(k for k in (LEAVE, ACK, JOIN, REPORT) if k in self.pending)
+        held = self.pending.pop(kind)
         epoch, seq = held if kind == ACK else (self.epoch, self.last_applied or 0)
         number = self.report_next
         self.report_next = (number + 1) & NUMBER_MASK

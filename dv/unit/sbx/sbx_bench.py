@@ -25,7 +25,7 @@ BEAT_MASK   = (1 << 64) - 1
 TX_SLACK    = int(os.environ.get("PMC_SBX_TX_SLACK", "8"))
 INTERNAL_SLACK = int(os.environ.get("PMC_SBX_INTERNAL_SLACK", "2"))
 TRACE = os.environ.get("PMC_SBX_TRACE", "0") == "1"
-ENABLE_LAG = int(os.environ.get("PMC_SBX_ENABLE_LAG", "0"))
+ENABLE_LAG = int(os.environ.get("PMC_SBX_ENABLE_LAG", "1"))
 STATUS_SLACK = int(os.environ.get("PMC_SBX_STATUS_SLACK", "3"))
 
 # ---- Packed layouts of pmc_sbx_pkg, most significant field first ------------------
