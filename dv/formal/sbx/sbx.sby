@@ -2,6 +2,7 @@
 prove
 bmc
 reach
+reach_grant
 
 [options]
 prove: mode prove
@@ -10,11 +11,14 @@ bmc: mode bmc
 bmc: depth 48
 reach: mode cover
 reach: depth 30
+reach_grant: mode cover
+reach_grant: depth 50
 
 [engines]
 prove: abc pdr
 bmc: smtbmc --nopresat bitwuzla
 reach: smtbmc yices
+reach_grant: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I . pmc_pkg.sv pmc_sbx_pkg.sv pmc_sbx_link.sv pmc_sbx_member.sv pmc_sbx_coord.sv pmc_sbx.sv sbx_proof.sv --top sbx_proof
@@ -31,6 +35,7 @@ chformal -remove c:u_coordinator.* c:u_member.*
 # PDR closes the floor property only, the bmc task holds the rest
 prove: chformal -remove c:ceilings_within_board c:g_order*
 reach: chformal -remove c:member_grant
+reach_grant: chformal -remove c:member_new_epoch
 opt_clean
 async2sync
 
