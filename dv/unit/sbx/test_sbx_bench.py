@@ -13,8 +13,12 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+import sbx_bench  # noqa: E402
 from sbx_bench import BenchError, TwinDut  # noqa: E402
 from sbx_scenarios import SETUPS, make_board  # noqa: E402
+
+# the twin stands in for the unit without its settings register, so its enable acts at once
+sbx_bench.ENABLE_LAG = 0
 
 
 def run_scenario(name: str, mutate: str | None = None):
