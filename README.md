@@ -205,7 +205,7 @@ the CI run.
 | LDO control, rail droop within the headroom | regulating core's droop below a bypassed core's | 9.13 to 9.82 mV for the regulating cores against 9.88 mV for the bypassed one (known issue 30) | `make test` |
 | LDO control, convergence and transfer | each core at the margin model's trim, least-margin core in bypass | rail trim 5 as predicted, the least-margin core in bypass and every other core's u as predicted, LDO_TRANSFERS and VTR_LOWERED both 5 | `make test` |
 | LDO boost, idle-to-full step (LDO plant, core at u = 7, idle count 32, hint 4 cycles ahead) | no emergency, undershoot within the specification's bound | boost on at the recommended 0x20040201: lowest supply 6.8 mV above the reference in the hold (bound: at or above the static supply of 255 legs, 6.8 mV above), 4.3 mV above it over 600 cycles, no emergency and no back-off, back in band 73 cycles after the hold; boost off: 102.6 mV below, two emergency cycles (`test_top_ldo_boost[boost_load_step]`) | `make test` |
-| Estimated power, regulating cores charged at the mean charged supply | within 0.25 % of the float model | worst 0.0025 % with charges that change inside intervals, boosts, ramps, dropout and floor cycles, and 0.0013 % with every domain at VID 10, 77 and 150 (`test_top_estimator_ldo`, `test_target2`); largest over-charge on the LDO plant 1.99 VID steps in band (bound 2) and 3.00 below or above (bound 3) | `make test` |
+| Estimated power, regulating cores charged at the mean charged supply | within 0.25 % of the float model | worst 0.0019 % with charges that change inside intervals, boosts, ramps, dropout and floor cycles, 0.0023 % over the P-state table and 0.0019 % with every domain at VID 10, 77 and 150 (`test_top_estimator_ldo`, `test_target2`, commit ec82e3c); on the LDO plant, largest over-charge 0.985 VID steps and under-charge 0.997 in band (bounds 1 and 1), over-charge 2.95 below and 3.00 above the band (bound 3) | `make test` |
 | Estimated power, LDO control off and on | reported | cluster 0 at one activity: 33.6206 W off and 32.6911 W on (ratio 0.9724), both equal to the model | `make test` |
 | Target 2, estimator accuracy | within 0.25 % of float64 | 0.0044 % worst over 918 published domain powers: 639 in runs with rail moves (580 settled intervals, 35 with one move, 12 with several, 12 with a timed-out move), 117 from 0.45 V to 1.2 V including the smallest nonzero estimate (1,236 LSB at N = 65,536), 162 at the reset operating point over the whole temperature range; with regulating cores, 0.0025 % worst over 162 published domain powers with core references from VID 0 to 149 (`target2_regulating_sweep`, commit b96679b) | `make test` |
 | Target 3 through `pmc_top`, PL1 settling | within 1 % | true power -0.52 % to -0.60 % at the six points from 5 % to 100 % of 500 W (-0.51 % to -0.60 % on the block's own estimate, which runs 0.02 % above the true power) | `make target3` |
@@ -215,7 +215,7 @@ the CI run.
 | Target 3 through `pmc_top`, trimming on every cluster, PL2 overshoot | at most 2 % | worst 1.74 % true (1.65 % on the estimate), a burst from idle at 10 %; 0.02 % at the tenfold steps | `make target3` |
 | Target 3 through `pmc_top`, trimming on every cluster, P-state entries | every domain between at most two adjacent entries when settled | met at every point and after both tenfold steps; regulator requests per tick 0.451, 0.146, 1.737, 0.238, 0.459 and 0.823 at 5, 10, 25, 50, 75 and 100 %, 0.266 and 0.226 after the steps down and up (0.683, 0.352, 0.867, 0.223, 0.496, 0.381, 0.463 and 0.290 without the trim memory, known issue 21) | `make target3` |
 | Trim at rest, trimmed runs | | VTR_STATUS reads trim 2 + 2c for cluster c at the end of every run (cluster 7 at L = 16), with IMPLIED equal to it; no back-off, no TrimRaise, no droop cycle and a lowest monitor code of 76 on every cluster at every point; the uncore rail never below its table VID | `make target3` |
-| Target 3 through `pmc_top`, trimming, LDO control and the boost on every cluster | PL1 within 1 %, PL2 at most 2 %, two adjacent entries | PL2 true 1.18 % at 5 % and 1.06 % at 10 % (1.58 % and 1.62 % on the estimate), -0.11 % to -0.66 % from 25 % to 100 %; PL1 true -0.77 % at 5 %, **-1.24 %**, **-1.15 %**, **-1.26 %**, **-1.34 %** and **-1.36 %** at 10 % to 100 % and **-1.18 %** after the tenfold step up (estimate -0.49 % to -0.67 %, known issues 29 and 31); entries adjacent at every point and after both tenfold steps; lowest monitor code 60 or more, no emergency and no droop-response cycle in any run (0 and 195 cycles in every run before the boost); bench commit a1dab7e | `make target3` |
+| Target 3 through `pmc_top`, trimming, LDO control and the boost on every cluster | PL1 within 1 %, PL2 at most 2 %, two adjacent entries | PL1 true -0.33 % at 5 %, -0.48 %, -0.63 %, -0.75 %, -0.87 % and -1.00 % (-0.997 %) at 10 %, 25 %, 50 %, 75 % and 100 %, -0.68 % at worst after the tenfold steps (estimate -0.05 % down and -0.49 % up; -0.49 % to -0.68 % at the points); PL2 true 1.41 % at 5 % and 1.49 % at 10 % (1.56 % and 1.61 % on the estimate), 0.40 % or less from 25 % up, 0.16 % at the tenfold steps; entries adjacent at every point and after the step up, **not after the tenfold step down** (cluster 4 between entries 4 and 6, known issue 29); lowest monitor code 60 or more, no emergency and no droop-response cycle in any run, and none in the trimmed runs without LDO control; mean charged supply less the plant's supply -0.39 to +0.05 VID steps (known issue 31); bench at commit ec82e3c | `make target3` |
 | Target 3 at unit level, PL1 settling | within 1 % | -0.18 % to -0.21 % at the six points | `make target3` |
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
@@ -560,41 +560,46 @@ with its reason.
     it and the far end of a port is covered only by the uncertainty.
 29. Target 3 through `pmc_top` with trimming, LDO control and the boost on
     every cluster (the `ldo_` runs of `make target3`, FLOOR 8 legs, LIMIT 6,
-    LDO_BOOST 0x20040201, hints four cycles ahead of the activity, bench
-    commit a1dab7e) now misses PL1 on true power instead of PL2. The boost
-    ended every emergency: in all seven runs no monitor code fell below 60,
-    no emergency was raised and the droop response never ran, against a
-    lowest code of 0 and 195 droop-response cycles in every run before.
-    PL2 on true power is 1.18 % at 5 % and 1.06 % at 10 % (2.63 % and
-    2.06 % before) and negative from 25 % up, and the entries are adjacent
-    at every point and after both tenfold steps, which the first LDO runs
-    missed. PL1 on true power is -0.77 % at 5 % but **-1.24 %** at 10 %,
-    **-1.15 %** at 25 %, **-1.26 %** at 50 %, **-1.34 %** at 75 %,
-    **-1.36 %** at 100 % and **-1.18 %** after the tenfold step up, because
-    the estimate now runs 0.31 % to 0.72 % above the true power (item 31).
-    Of the trimmed runs without LDO control that the droop check compares
-    against, only 5 % and the tenfold step ran in this set (both pass, no
-    droop cycle), so the check fails at the other points for want of a
-    result. This is the first attempt with the boost, and the failing runs
-    stay in `make target3`. The unit-level burst from idle at 5 % (item 5)
-    still overshoots PL2 by 2.40 %.
+    LDO_BOOST 0x20040201, hints four cycles ahead of the activity, bench at
+    commit ec82e3c) meets PL1 and PL2 on true power at every point from 5 %
+    to 100 % and after both tenfold steps, with no emergency and no
+    droop-response cycle in any run, but after the tenfold step down to
+    25 W the settled goal entries of cluster 4 span entries 4 to 6, so the
+    two-adjacent-entries check fails and `ldo_tenfold` fails in
+    `make target3`. This is the second attempt. The first, with the band
+    charged at its upper edge (bench commit a1dab7e), kept the entries
+    adjacent but missed PL1 on true power at 10 % to 100 % and after the
+    tenfold step up (-1.15 % to -1.36 %). Charging the band at its reference
+    brought PL1 on true power to -0.33 % to -1.00 % (-0.997 % at 100 %, at
+    the edge of its band) and -0.68 % at worst after the tenfold steps. The miss is listed
+    with the figures of both attempts and no third attempt was made. Every
+    run ran once, at one seed. The trimmed runs without LDO control that the
+    droop check compares against ran at every point (no droop-response
+    cycle). The unit-level burst from idle at 5 % (item 5) still overshoots
+    PL2 by 2.40 %.
 30. With a rail droop smaller than the headroom, the regulating cores fell
     9.13 to 9.82 mV against 9.88 mV for a bypassed core. The target is met,
     but barely, because a regulating supply rests near the top of its band,
     so the loop hardly reacts to a 10 mV droop.
 31. The estimator charges a regulating core at the mean of the supply
-    charged in each cycle of the interval, the upper edge of the cycle's
-    comparator zone or the rail's low end. The zone edge sits up to two VID
-    steps above the supply in band and three below or above it, so the
-    estimate runs above the true power: by 0.31 % to 0.72 % in the LDO runs
-    of `make target3`, which pulls PL1 on true power below its band at most
-    points (item 29). The leakage of the regulating cores is computed in a
-    run that lags the rail's leakage by one interval in temperature, scale
-    and table, so the first pass after a leakage commit still charges them
-    with the old table. The estimator's top-level test with regulating cores
-    takes the inputs of the LDO model (windows, the rail's low end, holds,
-    minima, warnings and emergencies) from the ports of `pmc_ldo` inside the
-    design, and checks only its outputs against the model.
+    charged in each cycle of the interval: the reference in band, the upper
+    edge of any other comparator zone, or the rail's low end. A cycle in
+    band can therefore be charged up to one VID step below its supply (1.5
+    steps on an interval mean, 1.7 % of the dynamic energy at 0.45 V), so
+    the estimate of a regulating core is no longer a bound from above. In
+    the LDO runs of `make target3` the charged supply averaged -0.39 to
+    +0.05 steps from the plant's supply (-0.08 to -0.48 in band, where the
+    supply sits a little above the reference), and the estimate ran 0.11 %
+    to 0.32 % above the true power from 25 % to 100 %, 0.03 % and 0.18 %
+    below it at 10 % and 5 %. The 0.32 % at 100 %, where the charge errs by
+    only +0.05 steps on average, was not traced to its cause. The leakage of
+    the regulating cores is computed in a run that lags the rail's leakage
+    by one interval in temperature, scale and table, so the first pass after
+    a leakage commit still charges them with the old table. The estimator's
+    top-level test with regulating cores takes the inputs of the LDO model
+    (windows, the rail's low end, holds, minima, warnings and emergencies)
+    from the ports of `pmc_ldo` inside the design, and checks only its
+    outputs against the model.
 32. LDO control changes its core trims only at the window ends that
     `pmc_vtr` counts, and those are counted only while trimming of the
     cluster is enabled. To run LDO control without lowering the rail,
