@@ -15,8 +15,8 @@ The trim memory and per-core LDO control were reviewed together and added
 cases R29 to R33. The register read wait state, the LDO boost from the
 issue-rate hints and the charging of regulating cores were reviewed with the
 socket budget exchange. No fault was found in the read wait state or in the
-boost, and case R34 is the charging of a regulating core. The cases of the
-exchange are added with that unit.
+boost, and case R34 is the charging of a regulating core. Cases R35 to R38
+are those of the exchange.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. A test named here passes in ``make test`` unless the
 known-issues list of the README says otherwise.
@@ -509,3 +509,51 @@ known-issues list of the README says otherwise.
        floor cycles inside intervals, charge bounds on the plant),
        ``target2_regulating_low_middle_high``, and the LDO runs of
        ``make target3`` on true power.
+   * - R35
+     - Loss in one direction keeps a lease alive. A member acknowledges a
+       cut to 100 W and every later member message is dropped. Each
+       retransmitted grant renews its lease, so it stays at 100 W while the
+       coordinator, hearing nothing, counts it at its floor and raises its
+       own member to 350 W, 450 W against 400 W.
+     - high
+     - Leases renew only by a round trip. Every coordinator message echoes
+       the newest report number heard, the member times its lease from the
+       send time of the echoed report and the coordinator from its receipt,
+       and the lease length travels in every coordinator message.
+     - Exchange unit tests ``one_way_loss`` and ``lease_expiry``, model test
+       ``test_coordinator_to_member_loss``, ``make model``.
+   * - R36
+     - Sequence numbers survive a reset. A member resets with grant 1 in
+       flight, applies the stale grant after it announces itself, and its
+       stale acknowledgement later matches the coordinator's new grant 1,
+       so the coordinator counts 100 W against 300 W in force.
+     - high
+     - A join is answered by a RESYNC with a new epoch per member, sent to
+       every member after a coordinator reset once the link has drained.
+       Nothing is applied before a RESYNC, grants and acknowledgements carry
+       the epoch, and a RESYNC is taken only with an echo of a report sent
+       since the member's last reset or enable.
+     - Exchange unit tests ``stale_across_member_reset`` and
+       ``stale_across_coordinator_reset``, ``make model``.
+   * - R37
+     - A member that leaves runs above its count. A disabled or reset
+       member returns to its own PL1 register after the coordinator has
+       counted it at its floor.
+     - high
+     - With a socket count above one the PL1 register never rules alone. A
+       reset member runs at F_min until its first grant, a disabled one at
+       the floor of its last applied grant, every grant carries the floor,
+       and the coordinator refuses floors below F_min.
+     - Exchange unit test ``disable_member_states``, register top test
+       ``reset_values``, ``make model``.
+   * - R38
+     - A cut frees budget that the donor still spends. A member is cut from
+       300 W to 100 W and acknowledges, and another socket is raised to
+       300 W at once while the donor's long-window average still decays
+       from 300 W.
+     - high
+     - The coordinator counts every member at the highest of its grants and
+       the PL1 average that every member message reports, so freed budget
+       is released only as the donor's average falls.
+     - Exchange unit test ``donor_average_falls_slowly`` (sum of averages
+       against P_board), model test ``test_donor_average_falls_slowly``.
