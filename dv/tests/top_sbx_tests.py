@@ -23,6 +23,7 @@ import regmap  # noqa: E402
 from env import TopConfig, TopEnv, as_int  # noqa: E402
 from env.exchange import ExchangeBoard  # noqa: E402
 from pmc_model import INT, sbx  # noqa: E402
+from pmc_model.limiter import REASON_PL1, LimiterConfig, LimiterModel  # noqa: E402
 
 LOG = logging.getLogger("cocotb.top_sbx")
 LOG.setLevel(logging.INFO)
@@ -837,6 +838,8 @@ async def slow_donor(dut):
     demand = await bench.read(regmap.PMC_SBX_DEMAND(2))
     bench.figure(f"sbx donor: raised {raised - changed if raised else None} cycles after the cut, donor counted "
                  f"0x{counted:X}, reported average 0x{demand >> 16:X}")
+    own = await bench.read(regmap.PMC_LIM_PL1_AVERAGE)
+    bench.expect(own == bench.own_average, f"pmc_top's LIM_PL1_AVERAGE 0x{own:X} with the controller off")
     bench.check_averages(board)
     bench.finish()
 
@@ -992,4 +995,120 @@ async def single_socket(dut):
         bench.expect(not bench.board.top_tx, f"strap {strap}: {len(bench.board.top_tx)} beats sent")
         bench.figure(f"sbx single: strap {strap}: SBX_STATUS 0x{status:08X}, dropped {dropped}, "
                      f"{len(bench.board.top_tx)} beats sent")
+
+    # P1 is LIM_PL1 exactly, above the uncore's draw, although the idle member's ceiling (F_min) is lower
+    compared, bound, differed, _, budget = await limiter_ticks(bench, 100 * WATTS, 40, False)
+    bench.expect(bound == 0, f"the PL1 loop bound in {bound} ticks under a 100 W LIM_PL1")
+    bench.figure(f"sbx single: LIM_PL1 100 W, {compared} ticks compared, PL1 reason in {bound}, "
+                 f"last budget 0x{budget:X}, the ceiling rule differs in {differed} ticks")
+    bench.expect(not bench.board.top_tx, f"{len(bench.board.top_tx)} beats sent with a single socket")
     bench.finish(shadow=True, summed=False)
+
+
+# =============================================================================
+# The granted ceiling as the PL1 limit in force
+# =============================================================================
+
+UNCORE_DYN = 95_443               # about 50 W at 1.2 V
+INTERVAL = regmap.PMC_PWE_INTERVAL_RESET
+ESTIMATE_DELAY = 39
+READ_DELAY = 165
+HOTTEST = 0x800                   # no sensor record is sent
+VINV_UNKNOWN = 36_409
+DOMAINS = regmap.NUM_DOMAINS
+PL1_ALPHA = 0x8000                # alpha 1/2, so the average reaches the limit within the run
+PL1_KP = 0x000B4000
+LIM_TICKS = 80
+OWN_FLOOR = 20 * WATTS
+STATUS_FLOOR = 1 << 3
+
+
+async def next_boundary(bench: SbxBench) -> int:
+    while True:
+        await FallingEdge(bench.dut.clk_i)
+        if as_int(bench.dut.interval_strobe_o) == 1:
+            return bench.cycle
+
+
+async def limiter_ticks(bench: SbxBench, pl1: int, ticks: int, ceiling_used: bool):
+    """Uncore power only, every tick's LIM_BUDGET and LIM_STATUS against the limiter model.
+
+    The model's P1 is the lower of LIM_PL1 and the model member's ceiling when
+    ceiling_used is set, LIM_PL1 otherwise. A second model takes the other
+    rule, so the run shows which one pmc_top follows.
+    """
+    limiter, other = LimiterModel(), LimiterModel()
+    for model in (limiter, other):
+        model.config.pl1 = pl1
+        model.config.pl1_alpha = PL1_ALPHA
+        model.config.gains["pl1_kp"] = PL1_KP
+    for offset, value in ((regmap.PMC_PWE_UNCORE_DYN, UNCORE_DYN), (regmap.PMC_LIM_PL1, pl1),
+                          (regmap.PMC_LIM_PL1_ALPHA, PL1_ALPHA), (regmap.PMC_LIM_PL1_KP, PL1_KP)):
+        completion = await bench.env.apb.write(offset, value)
+        bench.expect(not completion.error, f"write 0x{offset:04X}: PSLVERR")
+    boundary = await next_boundary(bench)
+    await bench.env.clock_reset.to_cycle(boundary + 100)
+    limiter.disabled()
+    other.disabled()
+    await bench.env.apb.write(regmap.PMC_GLB_CTRL, regmap.PMC_CTRL_ENABLE)
+
+    compared = bound = budget = differed = 0
+    expected = unlimited = None
+    for tick in range(ticks):
+        boundary = await next_boundary(bench)
+        await bench.env.clock_reset.to_cycle(boundary + READ_DELAY)
+        low = await bench.read(regmap.PMC_PWE_PACKAGE_LO)
+        high = await bench.read(regmap.PMC_PWE_PACKAGE_HI)
+        budget = await bench.read(regmap.PMC_LIM_BUDGET)
+        status = await bench.read(regmap.PMC_LIM_STATUS)
+        power = high << 32 | low
+        ceiling = next(row[5] for row in reversed(bench.board.rows) if row[0] <= boundary + ESTIMATE_DELAY)
+        (limiter if ceiling_used else other).config.pl1 = min(pl1, ceiling)
+        powers = [0] * (DOMAINS - 1) + [power]
+        expected = limiter.estimate(power, powers, [VINV_UNKNOWN] * DOMAINS, True, HOTTEST, 0)
+        unlimited = other.estimate(power, powers, [VINV_UNKNOWN] * DOMAINS, True, HOTTEST, 0)
+        wanted = expected.reason | (STATUS_FLOOR if expected.floor_bind else 0)
+        compared += 1
+        differed += expected.budget != unlimited.budget
+        bound += status & 7 == REASON_PL1
+        bench.expect(budget == expected.budget and status & 0xF == wanted,
+                     f"tick {tick}: LIM_BUDGET 0x{budget:X} LIM_STATUS 0x{status:X}, model 0x{expected.budget:X} "
+                     f"0x{wanted:X} (other rule 0x{unlimited.budget:X})")
+    bench.expect(differed > 0, f"the two rules gave the same budget in all {compared} ticks")
+    return compared, bound, differed, unlimited, budget
+
+
+async def limit_case(dut, socket: int) -> None:
+    count, board = 2, 100 * WATTS
+    other = 1 - socket
+    bench = SbxBench(dut, socket, count, seed=37)
+    bench.board.demands[other] = 60 * WATTS
+    floors = [sbx.F_MIN] * count
+    floors[socket] = OWN_FLOOR
+    top_settings = settings(count, board, floors)
+    await bench.start(top_settings, settings(count, board, floors))
+
+    # pmc_top is granted its floor, as it reports no demand
+    own = await top_demand(bench)
+    shares = targets(board, [own, 60 * WATTS] if socket == 0 else [60 * WATTS, own], floors, [sbx.CAP_RESET] * 2)
+    await settle(bench, {other: shares[other]}, 40 << PERIOD, "shares")
+    await bench.wait_for(lambda: bench.latest(bench.ceiling_samples, 0xFFFF) == shares[socket], 20 << PERIOD,
+                         f"pmc_top ceiling 0x{shares[socket]:X}")
+
+    # only the uncore draws; LIM_PL1 stays far above the ceiling
+    compared, bound, differed, unlimited, budget = await limiter_ticks(bench, 400 * WATTS, LIM_TICKS, True)
+    bench.figure(f"sbx limit: socket {socket}: ceiling 0x{shares[socket]:X} below LIM_PL1 0x{400 * WATTS:X}, "
+                 f"{compared} ticks compared, PL1 reason in {bound}, last budget 0x{budget:X}, "
+                 f"without the ceiling 0x{unlimited.budget:X}, the rules differ in {differed} ticks")
+    bench.expect(bound > 0, "the PL1 loop never bound at the ceiling")
+    bench.finish()
+
+
+@cocotb.test()
+async def limit_coordinator(dut):
+    await limit_case(dut, 0)
+
+
+@cocotb.test()
+async def limit_member(dut):
+    await limit_case(dut, 1)
