@@ -3,84 +3,131 @@
 -- =============================================================================
 --
 -- The coordinator serves two members, each over its own ordered lossy channel
--- in each direction that holds two messages. A send into a full channel is a
--- loss. The coordinator's own member, which talks to it without the link, is
+-- in each direction. The coordinator's own member, which talks to it without the link, is
 -- not modelled apart, because a lossless channel without delay is one of the
--- behaviours of the lossy one.
+-- behaviours of the lossy one. Members are a scalarset, so states that differ
+-- only by the numbering of the members are explored once.
 --
--- Abstractions and what they leave out:
+-- Time:
 --   Time is not counted. Report numbers run free and are renumbered so that
 --   0 stands for every report whose lease has run out, and 1 to REPORTS for
 --   the live ones in sending order. A tick of a member lets its oldest live
---   report run out, which is a lease end at the member if that report renewed
+--   report run out, which is a lease end at the member if that report set
 --   its lease. The coordinator may expire a member only once the newest
 --   report that it has received from it has run out at the member, which is
---   the order that the lease and the apply time A give. A report still on the
+--   the order that its receipt time, 2^LM and A give. A report still on the
 --   link never runs out, because D_link is shorter than any lease.
 --   A member holds at most REPORTS live reports, so a member message waits
---   for a tick when the window is full. Bursts of more messages within one
---   lease are left out.
---   LEASE is one fixed value, so LM always equals it. Writes of SBX_LEASE,
---   SBX_PERIOD, SBX_RETRY and SBX_CAP are left out, and every cap is CAP.
---   Epochs and grant numbers do not wrap and are bounded by EPOCHS and
---   GRANTS. A message that would start a later epoch is treated as lost,
---   and no grant is sent beyond the last number, so runs with more epochs
---   or grants are left out. The wrap of the 4-bit numbers is not checked.
+--   for a tick when the window is full. This stands for the spacing of
+--   2^(LEASE-4) cycles between member messages (a member never sends 16
+--   messages within one lease); bursts of more than REPORTS messages within
+--   one lease are left out.
 --   A period pass, with its water-fill and grant visits, is one step, and
---   happens once the beats of the last pass have left the link (a period is
---   at least D_link). A member reports once its last report has left the
---   link. A retransmission waits until the earlier copy and its answer have
---   left the link (the timeout exceeds a round trip). The pipeline, its
---   stalls and forwarding, and the output queue are left out.
---   The coordinator is never disabled. Its reset is modelled, and the drain
---   wait ends once every beat that it sent before the reset has left the
---   link. Beats that members sent before the reset are discarded at the
---   reset, which is what the drain does with them.
---   A member's report numbers run on across its reset.
---   Demand takes the values 1 and CAP, chosen at the start and changed at
---   most CHANGES times. Floors are 1 or 2. The average jumps to the ceiling
---   in force or stays, so values in between are left out.
---   Resets, disables and register writes together happen at most EVENTS
---   times in a run, and at most LOSSES beats are lost. FLOORS, BOARDS and
---   AVERAGES switch floor writes, board writes and average moves on.
---   The run below has two members with EVENTS, CHANGES and the three
---   switches at their smallest, and it still does not finish within five
---   minutes (more than 13 million states). The same model with MEMBERS 1,
---   EVENTS, LOSSES and CHANGES 2 and every switch on finishes, but without
---   the collisions of two members.
---   The bounded response of invariant 5 is not checked.
---   Powers are whole units with F_min 1, caps 4 and K_max 5.
+--   happens once the periodic beats of the last pass have left the link (a
+--   period is at least D_link). A member reports once its last report has
+--   left the link. A retransmission waits until the earlier copy and its
+--   answer have left the link (the timeout exceeds a round trip).
+--   The bounded response of invariant 5 needs time and is not modelled.
+--   Invariant 6 is the deadlock check; because the bounds below stop
+--   epochs and grants, it shows only that ticks and periods go on.
+--
+-- What the model leaves out:
+--   LEASE is one fixed value, so LM always equals it. Writes of SBX_LEASE,
+--   SBX_PERIOD, SBX_RETRY, SBX_CAP and SBX_FLOOR are left out: every cap is
+--   CAP and every floor F[s] is FLOOR, above F_min so that the floor of a
+--   grant differs from the F_min of a first grant.
+--   Epochs and grant numbers do not wrap. At most EPOCHS epochs per member
+--   and RENEWALS epochs above the first over the whole run are started,
+--   and grant numbers stop at GRANTS. A JOIN or REPORT that would start a
+--   later epoch leaves the entry ABSENT (counted at K_max, sent nothing),
+--   so the runs after it are left out. With EPOCHS 1 the run has one epoch
+--   per member and coordinator reset. The wrap of the 4-bit numbers and the
+--   wrapping order of epochs are not checked (the later epoch is the
+--   larger).
+--   A live report that nothing refers to any more runs out at once (see
+--   canon), which only renames reports and frees the window earlier.
+--   The pipeline, its stalls and forwarding, and the output queue with its
+--   replacement of older messages are left out (sbx_pipeline.m covers the
+--   pipeline); a grant visit never coincides with a message update.
+--   The receive checks and CRC are left out (a dropped beat is a loss).
+--   Channels hold DEPTH_UP member messages and DEPTH_DOWN coordinator
+--   messages; a send into a full channel is lost, beyond the counted loss.
+--   Demand is 1 or CAP per member, chosen at the start, and does not change.
+--   The coordinator reads it from the member's latest message. With
+--   AVERAGES the average jumps to the ceiling in force or stays (values in
+--   between are left out); without it the average stays at F_min, so V
+--   never raises K.
+--   At most one beat is lost on the way up and one on the way down, over
+--   both members. The coordinator is reset at most once (CO_RESETS), each
+--   member at most once (MEMBER_RESETS); a member's disable and enable are
+--   switched by DISABLES. SBX_BOARD is written at most once lower (to
+--   BOARD_LO) and once higher (back to BOARD_HI, its reset value, so a
+--   reset never lowers P_in), and not after a coordinator reset.
+--   The coordinator is never disabled. Its drain wait ends once every beat
+--   that it sent before the reset has left the link; beats that members
+--   sent before the reset, or during the wait, are discarded. The reset of
+--   the coordinator's own member is a member reset.
+--   Powers are whole units with F_min 1, floors 2, caps 4 and K_max 5.
+--
+-- The run of `make model` has two members, EPOCHS 1, REPORTS 2, DEPTH_UP 2,
+-- DEPTH_DOWN 1, CO_RESETS and BOARDS on, and MEMBER_RESETS, DISABLES and
+-- AVERAGES off: about 3.9 million states, under two minutes on two threads.
+-- Member resets, averages, a second epoch (EPOCHS 2), three live reports
+-- and two coordinator messages in flight were checked by hand at one
+-- member (MEMBERS 1, REPORTS 3, DEPTH_DOWN 2, EPOCHS 2, MEMBER_RESETS and
+-- AVERAGES on): about 3.9 million states, no error. With two members these
+-- do not finish within five minutes.
+--
+-- Reading of the specification: an echo renews only if it is of a live
+-- report sent since the last reset or enable, and a RESYNC is taken only
+-- with such an echo. The grants of invariant 2 are, per member, the higher
+-- of A and O. Invariant 3's floor rule is checked for every member.
+--
+-- Checked: invariants 1, 2 (both halves, and the per-member bound K[s] >=
+-- C_in of the Protocol section), 3, 4 (against every grant applied since
+-- the start, across member resets, with the coordinator's reset count as
+-- the most significant part of a grant's identity) and 6 (deadlock), and
+-- cover properties that a raise is checked and applied, a member's lease
+-- runs out, the coordinator's lease timer ends, LOST expires an ACTIVE
+-- member, an epoch is taken after a JOIN and a lower P_board is put in
+-- force. Invariant 5 (bounded response) needs time and is not modelled.
+-- One spec change remains (LOST_REPORTS, in "coordinator receives").
 
 -- ---- Constants ---------------------------------------------------------------
 
 const
-  MEMBERS : 2;
-  F_MIN   : 1;
-  CAP     : 4;
-  K_MAX   : 5;
-  BOARD_LO: 3;
-  BOARD_HI: 6;
-  EPOCHS  : 2;
-  GRANTS  : 1;
-  REPORTS : 2;
-  DEPTH   : 2;
-  FLOORS  : false;
-  EVENTS  : 0;
-  LOSSES  : 1;
-  CHANGES : 0;
-  BOARDS  : false;
-  AVERAGES: false;
+  MEMBERS      : 2;
+  F_MIN        : 1;
+  FLOOR        : 2;
+  CAP          : 4;
+  K_MAX        : 5;
+  BOARD_LO     : 4;
+  BOARD_HI     : 6;
+  EPOCHS       : 1;
+  GRANTS       : 2;
+  REPORTS      : 2;
+  DEPTH_UP     : 2;
+  DEPTH_DOWN   : 1;
+  RENEWALS     : 1;
+  MEMBER_RESETS: false;
+  CO_RESETS    : true;
+  DISABLES     : false;
+  AVERAGES     : false;
+  BOARDS       : true;
+  LOST_REPORTS : true;
 
 -- ---- Types -------------------------------------------------------------------
 
 type
-  Member  : 1..MEMBERS;
+  Member  : scalarset(MEMBERS);
   Power   : 0..7;
+  Total   : 0..15;
   Epoch   : 0..EPOCHS;
   Seq     : 0..GRANTS;
   Report  : 0..REPORTS;
-  Slot    : 0..DEPTH - 1;
-  Fill    : 0..DEPTH;
+  Slot    : 0..1;
+  Fill    : 0..2;
+  Gen     : 0..1;
 
   Kind    : enum { JOIN, LEAVE, REPORT, ACK, RESYNC, GRANT, ECHO };
   State   : enum { ABSENT, SYNCING, ACTIVE, EXPIRED };
@@ -93,8 +140,9 @@ type
     grant   : Power;
     floor   : Power;
     average : Power;
-    demand  : Power;
+    lost    : boolean;
     periodic: boolean;
+    gen     : Gen;
   end;
 
   Channel : record
@@ -113,11 +161,14 @@ type
     floor    : Power;
     average  : Power;
     demand   : Power;
+    lost     : boolean;
     sent     : Report;
     lease    : Report;
     since    : 0..REPORTS + 1;
-    -- last grant ever applied, kept across resets
+    reset    : boolean;
+    -- the last grant ever applied, kept across resets
     seen_ok  : boolean;
+    seen_gen : Gen;
     seen_ep  : Epoch;
     seen_seq : Seq;
   end;
@@ -144,18 +195,20 @@ type
 -- ---- State -------------------------------------------------------------------
 
 var
-  up       : array [Member] of Channel;
-  down     : array [Member] of Channel;
-  mem      : array [Member] of MemberSide;
-  co       : array [Member] of Entry;
-  floor    : array [Member] of Power;
-  board    : Power;
-  p_in     : Power;
-  draining : boolean;
-  events   : 0..EVENTS;
-  losses   : 0..LOSSES;
-  changes  : 0..CHANGES;
-  holding  : boolean;
+  up        : array [Member] of Channel;
+  down      : array [Member] of Channel;
+  mem       : array [Member] of MemberSide;
+  co        : array [Member] of Entry;
+  board     : Power;
+  p_in      : Power;
+  gen       : Gen;
+  draining  : boolean;
+  holding   : boolean;
+  lost_up   : boolean;
+  lost_down : boolean;
+  lowered   : boolean;
+  renewals  : 0..RENEWALS;
+  raised    : boolean;
 
 -- ---- Helpers -----------------------------------------------------------------
 
@@ -169,24 +222,25 @@ begin
   if a < b then return a; else return b; endif;
 end;
 
-function sum_k() : 0..15;
-var total : 0..15;
+function sum_k() : Total;
+var total : Total;
 begin
   total := 0;
   for s : Member do total := total + co[s].k; endfor;
   return total;
 end;
 
-function sum_ceiling() : 0..15;
-var total : 0..15;
+function sum_ceiling() : Total;
+var total : Total;
 begin
   total := 0;
   for s : Member do total := total + mem[s].ceiling; endfor;
   return total;
 end;
 
-function granted_sum() : 0..15;
-var total : 0..15;
+-- the acknowledged or outstanding grant of each member, without V
+function granted_sum() : Total;
+var total : Total;
 begin
   total := 0;
   for s : Member do
@@ -199,32 +253,13 @@ begin
   return total;
 end;
 
-function sum_floor() : 0..15;
-var total : 0..15;
-begin
-  total := 0;
-  for s : Member do total := total + floor[s]; endfor;
-  return total;
-end;
-
-procedure push(var channel : Channel; message : Message);
+procedure push(var channel : Channel; message : Message; depth : Fill);
 begin
   -- a full channel loses the beat
-  if channel.fill < DEPTH then
+  if channel.fill < depth then
     channel.slot[channel.fill] := message;
     channel.fill := channel.fill + 1;
   endif;
-end;
-
-procedure pop(var channel : Channel);
-begin
-  for i : Slot do
-    if i + 1 < channel.fill then
-      channel.slot[i] := channel.slot[i + 1];
-    endif;
-  endfor;
-  channel.fill := channel.fill - 1;
-  undefine channel.slot[channel.fill];
 end;
 
 procedure drop(var channel : Channel; index : Slot);
@@ -236,6 +271,12 @@ begin
   endfor;
   channel.fill := channel.fill - 1;
   undefine channel.slot[channel.fill];
+end;
+
+procedure clear_channel(var channel : Channel);
+begin
+  channel.fill := 0;
+  for i : Slot do undefine channel.slot[i]; endfor;
 end;
 
 -- ---- Member messages ---------------------------------------------------------
@@ -250,17 +291,12 @@ begin
   message.number  := mem[s].sent;
   message.epoch   := mem[s].epoch;
   message.average := mem[s].average;
-  message.demand  := mem[s].demand;
+  message.lost    := mem[s].lost;
   if kind = ACK then
     message.epoch := epoch;
     message.seq   := seq;
   endif;
-  push(up[s], message);
-end;
-
-function last_applied(s : Member) : Seq;
-begin
-  if isundefined(mem[s].applied) then return 0; else return mem[s].applied; endif;
+  push(up[s], message, DEPTH_UP);
 end;
 
 -- ---- Coordinator messages ----------------------------------------------------
@@ -270,15 +306,16 @@ var message : Message;
 begin
   undefine message;
   message.kind   := kind;
-  if kind = GRANT then message.periodic := periodic; endif;
   message.number := co[s].r;
   message.epoch  := co[s].epoch;
+  message.gen    := gen;
   if kind = GRANT then
-    message.seq   := co[s].o_seq;
-    message.grant := co[s].o;
-    message.floor := co[s].o_floor;
+    message.periodic := periodic;
+    message.seq      := co[s].o_seq;
+    message.grant    := co[s].o;
+    message.floor    := co[s].o_floor;
   endif;
-  push(down[s], message);
+  push(down[s], message, DEPTH_DOWN);
 end;
 
 function floor_bound(s : Member) : Power;
@@ -329,6 +366,20 @@ begin
   recount(s);
 end;
 
+-- the entry of a member whose next epoch is beyond the model's bound
+procedure park(s : Member);
+begin
+  co[s].state  := ABSENT;
+  co[s].a_ok   := false;
+  undefine co[s].a;
+  undefine co[s].af;
+  undefine co[s].seq;
+  undefine co[s].d;
+  clear_outstanding(s);
+  co[s].resync := false;
+  recount(s);
+end;
+
 procedure new_epoch(s : Member; epoch : Epoch);
 begin
   co[s].epoch  := epoch;
@@ -346,13 +397,15 @@ end;
 -- a lower SBX_BOARD goes into force once the counted values fit it
 procedure settle();
 begin
-  if board < p_in & sum_k() <= board then p_in := board; endif;
+  if board < p_in & sum_k() <= board then
+    p_in := board;
+    cover true "a lower P_board is put in force";
+  endif;
 end;
 
 function target(s : Member) : Power;
-var level : Power;
 var best  : Power;
-var total : 0..15;
+var total : Total;
 var d     : Power;
 begin
   best := 0;
@@ -360,13 +413,75 @@ begin
     total := 0;
     for t : Member do
       if isundefined(co[t].d) then d := 0; else d := co[t].d; endif;
-      total := total + min2(CAP, max2(floor[t], min2(d, l)));
+      total := total + min2(CAP, max2(FLOOR, min2(d, l)));
     endfor;
     if total <= board then best := l; endif;
   endfor;
-  level := best;
   if isundefined(co[s].d) then d := 0; else d := co[s].d; endif;
-  return min2(CAP, max2(floor[s], min2(d, level)));
+  return min2(CAP, max2(FLOOR, min2(d, best)));
+end;
+
+procedure clear_entry(s : Member);
+begin
+  undefine co[s];
+  co[s].state  := ABSENT;
+  co[s].epoch  := 0;
+  co[s].a_ok   := false;
+  co[s].o_ok   := false;
+  co[s].k      := K_MAX;
+  co[s].resync := false;
+  co[s].hold   := 0;
+end;
+
+-- ---- Time ------------------------------------------------------------------
+
+-- the oldest live report of member s runs out
+procedure tick(s : Member);
+begin
+  mem[s].sent := mem[s].sent - 1;
+  if mem[s].lease = 1 then
+    mem[s].ceiling := mem[s].floor;
+    mem[s].lost := true;
+    cover true "a member's lease runs out";
+  endif;
+  if mem[s].lease > 0 then mem[s].lease := mem[s].lease - 1; endif;
+  if mem[s].since > 0 then mem[s].since := mem[s].since - 1; endif;
+  if !isundefined(co[s].r) then
+    if co[s].r > 0 then co[s].r := co[s].r - 1; endif;
+  endif;
+  if co[s].hold > 0 then co[s].hold := co[s].hold - 1; endif;
+  for i : Slot do
+    if i < up[s].fill then
+      up[s].slot[i].number := up[s].slot[i].number - 1;
+    endif;
+    if i < down[s].fill then
+      if down[s].slot[i].number > 0 then
+        down[s].slot[i].number := down[s].slot[i].number - 1;
+      endif;
+    endif;
+  endfor;
+end;
+
+
+-- A live report that nothing refers to (not on the link, not the member's
+-- lease, not the newest report received, not echoed by a beat in flight)
+-- runs out at once. It can never be referred to again, so this only
+-- renames the reports and frees the member's window earlier.
+function unreferenced(s : Member) : boolean;
+begin
+  return mem[s].sent > 0 & mem[s].lease != 1 &
+         (isundefined(co[s].r) | co[s].r != 1) &
+         !exists i : Slot do
+           (i < up[s].fill & up[s].slot[i].number = 1) |
+           (i < down[s].fill & down[s].slot[i].number = 1)
+         endexists;
+end;
+
+procedure canon();
+begin
+  for s : Member do
+    while unreferenced(s) do tick(s); endwhile;
+  endfor;
 end;
 
 -- ---- Start -------------------------------------------------------------------
@@ -374,56 +489,53 @@ end;
 -- each member starts with a low or a high demand
 ruleset high_first : boolean; high_second : boolean do
 startstate "reset"
+var first : boolean;
 begin
+  first := true;
   for s : Member do
-    up[s].fill := 0;
-    down[s].fill := 0;
-    for i : Slot do
-      undefine up[s].slot[i];
-      undefine down[s].slot[i];
-    endfor;
+    clear_channel(up[s]);
+    clear_channel(down[s]);
 
     undefine mem[s];
-    mem[s].enable   := false;
+    mem[s].enable   := true;
     mem[s].joined   := false;
     mem[s].resynced := false;
     mem[s].epoch    := 0;
     mem[s].ceiling  := F_MIN;
     mem[s].floor    := F_MIN;
     mem[s].average  := F_MIN;
-    mem[s].demand   := F_MIN;
+    if (first & high_first) | (!first & high_second) then
+      mem[s].demand := CAP;
+    else
+      mem[s].demand := 1;
+    endif;
+    first := false;
+    mem[s].lost     := false;
     mem[s].sent     := 0;
     mem[s].lease    := 0;
     mem[s].since    := 0;
+    mem[s].reset    := false;
     mem[s].seen_ok  := false;
 
-    undefine co[s];
-    co[s].state  := ABSENT;
-    co[s].epoch  := 0;
-    co[s].a_ok   := false;
-    co[s].o_ok   := false;
-    co[s].k      := K_MAX;
-    co[s].resync := false;
-    co[s].hold   := 0;
-    floor[s]     := F_MIN;
+    clear_entry(s);
   endfor;
-  board    := BOARD_HI;
-  p_in     := BOARD_HI;
-  draining := false;
-  holding  := false;
-  events   := 0;
-  losses   := 0;
-  changes  := 0;
+  board     := BOARD_HI;
+  p_in      := BOARD_HI;
+  gen       := 0;
+  draining  := false;
+  holding   := false;
+  lost_up   := false;
+  lost_down := false;
+  lowered   := false;
+  renewals  := 0;
+  raised    := false;
 
   -- both members start enabled, with their first JOIN on the link
   for s : Member do
-    if (s = 1 & high_first) | (s = 2 & high_second) then
-      mem[s].demand := CAP;
-    endif;
-    mem[s].enable := true;
     mem[s].joined := true;
     member_send(s, JOIN, 0, 0);
   endfor;
+  canon();
 end;
 endruleset;
 
@@ -436,32 +548,34 @@ ruleset s : Member do
   ==>
   begin
     mem[s].enable := true;
-    -- spec change: an enable forgets the send times of earlier reports
+    -- an enable forgets the send times of earlier reports
     mem[s].since := mem[s].sent + 1;
-    member_send(s, JOIN, 0, last_applied(s));
+    member_send(s, JOIN, 0, 0);
     mem[s].joined := true;
+    canon();
   end;
 
   rule "member disable"
-    events < EVENTS & (mem[s].enable & mem[s].sent < REPORTS)
+    DISABLES & mem[s].enable & mem[s].sent < REPORTS
   ==>
   begin
-    events := events + 1;
     mem[s].enable := false;
     mem[s].ceiling := mem[s].floor;
     mem[s].resynced := false;
     undefine mem[s].expected;
     if mem[s].joined then
-      member_send(s, LEAVE, 0, last_applied(s));
+      member_send(s, LEAVE, 0, 0);
     endif;
     mem[s].joined := false;
+    canon();
   end;
 
+  -- a reset leaves ENABLE clear; the enable rule sets it again
   rule "member reset"
-    events < EVENTS & (true)
+    MEMBER_RESETS & !mem[s].reset
   ==>
   begin
-    events := events + 1;
+    mem[s].reset    := true;
     mem[s].enable   := false;
     mem[s].joined   := false;
     mem[s].resynced := false;
@@ -470,8 +584,11 @@ ruleset s : Member do
     undefine mem[s].applied;
     mem[s].ceiling  := F_MIN;
     mem[s].floor    := F_MIN;
+    mem[s].average  := F_MIN;
+    mem[s].lost     := false;
     mem[s].lease    := 0;
     mem[s].since    := mem[s].sent + 1;
+    canon();
   end;
 
   -- the report or JOIN of the last period has left the link
@@ -483,30 +600,21 @@ ruleset s : Member do
   ==>
   begin
     if mem[s].resynced then
-      member_send(s, REPORT, 0, last_applied(s));
+      member_send(s, REPORT, 0, 0);
     else
-      member_send(s, JOIN, 0, last_applied(s));
+      member_send(s, JOIN, 0, 0);
     endif;
+    canon();
   end;
 
-  ruleset value : Power do
-    rule "demand changes"
-      changes < CHANGES & ((value = 1 | value = CAP) & value != mem[s].demand)
-    
-==>
-    begin
-    changes := changes + 1;
-      mem[s].demand := value;
-    end;
-
-    -- the long-window average catches up with the ceiling in force
-    rule "average moves"
-      AVERAGES & value != mem[s].average & value = mem[s].ceiling
-    ==>
-    begin
-      mem[s].average := value;
-    end;
-  endruleset;
+  -- the long-window average catches up with the ceiling in force
+  rule "average moves"
+    AVERAGES & mem[s].average != mem[s].ceiling
+  ==>
+  begin
+    mem[s].average := mem[s].ceiling;
+    canon();
+  end;
 
   -- the oldest live report of the member runs out
   rule "tick"
@@ -514,26 +622,8 @@ ruleset s : Member do
     !exists i : Slot do i < up[s].fill & up[s].slot[i].number = 1 endexists
   ==>
   begin
-    mem[s].sent := mem[s].sent - 1;
-    if mem[s].lease = 1 then
-      mem[s].ceiling := mem[s].floor;
-    endif;
-    if mem[s].lease > 0 then mem[s].lease := mem[s].lease - 1; endif;
-    if mem[s].since > 0 then mem[s].since := mem[s].since - 1; endif;
-    if !isundefined(co[s].r) then
-      if co[s].r > 0 then co[s].r := co[s].r - 1; endif;
-    endif;
-    if co[s].hold > 0 then co[s].hold := co[s].hold - 1; endif;
-    for i : Slot do
-      if i < up[s].fill then
-        up[s].slot[i].number := up[s].slot[i].number - 1;
-      endif;
-      if i < down[s].fill then
-        if down[s].slot[i].number > 0 then
-          down[s].slot[i].number := down[s].slot[i].number - 1;
-        endif;
-      endif;
-    endfor;
+    tick(s);
+    canon();
   end;
 
   rule "member receives"
@@ -544,25 +634,24 @@ ruleset s : Member do
   var known   : boolean;
   begin
     message := down[s].slot[0];
-    pop(down[s]);
+    drop(down[s], 0);
 
     if mem[s].enable then
       if message.kind != RESYNC & message.kind != GRANT & message.kind != ECHO then
         error "member message on the coordinator's channel";
       endif;
 
-      -- spec change: an echo of a report sent before the member's last
-      -- reset or enable renews nothing, and a RESYNC is taken only if it
-      -- leaves the lease live
+      -- the echo is of a live report sent since the last reset or enable
       known := message.number >= mem[s].since & message.number > 0;
       take := message.kind = RESYNC & known &
               (message.epoch != mem[s].epoch | !mem[s].resynced);
 
-      -- renewal
-      if known & (take | message.epoch = mem[s].epoch) then
-        if message.number > mem[s].lease then
-          mem[s].lease := message.number;
-        endif;
+      -- renewal: a RESYNC taken sets the lease end, any other message of
+      -- the member's epoch moves it to the later of the two
+      if take then
+        mem[s].lease := message.number;
+      elsif known & message.epoch = mem[s].epoch & message.number > mem[s].lease then
+        mem[s].lease := message.number;
       endif;
 
       switch message.kind
@@ -571,6 +660,7 @@ ruleset s : Member do
           mem[s].epoch    := message.epoch;
           mem[s].resynced := true;
           mem[s].expected := 0;
+          cover true "a member takes an epoch after a JOIN";
         endif;
 
       case GRANT:
@@ -579,19 +669,29 @@ ruleset s : Member do
            message.seq = mem[s].expected then
           -- invariant 4, against every grant applied before
           if mem[s].seen_ok then
-            assert (message.epoch > mem[s].seen_ep & message.seq = 0) |
-                   (message.epoch = mem[s].seen_ep &
-                    message.seq = mem[s].seen_seq + 1)
-              "grant applied twice, out of order or from another epoch";
+            assert message.gen > mem[s].seen_gen |
+                   (message.gen = mem[s].seen_gen &
+                    ((message.epoch > mem[s].seen_ep & message.seq = 0) |
+                     (message.epoch = mem[s].seen_ep &
+                      message.seq = mem[s].seen_seq + 1)))
+              "4: grant applied twice, out of order or from another epoch";
           else
-            assert message.seq = 0 "first grant applied is not number 0";
+            assert message.seq = 0 "4: first grant applied is not number 0";
           endif;
           mem[s].seen_ok  := true;
+          mem[s].seen_gen := message.gen;
           mem[s].seen_ep  := message.epoch;
           mem[s].seen_seq := message.seq;
 
-          mem[s].ceiling := message.grant;
-          mem[s].floor   := message.floor;
+          if message.seq = 0 then
+            mem[s].ceiling := min2(message.grant, mem[s].ceiling);
+          else
+            mem[s].ceiling := message.grant;
+            cover true "a grant of W is applied";
+            cover message.grant > FLOOR "a raise above the floor is applied";
+          endif;
+          mem[s].floor   := min2(max2(message.floor, F_MIN), mem[s].ceiling);
+          mem[s].lost    := false;
           mem[s].applied := message.seq;
           if message.seq < GRANTS then
             mem[s].expected := message.seq + 1;
@@ -607,6 +707,7 @@ ruleset s : Member do
       case ECHO:
       endswitch;
     endif;
+    canon();
   end;
 
 endruleset;
@@ -620,55 +721,79 @@ ruleset s : Member do
   ==>
   var message : Message;
   var fresh   : boolean;
+  var expiry  : boolean;
   begin
     message := up[s].slot[0];
-    pop(up[s]);
+    drop(up[s], 0);
 
-    -- A message that would start an epoch beyond the model's bound is
-    -- treated as lost.
+    if draining then canon(); return; endif;
+
+    if message.kind = RESYNC | message.kind = GRANT | message.kind = ECHO then
+      error "coordinator message on a member's channel";
+    endif;
+
+    -- LOST from an ACTIVE member is a lease expiry; in SYNCING it is ignored.
+    -- spec change: only a REPORT (or a JOIN) with LOST is an expiry, and it
+    -- starts the new epoch in the same step. An ACK carries LOST when it
+    -- answers a repeat of the grant last applied after a lease loss; taken
+    -- as an expiry it can arrive after the member has applied a later grant
+    -- (whose echo is of a report sent after the loss), and the coordinator
+    -- then counts the member at FB below that grant.
+    expiry := message.lost & co[s].state = ACTIVE &
+              (!LOST_REPORTS | message.kind = REPORT | message.kind = JOIN);
+
+    if expiry then
+      cover true "LOST from an ACTIVE member expires it";
+    endif;
+
+    -- A new epoch beyond the model's bound is not started. The entry is
+    -- left ABSENT instead, counted at K_max and sent nothing, which bounds
+    -- the member whatever it runs at.
     fresh := message.kind = JOIN |
              (message.kind = REPORT &
-              (co[s].state = ABSENT | co[s].state = EXPIRED));
-    if fresh & max2(co[s].epoch, message.epoch) >= EPOCHS then
-      return;
+              (expiry | co[s].state = ABSENT | co[s].state = EXPIRED));
+    if fresh & max2(co[s].epoch, message.epoch) >= 1 then
+      if max2(co[s].epoch, message.epoch) >= EPOCHS | renewals = RENEWALS then
+        park(s);
+        settle();
+        canon(); return;
+      endif;
+      renewals := renewals + 1;
     endif;
 
-    if !draining then
-      if message.kind = RESYNC | message.kind = GRANT | message.kind = ECHO then
-        error "coordinator message on a member's channel";
+    if expiry then expire(s); endif;
+
+    co[s].d := mem[s].demand;
+    co[s].v := message.average;
+    co[s].r := message.number;
+    if message.epoch = co[s].epoch then co[s].resync := false; endif;
+
+    switch message.kind
+    case JOIN:
+      new_epoch(s, max2(co[s].epoch, message.epoch) + 1);
+
+    case REPORT:
+      if co[s].state = ABSENT | co[s].state = EXPIRED then
+        new_epoch(s, max2(co[s].epoch, message.epoch) + 1);
       endif;
 
-      co[s].d := message.demand;
-      co[s].v := message.average;
-      co[s].r := message.number;
-      if message.epoch = co[s].epoch then co[s].resync := false; endif;
+    case ACK:
+      if co[s].o_ok & message.epoch = co[s].epoch &
+         message.seq = co[s].o_seq then
+        co[s].a_ok  := true;
+        co[s].a     := co[s].o;
+        co[s].af    := co[s].o_floor;
+        clear_outstanding(s);
+        co[s].state := ACTIVE;
+      endif;
 
-      switch message.kind
-      case JOIN:
-        new_epoch(s, max2(co[s].epoch, message.epoch) + 1);
+    case LEAVE:
+      expire(s);
+    endswitch;
 
-      case REPORT:
-        if co[s].state = ABSENT | co[s].state = EXPIRED then
-          new_epoch(s, max2(co[s].epoch, message.epoch) + 1);
-        endif;
-
-      case ACK:
-        if co[s].o_ok & message.epoch = co[s].epoch &
-           message.seq = co[s].o_seq then
-          co[s].a_ok  := true;
-          co[s].a     := co[s].o;
-          co[s].af    := co[s].o_floor;
-          clear_outstanding(s);
-          co[s].state := ACTIVE;
-        endif;
-
-      case LEAVE:
-        expire(s);
-      endswitch;
-
-      recount(s);
-      settle();
-    endif;
+    recount(s);
+    settle();
+    canon();
   end;
 
   rule "coordinator lease timer ends"
@@ -676,7 +801,9 @@ ruleset s : Member do
   ==>
   begin
     expire(s);
+    cover true "the coordinator's lease timer ends";
     settle();
+    canon();
   end;
 
   -- The retransmit timeout is longer than a round trip, so every earlier
@@ -688,6 +815,7 @@ ruleset s : Member do
   ==>
   begin
     coordinator_send(s, GRANT, false);
+    canon();
   end;
 
   rule "resync retransmitted"
@@ -699,54 +827,50 @@ ruleset s : Member do
   ==>
   begin
     coordinator_send(s, RESYNC, false);
+    canon();
   end;
 
   ruleset i : Slot do
     rule "loss on the way up"
-      losses < LOSSES & (i < up[s].fill)
-    
-==>
+      !lost_up & i < up[s].fill
+    ==>
     begin
-    losses := losses + 1;
+      lost_up := true;
       drop(up[s], i);
+      canon();
     end;
 
     rule "loss on the way down"
-      losses < LOSSES & (i < down[s].fill)
-    
-==>
+      !lost_down & i < down[s].fill
+    ==>
     begin
-    losses := losses + 1;
+      lost_down := true;
       drop(down[s], i);
+      canon();
     end;
   endruleset;
 
-  ruleset value : Power do
-    rule "floor written"
-      events < EVENTS & (FLOORS & value >= F_MIN & value <= 2 & value != floor[s] &
-      sum_floor() - floor[s] + value <= board)
-    
+endruleset;
+
+rule "board written lower"
+  BOARDS & !lowered & board = BOARD_HI
 ==>
-    begin
-    events := events + 1;
-      floor[s] := value;
-    end;
-  endruleset;
+begin
+  lowered := true;
+  board := BOARD_LO;
+  settle();
+  canon();
+end;
 
-endruleset;
-
-ruleset value : Power do
-  rule "board written"
-    events < EVENTS & (BOARDS & value >= BOARD_LO & value <= BOARD_HI & value != board &
-    value >= sum_floor())
-  ==>
-  begin
-    events := events + 1;
-    board := value;
-    if board > p_in then p_in := board; endif;
-    settle();
-  end;
-endruleset;
+rule "board written higher"
+  BOARDS & !raised & board = BOARD_LO
+==>
+begin
+  raised := true;
+  board := BOARD_HI;
+  if board > p_in then p_in := board; endif;
+  canon();
+end;
 
 -- A period is longer than D_link, so the beats of the last pass have left
 -- the link.
@@ -760,10 +884,10 @@ rule "period pass"
     endexists
   endforall
 ==>
-var w       : array [Member] of Power;
-var granted : boolean;
-var waiting : boolean;
+var w          : array [Member] of Power;
 var floor_sent : Power;
+var granted    : boolean;
+var waiting    : boolean;
 begin
   for s : Member do w[s] := target(s); endfor;
 
@@ -774,33 +898,33 @@ begin
 
   for s : Member do
     granted := false;
-    floor_sent := floor[s];
+    floor_sent := FLOOR;
 
-    -- spec change: a member counted at K_max is sent a grant of F_min with
-    -- floor F_min, and its target only once it has acknowledged one. Its
-    -- ceiling is unknown, so any higher grant could raise it unchecked.
-    if co[s].k = K_MAX then
+    -- the first grant of an epoch carries F_min as GRANT and FLOOR
+    if co[s].state = SYNCING then
       w[s] := F_MIN;
       floor_sent := F_MIN;
     endif;
 
     if (co[s].state = SYNCING | co[s].state = ACTIVE) & !co[s].o_ok &
        !isundefined(co[s].seq) then
-      if !co[s].a_ok | w[s] != co[s].a then
+      -- after the ACK of the first grant, W is sent even if it equals A
+      if !co[s].a_ok | w[s] != co[s].a | co[s].seq = 1 then
         if w[s] <= co[s].k then
           granted := true;
         elsif !waiting & sum_k() - co[s].k + w[s] <= p_in then
           co[s].k := w[s];
           granted := true;
+          cover true "a raise is checked and sent";
         endif;
       endif;
     endif;
 
     if granted then
-      co[s].o_ok  := true;
-      co[s].o     := w[s];
-      co[s].o_floor    := floor_sent;
-      co[s].o_seq := co[s].seq;
+      co[s].o_ok    := true;
+      co[s].o       := w[s];
+      co[s].o_floor := floor_sent;
+      co[s].o_seq   := co[s].seq;
       if co[s].seq < GRANTS then
         co[s].seq := co[s].seq + 1;
       else
@@ -813,31 +937,26 @@ begin
     endif;
   endfor;
   settle();
+  canon();
 end;
 
 rule "coordinator reset"
-  events < EVENTS & (true)
+  CO_RESETS & gen = 0
 ==>
 begin
-    events := events + 1;
+  gen := 1;
   for s : Member do
-    undefine co[s];
-    co[s].state  := ABSENT;
-    co[s].epoch  := 0;
-    co[s].a_ok   := false;
-    co[s].o_ok   := false;
-    co[s].k      := K_MAX;
-    co[s].resync := false;
-    co[s].hold   := mem[s].sent;
-    floor[s]     := F_MIN;
-
-    up[s].fill := 0;
-    for i : Slot do undefine up[s].slot[i]; endfor;
+    clear_entry(s);
+    co[s].hold := mem[s].sent;
+    clear_channel(up[s]);
   endfor;
   board    := BOARD_HI;
   p_in     := BOARD_HI;
+  lowered  := true;
+  raised   := true;
   draining := true;
   holding  := true;
+  canon();
 end;
 
 rule "drain ends"
@@ -845,6 +964,7 @@ rule "drain ends"
 ==>
 begin
   draining := false;
+  canon();
 end;
 
 rule "reset hold ends"
@@ -852,6 +972,7 @@ rule "reset hold ends"
 ==>
 begin
   holding := false;
+  canon();
 end;
 
 -- ---- Invariants --------------------------------------------------------------
@@ -859,13 +980,14 @@ end;
 invariant "1: ceilings within P_in"
   sum_ceiling() <= p_in;
 
-invariant "2: counted value bounds the ceiling"
-  forall s : Member do co[s].k >= mem[s].ceiling endforall;
+invariant "2: SK at least the sum of the ceilings"
+  sum_k() >= sum_ceiling();
 
--- spec change: the counted values include the reported averages, which
--- the coordinator sees late, so the bound is kept on the granted values
-invariant "2: granted values within P_in while all are ACTIVE"
+invariant "2: grants within P_in while every member is ACTIVE"
   (forall s : Member do co[s].state = ACTIVE endforall) -> granted_sum() <= p_in;
+
+invariant "Protocol: the counted value bounds the member's ceiling"
+  forall s : Member do co[s].k >= mem[s].ceiling endforall;
 
 invariant "3: floor rule"
   forall s : Member do
