@@ -433,10 +433,11 @@ The member's lease at the coordinator runs out when T - T_R reaches
 2^LM + A, where LM is the largest LEASE sent to the member in its current
 epoch. A rise of LM therefore lengthens a lease that is already running,
 and the coordinator's lease never runs out before the member's, whatever
-SBX_LEASE was when each message left. A member message with LOST set, from
+SBX_LEASE was when each message left. A REPORT with LOST set, from
 an ACTIVE member, is handled as a lease expiry (section `Lease expiry`_)
 before its own action, because the member has fallen to its floor and the
-coordinator's A no longer describes it. In SYNCING the flag is ignored: the
+coordinator's A no longer describes it. An ACK with LOST is an ordinary ACK, because it can
+arrive after the member has applied a later grant that renewed its lease. In SYNCING the flag is ignored: the
 member keeps LOST until it applies its first grant, K is K_max already,
 and an expiry there would start a new epoch with every report and could
 keep the member from ever being granted. Then the message acts
@@ -488,11 +489,13 @@ After the pass the coordinator visits members 0 to N-1, one per cycle. A
 member in SYNCING or ACTIVE with no outstanding grant gets a grant when W[s]
 differs from A (or when no A exists in this epoch), as follows.
 
-* A decrease (W[s] below the current K[s]) is sent at once. K[s] stays at
-  its old value until the ACK.
-* A raise (W[s] above K[s]) is sent only if SK - K[s] + W[s] <= P_in, and
-  in that case K[s] becomes W[s] in the same cycle as the check. A raise
-  that does not fit waits for the next period.
+* A decrease (W[s] at or below A) is sent at once. K[s] stays at its old
+  value until the ACK.
+* A raise (W[s] above A) is sent only if SK - K[s] + max(K[s], W[s]) <=
+  P_in, and in that case K[s] becomes max(K[s], W[s]) in the same cycle as
+  the check. A raise that does not fit waits for the next period. A grant
+  between A and a K[s] that the reported average holds above A raises the
+  member's ceiling all the same, so it is checked like any other raise.
 * No raise is sent to any member while any member is ABSENT or SYNCING
   after the coordinator's reset, until the reset hold H has passed since
   the reset.
@@ -569,7 +572,8 @@ The entry is read and written in the same cycle m+1, so a message always
 sees every earlier write, and SK is formed in every cycle as the sum of the
 K values being written. A grant visit waits while any member message is in
 cycle m+1, so a raise is never checked in a cycle in which another write can
-raise a K, and a lower P_board is not put in force in such a cycle either.
+raise a K. A lower P_board is not put in force in such a cycle either, nor
+in the cycle of a raise, whose check read the old P_in.
 A lease expiry of a member waits for a cycle in which neither a message nor
 a visit of that member writes its entry. The visits of one period therefore
 end within 18 x N + 2 + N cycles of the boundary plus one cycle per member

@@ -219,7 +219,9 @@ module pmc_sbx_coord
     // before the message acts. Only an ACTIVE member is expired, because in
     // SYNCING the flag stays set until the first grant is applied and an
     // expiry there would restart the epoch on every report.
-    lost_expire = message.lost && updated.state == SbxActive;
+    // Only a REPORT counts, because an ACK with LOST can arrive after the
+    // member has applied a later grant.
+    lost_expire = message.lost && updated.state == SbxActive && stage_q.kind == MsgReport;
     if (lost_expire) begin
       updated = expire(updated);
     end
@@ -368,6 +370,7 @@ module pmc_sbx_coord
   logic    raise;
   logic    visit_last;
   logic    first_grant;
+  budget_t raised_k;
   logic    queue_valid_q;
   logic    queue_grant_q;
   socket_t queue_member_q;
@@ -382,9 +385,12 @@ module pmc_sbx_coord
 
   assign eligible = visited.state inside {SbxSyncing, SbxActive} && !visited.out_valid &&
                     (!visited.acked_valid || target != visited.acked || visited.resend);
-  assign lower    = target <= visited.counted;
+  // A grant above A raises the member's ceiling, even where K is held above
+  // it by the reported average, so it is checked with K at max(K, W).
+  assign lower    = first_grant || target <= visited.acked;
+  assign raised_k = (target > visited.counted) ? target : visited.counted;
   assign room     = RemainW'(p_in_q) - RemainW'(sk_q) + RemainW'(visited.counted) -
-                    RemainW'(target);
+                    RemainW'(raised_k);
 
   assign grant_issue = visit_go && eligible && (lower || (!hold_raise && !room[RemainW-1]));
   assign raise       = grant_issue && !lower;
@@ -401,7 +407,7 @@ module pmc_sbx_coord
     granted.out_floor = first_grant ? FloorMin : floor_i[visit_q];
     granted.seq       = visited.seq + 1'b1;
     granted.resend    = 1'b0;
-    granted.counted   = lower ? visited.counted : target;
+    granted.counted   = lower ? visited.counted : raised_k;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -705,7 +711,7 @@ module pmc_sbx_coord
   `PMC_ASSERT(CountedFollowsState, counted_ok)
   `PMC_ASSERT(QueuedGrantOutstanding, queue_ok)
   `PMC_ASSERT(OneOutstandingGrant, !grant_issue || !visited.out_valid)
-  `PMC_ASSERT(RaiseWithinBoard, !raise || (int'(sk_q) - int'(visited.counted) + int'(target) <=
+  `PMC_ASSERT(RaiseWithinBoard, !raise || (int'(sk_q) - int'(visited.counted) + int'(raised_k) <=
                                            int'(p_in_q)))
   `PMC_ASSERT(RaiseAfterHold, !raise || !hold_raise)
   `PMC_ASSERT(VisitAfterMessage, !visit_go || !stage_valid_q)

@@ -122,7 +122,15 @@ module pmc_didt_tb
     .vr_ack_rail_i     ('0),
     .vr_ack_tag_i      ('0),
     .vr_alert_i        (1'b0),
-    .crit_trip_o       ()
+    .crit_trip_o       (),
+    .sbx_tx_tvalid_o   (),
+    .sbx_tx_tready_i   (1'b1),
+    .sbx_tx_tdata_o    (),
+    .sbx_rx_tvalid_i   (1'b0),
+    .sbx_rx_tready_o   (),
+    .sbx_rx_tdata_i    ('0),
+    .sbx_socket_i      (2'd0),
+    .sbx_count_i       (3'd1)
   );
 
   // ---- Register access ---------------------------------------------------------

@@ -138,6 +138,11 @@ module pmc_loop_top_tb
   logic [15:0]                         sample_timer_q;
   logic                                sample;
   logic [NumCores-1:0][LdoCmpW-1:0]    ldo_cmp;
+  // one socket, so the exchange stays idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                sbx_tx_tvalid, sbx_rx_tready;
+  logic [63:0]                         sbx_tx_tdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCores-1:0][LegW-1:0]       ldo_legs;
   logic [NumCores-1:0][VidW-1:0]       ldo_vref;
   logic [NumCores-1:0][15:0]           core_supply;
@@ -194,7 +199,15 @@ module pmc_loop_top_tb
     .crit_trip_o       (crit_trip_o),
     .ldo_cmp_i         (ldo_cmp),
     .ldo_legs_o        (ldo_legs),
-    .ldo_vref_o        (ldo_vref)
+    .ldo_vref_o        (ldo_vref),
+    .sbx_tx_tvalid_o   (sbx_tx_tvalid),
+    .sbx_tx_tready_i   (1'b1),
+    .sbx_tx_tdata_o    (sbx_tx_tdata),
+    .sbx_rx_tvalid_i   (1'b0),
+    .sbx_rx_tready_o   (sbx_rx_tready),
+    .sbx_rx_tdata_i    ('0),
+    .sbx_socket_i      (2'd0),
+    .sbx_count_i       (3'd1)
   );
 
   // ---- Register access -------------------------------------------------------------

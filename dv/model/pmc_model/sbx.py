@@ -567,7 +567,8 @@ class SbxSocket:
 
         # a member that lost its lease is at its floor, so its A no longer holds; in SYNCING it is
         # counted at K_max already, and an expiry would restart the epoch with every report
-        if message.lost and entry.state == ACTIVE:
+        # only a REPORT counts, because an ACK with LOST can arrive after a later grant was applied
+        if message.lost and entry.state == ACTIVE and message.kind == REPORT:
             self.lease_expiry(member, events)
 
         if message.kind == JOIN:
@@ -610,9 +611,11 @@ class SbxSocket:
         target = self.targets[member]
         if entry.state in (SYNCING, ACTIVE) and not entry.o_valid \
                 and (not entry.a_valid or target != entry.a or entry.resend):
-            if target <= entry.k or (not self.hold_raises() and self.sk - entry.k + target <= self.p_in):
-                # the first grant of an epoch only brings the member to F_min
-                first = entry.state == SYNCING
+            # the first grant of an epoch only brings the member to F_min; any other grant above A
+            # raises the ceiling, even where the average holds K above it
+            first = entry.state == SYNCING
+            lower = first or target <= entry.a
+            if lower or (not self.hold_raises() and self.sk - entry.k + max(entry.k, target) <= self.p_in):
                 entry.o_valid = True
                 entry.o_grant = F_MIN if first else target
                 entry.o_seq = entry.seq
