@@ -251,8 +251,8 @@ the CI run.
 | Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
 | Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 39) | `make model` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
-| Netlist functional tests | pass | pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
+| Netlist functional tests | pass | the five tests pass on the netlist of commit ec82e3c (97 s of simulation, every cell type first checked against its Liberty model); pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 56 min 39 s for `.ci/run` on a clean clone of main at commit 1b731a4 with an empty home folder, on eight cores shared with two layouts at the lowest priority: lint clean, 960 tests passed and 1 skipped with its reason (29 min 1 s), the 29 proof tasks PASS beside the tests (the last, the one-core LDO proof with the boost, 30 min 28 s, ended about 14 minutes after the tests), elaboration clean, and the mutant step failed on nine rows whose lines the boost and the charged supply had moved (46 of the other rows killed or waived); the rows were moved (commit b7af61e) and all nine killed by `scripts/mutants.py run`, and the coverage report of that run is PASS. 34 min 19 s at commit a4e27cf before the trim memory and LDO control, and 45 min 46 s on four cores at commit b96679b (known issue 20) | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | not measured at the commits of the read wait state and the boost: a two-core run on a machine running layouts and tests was stopped after its first minutes to free the machine (known issue 20); 79 min 13 s for `.ci/run` on a clean clone of main at commit 375b5ec with an empty home folder, pinned to two cores (`taskset -c 0,1`) while layouts and netlist simulations ran on other cores: lint clean, 885 tests passed and 1 skipped with its reason (38 min 9 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. 64 min 27 s at commit 4bad081 in two parts, before LDO control (known issue 20) | `bash .ci/run` |
 
