@@ -263,9 +263,11 @@ core k (cluster c = k / 8, core j = k mod 8 in the cluster) is in row
 
 Every cluster has a bank bit A[c], which reset clears. Bank A[c] is the
 active bank that the MAC lanes read, and bank 1 - A[c] is the shadow that
-the table bus reads and writes. The RAM contents are not reset. Each cluster
-has a coefficient valid bit CV[c], which reset clears, and a core energy is
-zero while CV of its cluster is clear.
+the table bus writes. The table bus reads the shadow too, except from a
+commit's bank flip to its done answer (section `Coefficient table bus`_).
+The RAM contents are not reset. Each cluster has a coefficient valid bit
+CV[c], which reset clears, and a core energy is zero while CV of its cluster
+is clear.
 
 The RAM port serves the MAC lanes first. A record occupies the port in the
 cycle in which it is taken and the next (below), and records are at least
@@ -742,9 +744,10 @@ applied at boundary b therefore comes in cycle b+1,674 at the latest,
 whatever commits overlap it. The unit asserts this bound.
 
 Because the register block refuses shadow writes of a cluster while its
-commit is pending, no table write reaches a cluster during its copy. A table
-read of a cluster whose copy is running reads the active bank, which holds
-the same values as the completed shadow will.
+commit is pending, no table write reaches a cluster between its bank flip
+and its done answer. A table read in that time, while the copy waits or
+runs, reads the active bank, which holds the committed values that the
+shadow holds once the copy is done.
 
 A leakage commit is applied at a boundary cycle b in which
 ``leak_commit_i`` is high. The unit copies ``leak_table_i`` into its own
@@ -763,13 +766,15 @@ core k, in bits [15:0] of the data. A read returns it in bits [15:0] with
 zero above. A request is taken in the first cycle in which ``table_i.valid``
 is high and the unit is not serving one, and is registered in that cycle
 (cycle a). The unit is idle in the cycle after every ready, so cycle a is the
-first cycle of the request. A read is issued to the shadow row of the
-cluster, or to the active row while the cluster's copy runs, in the first
-port cycle that the unit grants it from cycle a+1, and ``table_o.ready`` is
-high two cycles later with the data. A write reads the shadow row in the
-same way, replaces the 16-bit field and writes the row back in the first
-port cycle granted at least two cycles after the read, and ``table_o.ready``
-is high in the cycle after the write.
+first cycle of the request. A read is issued to the active row of the
+cluster from the cycle in which its bank flips (cycle b+2 of a commit
+applied at boundary b) to the cycle before its done answer, and to the
+shadow row otherwise. It is issued in the first port cycle that the unit
+grants it from cycle a+1, and ``table_o.ready`` is high two cycles later
+with the data. A write reads the shadow row in the same way, replaces the
+16-bit field and writes the row back in the first port cycle granted at
+least two cycles after the read, and ``table_o.ready`` is high in the cycle
+after the write.
 
 The read of a request wants the port from cycle a+1, and only records can
 delay it. The copy could win against it only with its turn, which it takes
