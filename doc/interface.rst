@@ -369,7 +369,8 @@ flattened vector.
    * - ``sbx_socket_i``
      - in
      - 2
-     - socket number strap, 0 to 3
+     - socket number strap, 0 to 3, and below the socket count when that is
+       above one (section `Socket budget exchange (pmc_sbx)`_)
    * - ``sbx_count_i``
      - in
      - 3

@@ -18,7 +18,9 @@ sends nothing, drops every beat it receives without counting it, and its
 ceiling is not used, so the block behaves exactly as it does without the
 unit. With a count above one, the PL1 limit in force in pmc_lim is the
 lower of LIM_PL1 and the ceiling of the socket's member, whether the
-exchange is enabled or not.
+exchange is enabled or not, and the socket number must be below the count.
+The coordinator drops every message of a socket strapped at or above the
+count (section `Receive checks`_), so that socket's ceiling stays at F_min.
 
 Cycle t below is a cycle of ``clk_i``. Powers are U9.7 W (16 bits) for one
 socket and U11.7 W (18 bits) for the board. An exchange period is 2^E
