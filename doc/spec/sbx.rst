@@ -161,7 +161,8 @@ Every member message carries the same payload, listed below.
      - demand of the last tick pass of pmc_bud, U9.7 W
    * - [12:9]
      - EPOCH
-     - the member's epoch, 0 before its first RESYNC
+     - in an ACK the epoch of the acknowledged grant, otherwise the member's
+       epoch (0 before its first RESYNC)
    * - [8:5]
      - SEQ
      - in an ACK the acknowledged number, otherwise the number last applied
