@@ -232,7 +232,11 @@ for longer than the coordinator's timer. A member therefore leaves at least
 2^(LEASE-4) cycles between two of its messages, with LEASE the lease length
 in force at the member (before its first RESYNC, one period). Messages that
 wait for the spacing are held in the output queue, where a newer ACK or
-REPORT replaces an older one.
+REPORT replaces an older one. A member message is formed in the cycle in
+which it leaves the output queue for the output register that drives
+``tx_tdata_o`` (on socket 0, for the coordinator), and its fields take the
+values of that cycle, except the EPOCH and SEQ of an ACK, which keep those
+of the grant that it acknowledges.
 
 Timers
 ~~~~~~
