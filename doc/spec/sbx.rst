@@ -356,8 +356,9 @@ falls to F_app, LOST is set, SBX_LEASE_LOSSES counts and the SBX_LEASE
 interrupt is raised. The member keeps reporting with LOST set, and the
 coordinator answers with a new epoch (section `Member messages at the
 coordinator`_).
-Clearing ENABLE sets C_in to F_app at once, sends a LEAVE, clears RESYNCED
-and holds C_in there while disabled. With the count above one, C_in limits
+Clearing ENABLE sets C_in to F_app at once, sends a LEAVE, clears RESYNCED,
+runs the lease out with no loss counted and holds C_in there while
+disabled. With the count above one, C_in limits
 PL1 whatever ENABLE holds.
 
 Coordinator
