@@ -306,16 +306,19 @@ The member sends the following messages, each with a new report number.
 Coordinator messages
 ~~~~~~~~~~~~~~~~~~~~
 
-A coordinator message of the member's epoch (a RESYNC that the member takes
-included) first sets the member's lease length to its LEASE and then renews
-the lease: if the member sent report ECHO_NO at T_sent since its last reset
-or enable, the lease end becomes the later of its current value and
-T_sent + 2^LEASE. A RESYNC that the member takes sets the lease end to
-T_sent + 2^LEASE even if that is earlier, so a lease renewed in an earlier
-epoch with a longer LEASE cannot outlast the coordinator's timer of the new
-one. An echo of a report sent before the member's last reset or enable, and
-a message of another epoch, renew nothing. Before the first RESYNC after
-reset the lease is run out. Then the message acts as follows.
+A coordinator message acts in the cycle after its beat is taken. A message
+of the member's epoch (a RESYNC that the member takes included) first sets
+the member's lease length to its LEASE and then renews the lease: if the
+member sent report ECHO_NO at T_sent since its last reset or enable, the
+lease end becomes the later of its current value and T_sent + 2^LEASE.
+T_sent is T in the cycle in which the member formed that report (section
+`Numbers and wrap`_), which on a socket other than 0 is the cycle before
+``tx_tvalid_o`` first shows it. A RESYNC that the member takes sets the
+lease end to T_sent + 2^LEASE even if that is earlier, so a lease renewed in
+an earlier epoch with a longer LEASE cannot outlast the coordinator's timer
+of the new one. An echo of a report sent before the member's last reset or
+enable, and a message of another epoch, renew nothing. Before the first
+RESYNC after reset the lease is run out. Then the message acts as follows.
 
 .. list-table::
    :header-rows: 1
@@ -344,22 +347,21 @@ reset the lease is run out. Then the message acts as follows.
 The coordinator sends the first grant of an epoch with F_min as GRANT and
 FLOOR (section `Grants`_), so it can only lower C_in. The member's rule for
 SEQ 0 and its limit on F_app keep that true for any GRANT and FLOOR, so a
-later lease loss never raises C_in. A grant is applied in the cycle after the beat is taken, and C_in reaches
-pmc_lim one cycle later. The ACK is formed after the grant is applied, so
-no acknowledgement can overtake its grant.
+later lease loss never raises C_in. C_in reaches pmc_lim in the cycle after
+the grant is applied. The ACK is formed after the grant is applied, so no
+acknowledgement can overtake its grant.
 
 Lease loss and disable
 ~~~~~~~~~~~~~~~~~~~~~~
 
-In the cycle in which T reaches the lease end while the lease is live, C_in
-falls to F_app, LOST is set, SBX_LEASE_LOSSES counts and the SBX_LEASE
-interrupt is raised. The member keeps reporting with LOST set, and the
-coordinator answers with a new epoch (section `Member messages at the
-coordinator`_).
+In the cycle in which T reaches the lease end while the lease is live,
+unless a coordinator message renews the lease in that cycle, C_in falls to
+F_app, LOST is set, SBX_LEASE_LOSSES counts and the SBX_LEASE interrupt is
+raised. The member keeps reporting with LOST set, and the coordinator
+answers with a new epoch (section `Member messages at the coordinator`_).
 Clearing ENABLE sets C_in to F_app at once, sends a LEAVE, clears RESYNCED,
 runs the lease out with no loss counted and holds C_in there while
-disabled. With the count above one, C_in limits
-PL1 whatever ENABLE holds.
+disabled. With the count above one, C_in limits PL1 whatever ENABLE holds.
 
 Coordinator
 -----------
