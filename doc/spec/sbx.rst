@@ -30,7 +30,8 @@ Protocol
 --------
 
 The exchange keeps one invariant: the sum over the members of the ceiling in
-force never exceeds the P_board in force. The coordinator keeps a counted
+force never exceeds the P_board in force, except for a time after a reset of
+the coordinator alone (section `Invariants`_). The coordinator keeps a counted
 value K[s] per member, an upper bound on what member s can be running at,
 and raises a member only if the sum of the counted values with the raise
 stays within P_board. The rules below make K[s] an upper bound at every
@@ -691,7 +692,12 @@ Invariants
 The following hold in every reachable state with the count above one, and
 the message model and the unit bench check them.
 
-1. The sum over the members of C_in is at most P_in.
+1. The sum over the members of C_in is at most P_in, except after a reset
+   of the coordinator alone. A member then keeps the ceiling granted before
+   that reset, or after a lease loss or a disable the floor of that grant,
+   until it applies the first grant of an epoch started since the reset or
+   is reset itself. Until every member has done so, the sum is at most the
+   higher of P_in and the P_board in force before the reset.
 2. SK is at least the sum of C_in, and while every member is ACTIVE the sum
    of the acknowledged and outstanding grants is at most P_in. SK itself can
    exceed P_in while a reported average V is above the grants, because V

@@ -691,11 +691,14 @@ with its reason.
     the E + 2 rule) and a link bound of 16 cycles, and CRC and corruption
     left out. A lease loss was not reached by the cover search.
 41. After a reset of the coordinator alone, P_board in force returns to the
-    reset value of SBX_BOARD (500 W) while the members keep their ceilings
-    until their leases run out, up to 2^23 cycles. A board written above
-    500 W before such a reset can therefore be exceeded against the new
-    P_in in that time. With a socket count of one, SBX_STATUS shows the
-    written SBX_BOARD as P_in, which the specification leaves open.
+    reset value of SBX_BOARD (500 W), while each member keeps the ceiling
+    granted before the reset, or after a lease loss the floor of that
+    grant, until it applies the first grant of its new epoch. With a board
+    written above 500 W before such a reset, the sum of the ceilings can
+    therefore exceed the new P_in until every member has rejoined, which is
+    the exception to invariant 1 of the exchange. With a socket count of
+    one, SBX_STATUS shows the written SBX_BOARD as P_in, which the
+    specification leaves open.
 42. The full-size synthesis, the netlist tests and the CI figures of this
     file are of commits before the exchange (ec82e3c and 1b731a4); no
     synthesis of `pmc_top` with `pmc_sbx` was made. `pmc_sbx` was laid out
