@@ -49,3 +49,26 @@ else
   echo "elab: FAIL $top ($list), see $out/yosys.log"
   exit 1
 fi
+
+# Each unit is laid out alone against the port delays of the constraints, so
+# a path with logic on both sides of a unit boundary must fit the budgets of
+# its two ports. The units stay whole modules here, each flattened inside.
+[[ $top == pmc_top ]] || exit 0
+script=$(cat <<YOSYS
+read_slang -D SYNTHESIS -f $list --top $top --keep-hierarchy
+hierarchy -check -top $top
+proc
+select -set units $top/c:* %M
+setattr -mod -set keep_hierarchy 1 @units
+flatten
+opt_clean
+memory -nomap
+opt_clean
+write_json $out/units.json
+YOSYS
+)
+if ! TMPDIR=/tmp yosys -q -l "$out/units.log" -p "$script"; then
+  echo "elab: FAIL $top unit netlist, see $out/units.log"
+  exit 1
+fi
+python3 scripts/port_budgets.py "$out/units.json" syn/constraint.sdc "$top"

@@ -46,6 +46,72 @@ set_output_delay -clock clk -reference_pin $port_reference -max $output_max [all
 set_output_delay -clock clk -reference_pin $port_reference -min $output_min [all_outputs]
 
 # -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+
+# Where logic sits on both sides of a unit boundary, the driving unit's output
+# delay and the receiving unit's input delay add up to at least the period,
+# so that the two layouts together leave the path one period. The split
+# follows the logic on each side. make elab lists every such boundary and
+# checks it against this table. A row of a unit also serves the module of
+# that unit that carries the port (pmc_pwe_coef for pmc_pwe).
+set port_budgets {
+  pmc_cpm core_emergency_now_o 1700
+  pmc_ldo emergency_now_i      800
+  pmc_cpm emergency_now_o      1650
+  pmc_ddt emergency_now_i      850
+  pmc_drp emergency_now_i      850
+  pmc_ddt pre_skip_o           750
+  pmc_ddt pre_throttle_o       750
+  pmc_drp pre_skip_i           1750
+  pmc_drp pre_throttle_i       1750
+  pmc_ddt active_o             1600
+  pmc_acc predict_i            900
+  pmc_drp busy_o               1600
+  pmc_acc droop_i              900
+  pmc_seq droop_busy_i         900
+  pmc_vtr droop_busy_i         900
+  pmc_seq trim_o               1200
+  pmc_vtr seq_i                1300
+  pmc_reg seq_trim_i           1300
+  pmc_vtr cmd_o                700
+  pmc_vtr window_o             700
+  pmc_seq trim_cmd_i           1800
+  pmc_ldo window_i             1800
+  pmc_ldo transfer_ok_o        1400
+  pmc_vtr transfer_ok_i        1100
+  pmc_seq domain_status_o      900
+  pmc_reg seq_status_i         1600
+  pmc_sbx status_o             1900
+  pmc_reg sbx_status_i         600
+  pmc_sbx active_o             2000
+  pmc_evt record_o             2000
+  pmc_evt record_valid_o       2000
+  pmc_evt record_ready_i       2000
+  pmc_reg coef_table_i         2000
+  pmc_reg cal_table_o          2000
+  pmc_reg coef_table_o         2000
+  pmc_reg offset_table_o       2000
+  pmc_reg pst_table_o          2000
+}
+
+set design [[ord::get_db_block] getName]
+foreach {unit port delay} $port_budgets {
+  if {$design ne $unit && ![string match "${unit}_*" $design]} {
+    continue
+  }
+  set ports [get_ports -quiet [list $port "${port}\\\[*\\\]"]]
+  if {[llength $ports] == 0} {
+    continue
+  }
+  if {[string match *_o $port]} {
+    set_output_delay -clock clk -reference_pin $port_reference -max $delay $ports
+  } else {
+    set_input_delay -clock clk -reference_pin $port_reference -max $delay $ports
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
 
@@ -55,6 +121,10 @@ set_output_delay -clock clk -reference_pin $port_reference -min $output_min [all
 # reset is an ordinary timed input, and only the limiter's alert input, which
 # is synchronized inside the limiter, is false.
 set_false_path -from [get_ports -quiet {vr_alert_i alert_i}]
+
+# The socket straps hold their values from before reset for as long as the
+# block runs, so no path starts at them.
+set_false_path -from [get_ports -quiet {sbx_socket_i* sbx_count_i* socket_i* count_i*}]
 if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
