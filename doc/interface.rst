@@ -166,9 +166,8 @@ its only clock domain. The parts outside it (cores, sensors, clock
 generators and the regulator controller) are not reset with it and keep their
 state. While the internal reset is asserted the block behaves as follows:
 
-* ``tlm_tready_o``, ``ths_tready_o`` and ``pready_o`` are low, so these
-  ports accept no transfer. ``sbx_rx_tready_o`` is high, and a beat offered
-  on it is taken and lost.
+* ``tlm_tready_o``, ``ths_tready_o``, ``sbx_rx_tready_o`` and ``pready_o``
+  are low, so these ports accept no transfer.
 * ``vr_req_valid_o``, ``div_req_o``, ``interval_strobe_o``, ``irq_o`` and
   ``sbx_tx_tvalid_o`` are low.
 * ``skip_ratio_o``, ``throttle_o`` and ``crit_trip_o`` are zero.
@@ -504,7 +503,8 @@ limits, budgets and grants are those of the part without the exchange. On a
 board with more sockets, the interconnect carries each beat of
 ``sbx_tx_tdata_o`` to the socket that its DST field names. Both streams follow
 the AXI4-Stream handshake, with one 64-bit message per beat and no
-``tlast``. ``sbx_rx_tready_o`` is always high, and ``sbx_tx_tvalid_o`` holds
+``tlast``. ``sbx_rx_tready_o`` is high in every cycle after reset, so a beat
+offered during reset waits and is taken in cycle 0. ``sbx_tx_tvalid_o`` holds
 its beat until ``sbx_tx_tready_i``. The messages, the link's delivery bound
 and the protocol are described in section `Socket budget exchange
 (pmc_sbx)`_.

@@ -631,11 +631,12 @@ The unit's ports are listed below.
      - ``sbx_status_t``
      - member and coordinator status, counts and interrupt events
 
-``rx_tready_o`` is high in every cycle after reset, so a beat is taken in
-the cycle it is offered. ``tx_tvalid_o`` holds its beat until
-``tx_tready_i``. The unit registers ``cfg_i``, so a change of any setting,
-ENABLE included, acts from the cycle after it reaches the unit. A member's
-output queue sends a waiting LEAVE first, then an ACK, a JOIN and a REPORT.
+``rx_tready_o`` is low during reset and high in every cycle after it, so a
+beat is taken in the cycle it is offered, or in cycle 0 if it was offered
+during reset. ``tx_tvalid_o`` holds its beat until ``tx_tready_i``. The unit
+registers ``cfg_i``, so a change of any setting, ENABLE included, acts from
+the cycle after it reaches the unit. A member's output queue sends a waiting
+LEAVE first, then an ACK, a JOIN and a REPORT.
 
 Registers
 ---------

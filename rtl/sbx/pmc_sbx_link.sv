@@ -73,9 +73,9 @@ module pmc_sbx_link
   assign pass = crc_ok && (rx_beat.dst == socket_i) && (member_kind || coord_kind) &&
                 (socket_count_t'(rx_beat.src) < count_i) && direction_ok;
 
-  // every beat is taken, and ignored while the exchange is off
-  assign rx_tready_o = 1'b1;
-  assign taken       = rx_tvalid_i && enable_i;
+  // beats wait while in reset, and are ignored while the exchange is off
+  assign rx_tready_o = rst_ni;
+  assign taken       = rx_tvalid_i && rx_tready_o && enable_i;
   assign drop_o      = taken && !pass;
   assign to_member_o = taken && pass && coord_kind;
   assign to_coord_o  = taken && pass && member_kind;
@@ -109,7 +109,9 @@ module pmc_sbx_link
   // Assertions
   // ===========================================================================
 
-  `PMC_ASSERT(ReadyAfterReset, rx_tready_o)
+  `PMC_ASSERT_CLK(ReadyOutOfReset, rx_tready_o == rst_ni, clk_i, 1'b1)
+  `PMC_ASSERT_CLK(
+      PassedWhenReady, rx_tready_o || !(drop_o || to_member_o || to_coord_o), clk_i, 1'b1)
   `PMC_ASSERT(PassedOneWay, !(to_member_o && to_coord_o))
   `PMC_ASSERT(TakenOnce, !(drop_o && (to_member_o || to_coord_o)))
   `PMC_ASSERT(SentWithCrc, !tx_valid_q || tx_data_q[BeatW-1:BodyW] == crc8(tx_data_q[BodyW-1:0]))

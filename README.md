@@ -702,6 +702,5 @@ with its reason.
     at commit 61c3cc0, before the last change of its raise and LOST rules
     (two compares in the coordinator), with +62.0 ps of setup slack at the
     slow corner, the least of any unit but `pmc_seq`.
-43. `sbx_rx_tready_o` is high during reset as well, so a beat offered then
-    is taken and lost, unlike the other stream inputs. The exchange status
-    registers have no fixed reset value, because they show the straps.
+43. The exchange status registers have no fixed reset value, because they
+    show the straps.
