@@ -202,11 +202,15 @@ class SbxBench:
 
     # ---- reset ----------------------------------------------------------------
 
-    async def reset_top(self, enable: bool = True, first_access: int = regmap.PMC_SBX_STATUS) -> tuple[int, int]:
-        """Reset pmc_top with an APB read set up in cycle 0, then program it again."""
+    async def reset_top(self, enable: bool = True, first_access: int = regmap.PMC_SBX_STATUS,
+                        held: int | None = None) -> tuple[int, int]:
+        """Reset pmc_top with an APB read set up in cycle 0, then program it again; held is a beat
+        offered on its exchange input while the reset is asserted."""
         await self.stop_polling()
         async with self.env.apb.reserved():
             await self.env.clock_reset.assert_reset()
+            if held is not None:
+                self.board.inject(held)
             await self.env.cycles(8)
             cycle0 = await self.env.clock_reset.release_reset()
             self.board.start_shadow([], enable=False)
@@ -374,8 +378,13 @@ class SbxBench:
         checked = self.check_sum() if summed else 0
         compared, beats = self.check_shadow() if shadow else (0, 0)
         applies = self.check_model_applies()
+        for text in self.board.ready_errors[:5]:
+            self.fail(text)
+        if len(self.board.ready_errors) > 5:
+            self.fail(f"sbx_rx_tready_o wrong in {len(self.board.ready_errors)} cycles")
         self.figure(f"sbx checks: {checked} cycles summed, {compared} ceiling samples and {beats} beats "
-                    f"against the model, {applies} model applies, {len(self.board.top_rx)} beats in")
+                    f"against the model, {applies} model applies, {len(self.board.top_rx)} beats in, "
+                    f"{self.board.held_in_reset} cycles with a beat held in reset")
         self.env.finish()
         dump = os.environ.get("PMC_SBX_DUMP")
         if dump:
@@ -784,7 +793,17 @@ async def reset_case(dut, socket: int) -> None:
     bench.board.demands[other] = 40 * WATTS
     sent = len(bench.board.top_tx)
     await bench.wait_for(lambda: len(bench.board.top_tx) > sent, 8 << PERIOD, "a beat in flight", step=8)
-    cycle0, (error, data) = await bench.reset_top()
+
+    # a beat offered in reset waits, and the first beat taken after it is taken in cycle 0
+    kind = sbx.REPORT if socket == 0 else sbx.ECHO
+    held = sbx.pack(sbx.Message(kind, other, socket, 3, 1, 0)) ^ (1 << 63)
+    taken = len(bench.board.top_rx)
+    cycle0, (error, data) = await bench.reset_top(held=held)
+    after = [(cycle, beat) for cycle, beat in bench.board.top_rx[taken:] if cycle >= cycle0]
+    held_at = [cycle for cycle, beat in after if beat == held]
+    bench.expect(bool(after) and after[0][0] == cycle0 and bool(held_at),
+                 f"first beat after the reset taken in cycle {after[0][0] if after else None}, "
+                 f"the held beat in {held_at}, cycle 0 is {cycle0}")
     bench.expect(error == 0, f"SBX_STATUS read in cycle 0 after reset: PSLVERR {error}")
     bench.expect(data >= 0 and data >> regmap.PMC_SBX_STATUS_COUNT_LSB & 7 == count,
                  f"SBX_STATUS read in cycle 0 after reset: 0x{data & MASK32:08X}")

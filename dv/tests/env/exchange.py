@@ -25,10 +25,10 @@ class ExchangeBoard:
     """pmc_top as one socket of a board, the others from the reference model, on one lossy link.
 
     Every cycle, at the falling edge, the beat that pmc_top offers is handed to
-    the link, the beat due for pmc_top is driven on its input for that cycle, and
-    every model socket takes one step. A shadow socket of the reference model
-    takes the same beats as pmc_top, so its ceiling and beats are the expected
-    ones.
+    the link, the beat due for pmc_top is driven on its input until
+    sbx_rx_tready_o takes it, and every model socket takes one step. A shadow
+    socket of the reference model takes the same beats as pmc_top, so its
+    ceiling and beats are the expected ones.
     """
 
     def __init__(self, dut, clock_reset, socket: int, count: int, seed: int = 1, drop: float = 0.0,
@@ -54,7 +54,10 @@ class ExchangeBoard:
         self.shadow_tx: list[tuple[int, int]] = []
         self.events: list[tuple[int, int, tuple]] = []
         self.shadow_events: list[tuple[int, tuple]] = []
-        self.lost_in_reset = 0
+        self.offered: int | None = None
+        self.held_in_reset = 0
+        self.ready_errors: list[str] = []
+        self.reset_cycle: int | None = None
         self.hooks: list = []
         self.shadow_writes: list[tuple[int, tuple, bool]] = []
         self.direct: deque[int] = deque()
@@ -66,6 +69,11 @@ class ExchangeBoard:
         dut.sbx_rx_tdata_i.value = 0
         dut.sbx_tx_tready_i.value = 1
         self.task = None
+        clock_reset.on_reset(self._on_reset)
+
+    def _on_reset(self, asserted: bool) -> None:
+        if asserted:
+            self.reset_cycle = self.clock_reset.cycle
 
     def start(self) -> None:
         self.task = cocotb.start_soon(self._run())
@@ -127,14 +135,21 @@ class ExchangeBoard:
                 beat = as_int(dut.sbx_tx_tdata_o)
                 self.top_tx.append((now, beat))
                 self.channel.send(self.socket, beat, now)
-            beat = self.direct.popleft() if self.direct else self.channel.deliver(self.socket, now)
+            # the beat for pmc_top stays on its input until sbx_rx_tready_o takes it
+            if self.offered is None:
+                self.offered = self.direct.popleft() if self.direct else self.channel.deliver(self.socket, now)
+            beat = self.offered
             dut.sbx_rx_tvalid_i.value = int(beat is not None)
             dut.sbx_rx_tdata_i.value = beat or 0
-            if beat is not None:
-                if in_reset:
-                    self.lost_in_reset += 1
-                else:
-                    self.top_rx.append((now, beat))
+            ready = as_int(dut.sbx_rx_tready_o)
+            if now != self.reset_cycle and ready != int(not in_reset):
+                self.ready_errors.append(f"sbx_rx_tready_o {ready} in cycle {now}, {'in' if in_reset else 'after'} reset")
+            if beat is not None and ready == 1:
+                self.top_rx.append((now, beat))
+                self.offered = None
+            elif beat is not None:
+                self.held_in_reset += 1
+                beat = None
 
             # the shadow takes what pmc_top takes
             if self.shadow_on and not in_reset:

@@ -173,7 +173,6 @@ def compared_fields(model: SbxSocket, status: dict) -> dict:
 class Observed:
     tx_valid: int
     tx_data: int
-    rx_ready: int
     ceiling: int
     active: int
     status: dict
@@ -212,6 +211,7 @@ class Board:
         self.running = set(range(count) if running is None else running)
         self.models = [SbxSocket(index, count) for index in range(SOCKETS)]
         self.reset_left = [0 if index in self.running else -1 for index in range(SOCKETS)]
+        self.waiting: list[int | None] = [None] * SOCKETS
         self.now = 0
         self.observed: list[Observed | None] = [None] * SOCKETS
         self.log: list[tuple[int, int, tuple]] = []
@@ -272,10 +272,15 @@ class Board:
         now = self.now
         inputs: list[SbxInputs | None] = []
         for index in range(SOCKETS):
-            beat = self.channel.deliver(index, now)
+            # the link offers a beat until the socket leaves reset and takes it
+            beat = self.waiting[index]
+            if beat is None:
+                beat = self.channel.deliver(index, now)
             if self.in_reset(index):
+                self.waiting[index] = beat
                 inputs.append(None)
                 continue
+            self.waiting[index] = None
             if beat is not None:
                 self.delivered[index].append((now, beat))
             ready = self.generator.random() >= self.stall
@@ -284,13 +289,17 @@ class Board:
             self.sampled[index].append((now, self.average_of(index), self.demands[index]))
         return inputs
 
-    def cycle(self, inputs: list[SbxInputs | None], observed: list[Observed]) -> None:
+    def cycle(self, inputs: list[SbxInputs | None], observed: list[Observed | None], rx_ready: list[int]) -> None:
         """Check one cycle of outputs against the models and the invariants, then step."""
         now = self.now
         self.observed = observed
         for index in range(SOCKETS):
             if inputs[index] is None:
+                if rx_ready[index]:
+                    self.fail(index, "rx_tready_o high in reset")
                 continue
+            if not rx_ready[index]:
+                self.fail(index, "rx_tready_o low after reset")
             model = self.models[index]
             self.settings[index].apply(model)
             self.enables[index].append(self.settings[index].enable)
@@ -342,6 +351,8 @@ class Board:
                 self.reset_left[index] -= 1
                 if self.reset_left[index] == 0:
                     self.models[index] = SbxSocket(index, self.count)
+                    # the unit's settings register leaves reset with ENABLE clear
+                    self.enables[index] = deque([0] * (ENABLE_LAG + 1), maxlen=ENABLE_LAG + 1)
                     self.trackers[index].restart()
                     self.mismatch[index].clear()
                     self.model_tx[index].clear()
@@ -367,8 +378,6 @@ class Board:
     def compare(self, index: int, model: SbxSocket, outputs, fields: dict, seen: Observed) -> None:
         if seen.active != int(outputs.active):
             self.fail(index, f"active_o {seen.active}, model {int(outputs.active)}")
-        if not seen.rx_ready:
-            self.fail(index, "rx_tready_o low after reset")
         counts = self.mismatch[index]
         if outputs.active and seen.ceiling != outputs.ceiling:
             # the path from the coordinator to its own member has no latency in the specification
@@ -630,6 +639,6 @@ class TwinDut:
                 outputs.tx_valid = False
             if self.mutate == "ceiling_late" and index == 2 and board.now > 3000:
                 outputs.ceiling = status["ceiling"] + 1
-            observed.append(Observed(int(outputs.tx_valid), outputs.tx_data, 1, outputs.ceiling,
+            observed.append(Observed(int(outputs.tx_valid), outputs.tx_data, outputs.ceiling,
                                      int(outputs.active), status))
-        board.cycle(inputs, observed)
+        board.cycle(inputs, observed, [int(item is not None) for item in inputs])

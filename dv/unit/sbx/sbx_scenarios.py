@@ -296,6 +296,33 @@ async def stale_across_coordinator_reset(board: Board) -> None:
     await board.settle()
 
 
+async def beats_held_in_reset(board: Board) -> None:
+    """Beats due while the member is in reset wait on the link and are taken from its cycle 0."""
+    board.demands = watts([100, 150, 0, 0])
+    await board.settle()
+
+    # only the two beats below travel to the member
+    board.channel.up[(0, 1)] = False
+    await board.run(D_LINK, until=lambda item: not item.channel.pairs[(0, 1)] and item.waiting[1] is None)
+    check(not board.channel.pairs[(0, 1)], "link to the member not drained")
+    first = pack(Message(GRANT, 0, 1, epoch=1)) ^ (1 << 60)
+    second = pack(Message(ECHO, 0, 1, epoch=1)) ^ (1 << 7)
+    board.reset(1, 6)
+    board.inject(0, 1, first, board.now + 1)
+    board.inject(0, 1, second, board.now + 1)
+    await board.run(6)
+    check(board.waiting[1] == first, "no beat offered at the end of the reset")
+
+    # the second is counted whether or not ENABLE is already in force in cycle 0
+    cycle0 = board.now
+    await board.run(4)
+    taken = [cycle for cycle, beat in board.delivered[1] if beat in (first, second)]
+    check(taken == [cycle0, cycle0 + 1], f"held beats taken in cycles {taken}, cycle 0 is {cycle0}")
+    check(board.observed[1].status["dropped"] >= 1, "held beat not counted")
+    board.channel.up[(0, 1)] = True
+    await board.settle()
+
+
 async def disable_member_states(board: Board) -> None:
     board.demands = watts([100, 300, 50, 50])
     member = board.models[1]
@@ -461,6 +488,7 @@ SETUPS = {
     "long_lease_spacing": (dict(count=2), long_lease_spacing),
     "stale_across_member_reset": (dict(count=2), stale_across_member_reset),
     "stale_across_coordinator_reset": (dict(), stale_across_coordinator_reset),
+    "beats_held_in_reset": (dict(count=2), beats_held_in_reset),
     "disable_member_states": (dict(count=2), disable_member_states),
     "disable_coordinator": (dict(), disable_coordinator),
     "receive_checks": (dict(count=3), receive_checks),

@@ -46,8 +46,12 @@ class CocotbDut:
         dut.rst_ni.value = pack_array([int(flag) for flag in present], 1)
         dut.count_i.value = board.count & 7
         dut.cfg_i.value = pack_array([item.pack() for item in board.settings], CFG_W)
-        dut.rx_tvalid_i.value = pack_array([int(item is not None and item.rx_valid) for item in inputs], 1)
-        dut.rx_tdata_i.value = pack_array([item.rx_data if item is not None else 0 for item in inputs], 64)
+        # a socket in reset is offered the beat that the link holds for it
+        offered = [(item.rx_valid, item.rx_data) if item is not None else
+                   (int(board.waiting[index] is not None), board.waiting[index] or 0)
+                   for index, item in enumerate(inputs)]
+        dut.rx_tvalid_i.value = pack_array([int(valid) for valid, _ in offered], 1)
+        dut.rx_tdata_i.value = pack_array([data for _, data in offered], 64)
         dut.tx_tready_i.value = pack_array([int(item is None or item.tx_ready) for item in inputs], 1)
         dut.average_i.value = pack_array([item.average if item is not None else 0 for item in inputs], 16)
         dut.demand_i.value = pack_array([item.demand if item is not None else 0 for item in inputs], 16)
@@ -58,10 +62,10 @@ class CocotbDut:
         ceiling = unpack_array(int(dut.ceiling_o.value), 16, SOCKETS)
         active = unpack_array(int(dut.active_o.value), 1, SOCKETS)
         status = unpack_array(int(dut.status_o.value), STATUS_W, SOCKETS)
-        observed = [Observed(tx_valid[index], tx_data[index], rx_ready[index], ceiling[index], active[index],
+        observed = [Observed(tx_valid[index], tx_data[index], ceiling[index], active[index],
                              decode_status(status[index])) if present[index] else None
                     for index in range(SOCKETS)]
-        board.cycle(inputs, observed)
+        board.cycle(inputs, observed, rx_ready)
 
 
 def make_test(name: str):

@@ -247,8 +247,8 @@ the CI run.
 | Synthesis of `pmc_top`, cells and area | | 823,404 cells, 111,573.0 um2 including the five RAM macros, at commit ec82e3c with the LDO boost and the charged supply, before the exchange (known issue 42); 766,724 cells, 104,484.3 um2 at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +186.8 ps at commit ec82e3c; +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,105.0 ps at commit ec82e3c, +1,134.7 ps at commit 50d67c6, +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
-| Socket exchange, unit bench | every check against the model and the invariants every cycle | 26 tests of four `pmc_sbx` on a channel that delays, drops and corrupts on fixed seeds pass (joins, a busy socket taking an idle one's budget, every message type lost and repeated once, one-way loss, stale grants and ACKs across a reset of each side, a slowly falling donor, lease expiry, disable in every state, receive checks, count straps 0, 1 and 5, two random soaks), with 28 checks of the bench against the model alone, two of them planted faults that it must find | `make test` |
-| Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
+| Socket exchange, unit bench | every check against the model and the invariants every cycle | 27 tests of four `pmc_sbx` on a channel that delays, drops and corrupts on fixed seeds pass (joins, a busy socket taking an idle one's budget, every message type lost and repeated once, one-way loss, stale grants and ACKs across a reset of each side, beats held on the link through a member's reset and taken from its cycle 0, a slowly falling donor, lease expiry, disable in every state, receive checks, count straps 0, 1 and 5, two random soaks), with 29 checks of the bench against the model alone, two of them planted faults that it must find | `make test` |
+| Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access and a held exchange beat taken in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
 | Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 39) | `make model` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
