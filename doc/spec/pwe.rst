@@ -285,10 +285,10 @@ Core energy
 
 A record of core k for interval u taken from pmc_evt in cycle s (the cycle of
 ``record_valid_i`` and ``record_ready_o`` high) uses the bank A[c] and the
-valid bit CV[c] held in cycle s. ``record_ready_o`` is low in the cycle
-after a record is taken and high otherwise, so the unit takes at most one
-record every two cycles, and never stalls a record that arrives at least
-three cycles after the previous one. Its core energy is
+valid bit CV[c] held in cycle s. ``record_ready_o`` is low during reset and
+in the cycle after a record is taken, and high otherwise, so the unit takes
+at most one record every two cycles, and never stalls a record that arrives
+at least three cycles after the previous one. Its core energy is
 
 .. code-block:: text
 

@@ -84,10 +84,10 @@ module pmc_pwe_coef
   logic [CoresPerCluster-1:0][EventW-1:0] delta_high_q;
   logic [    ClusterIdxW-1:0]             record_cluster;
 
-  // Ready comes from the flop alone: pmc_evt offers no record during reset,
-  // and the reset net stays out of the path to the RAM enable.
-  assign record_ready_o = !pop_q;
-  assign pop = record_valid_i && record_ready_o;
+  // Ready is low in reset, but the RAM enable keeps the reset net out of its path, so a record
+  // offered in reset starts only a read that the pipeline, held in reset, never uses.
+  assign record_ready_o = rst_ni && !pop_q;
+  assign pop = record_valid_i && !pop_q;
   assign record_cluster = record_i.core[CoreIdxW-1-:ClusterIdxW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -459,6 +459,8 @@ module pmc_pwe_coef
       !(table_state_q == TableWrite && (copy_pending_q[table_cluster] || commit_i[table_cluster])))
   `PMC_ASSERT(OnePortUser, $onehot0({pop, pop_q, table_grant, copy_grant}))
   `PMC_ASSERT(NoPopBackToBack, !(pop && pop_q))
+  `PMC_ASSERT(PopOnHandshake, pop == (record_valid_i && record_ready_o))
+  `PMC_ASSERT_CLK(NoRecordInReset, rst_ni || !record_ready_o, clk_i, 1'b1)
   `PMC_ASSERT(CopyOnlyPending, !copy_active_q || copy_pending_q[copy_cluster_q])
   `PMC_ASSERT_SEQ(TableHeld, table_i.valid && !table_o.ready |=> table_i.valid && $stable(table_i))
   `PMC_COVER(CopyDelayedByRecord, copy_want && record_port)
