@@ -35,8 +35,8 @@ declare -A pin_layers_vertical=([reg]="M5 M7")
 # margin, so its repair aims higher.
 declare -A hold_margin=([tsn]=40)
 
-units=${PNR_UNITS:-"acc drp ddt vtr ldo bud evt cpm reg seq tsn lim_pi lim_ewma lim_current
-  pwe_coef pwe_energy pwe_leak pwe_mul pwe_point pwe_timer"}
+units=${PNR_UNITS:-"acc drp ddt vtr ldo bud evt cpm reg seq tsn sbx lim_pi lim_ewma lim_current
+  pwe_charge pwe_coef pwe_energy pwe_leak pwe_mul pwe_point pwe_timer"}
 
 status=0
 for unit in $units; do

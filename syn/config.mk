@@ -3,8 +3,9 @@
 # =============================================================================
 
 # PMC_UNIT picks the design: top for pmc_top (synthesis and timing), one unit
-# (reg evt pwe tsn lim bud seq acc cpm drp ddt vtr ldo) or one module of a unit (lim_pi,
-# pwe_leak) for a layout. PMC_PARAMS sets size or module parameters.
+# (reg evt pwe tsn lim bud seq acc cpm drp ddt vtr ldo sbx) or one module of a
+# unit (lim_pi, pwe_leak, pwe_charge) for a layout. PMC_PARAMS sets size or
+# module parameters.
 export PMC_UNIT           ?= top
 export PMC_PARAMS         ?=
 export PMC_BLOCK           = $(firstword $(subst _, ,$(PMC_UNIT)))
