@@ -15,6 +15,7 @@ import regmap
 import top_capping_tests as capping
 import top_estimator_tests as estimator
 from env import RegulatorConfig, TopConfig, TopEnv, as_int
+from env.clock_reset import RELEASE_EDGES
 from env.margin import EMERGENCY_CODE, LOWER_TARGET, UPPER_TARGET, WARNING_CODE
 from env.pins import LDO_CMP_IN_BAND
 import pmc_model as model
@@ -47,6 +48,8 @@ CONTROL_OUTPUTS = {
     "crit_trip_o":       0,
     "ldo_legs_o":        (1 << 8 * CORES) - 1,
     "ldo_vref_o":        0,
+    "sbx_tx_tvalid_o":   0,
+    "sbx_rx_tready_o":   0,
 }
 
 IDLE_INPUTS = {
@@ -73,11 +76,25 @@ IDLE_INPUTS = {
     "vr_alert_i":      0,
     "issue_hint_i":    0,
     "ldo_cmp_i":       sum(LDO_CMP_IN_BAND << 4 * k for k in range(CORES)),
+    "sbx_socket_i":    0,
+    "sbx_count_i":     1,
+    "sbx_rx_tvalid_i": 0,
+    "sbx_rx_tdata_i":  0,
+    "sbx_tx_tready_i": 1,
 }
 
 
 def unknown_outputs(dut) -> list[str]:
     return [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+
+
+def off_reset_value(dut, where: str) -> list[str]:
+    failures = []
+    for name, expected in CONTROL_OUTPUTS.items():
+        handle = getattr(dut, name)
+        if handle.value.is_resolvable and int(handle.value) != expected:
+            failures.append(f"{where}: {name} is {int(handle.value):#x}, expected {expected:#x}")
+    return failures
 
 
 @cocotb.test()
@@ -95,19 +112,22 @@ async def gate_reset_from_x(dut):
         await FallingEdge(dut.clk_i)
         for name in unknown_outputs(dut):
             failures.append(f"reset cycle {cycle}: {name} is {getattr(dut, name).value}")
-        for name, expected in CONTROL_OUTPUTS.items():
-            handle = getattr(dut, name)
-            if handle.value.is_resolvable and int(handle.value) != expected:
-                failures.append(f"reset cycle {cycle}: {name} is {int(handle.value):#x}, expected {expected:#x}")
+        failures += off_reset_value(dut, f"reset cycle {cycle}")
 
+    # rst_ni rises at a falling edge, so the first sample after it is cycle -1, still in reset
     dut.rst_ni.value = 1
     known = 0
-    for cycle in range(CHECK_CYCLES):
+    for index in range(CHECK_CYCLES):
         await FallingEdge(dut.clk_i)
+        cycle = index - RELEASE_EDGES + 1
         unknown = unknown_outputs(dut)
         for name in unknown:
             failures.append(f"cycle {cycle} after release: {name} is {getattr(dut, name).value}")
         known += not unknown
+        if cycle < 0:
+            failures += off_reset_value(dut, f"cycle {cycle} after release")
+        elif as_int(dut.sbx_rx_tready_o) == 0:
+            failures.append(f"cycle {cycle} after release: sbx_rx_tready_o is 0, expected 1 from cycle 0")
     LOG.info("control outputs known in %d of %d cycles after release", known, CHECK_CYCLES)
     assert not failures, f"{len(failures)} unknown or wrong control outputs:\n" + "\n".join(failures[:40])
 

@@ -21,6 +21,7 @@ import pmc_model as model  # noqa: E402
 import regmap  # noqa: E402
 from pmc_model import apb_timing  # noqa: E402
 from env import TopConfig, TopEnv, as_int  # noqa: E402
+from env.clock_reset import RELEASE_EDGES  # noqa: E402
 
 FIRST_INTERVAL = regmap.PMC_PWE_INTERVAL_RESET
 PWE_STATUS_N_LSB = 8
@@ -1821,6 +1822,168 @@ async def first_access_after_every_reset(dut):
             await check.read("LIM_PL1")
             await check.read("LIM_PL2")
     check.finish()
+
+
+# =============================================================================
+# Input handshakes in reset
+# =============================================================================
+
+HANDSHAKE_SEED = 62
+RESET_LOW_MAX = 6
+CYCLES_AFTER_RELEASE = 4
+RECORDS_IN_RESET = 3
+
+# rst_ni falls this long after an edge, so the sample of that cycle already sees the reset
+RESET_PHASE_PS = 200
+
+# offered input and the ready that must stay low while the internal reset is asserted
+HANDSHAKES_IN_RESET = (
+    ("sbx_rx_tvalid_i", "sbx_rx_tready_o"),
+    ("tlm_tvalid_i",    "tlm_tready_o"),
+    ("ths_tvalid_i",    "ths_tready_o"),
+    ("psel_i",          "pready_o"),
+)
+SBX_STATUS_SOCKET_MASK = 0x3
+SBX_STATUS_COUNT_MASK = 0x7
+
+
+async def offer_exchange_beats(env: TopEnv, generator: random.Random, first: int, last: list) -> None:
+    """A beat with random data on the exchange input in every cycle from first to last[0]."""
+    dut = env.dut
+    await env.clock_reset.to_cycle(first)
+    while last[0] is None or env.cycle <= last[0]:
+        dut.sbx_rx_tvalid_i.value = 1
+        dut.sbx_rx_tdata_i.value = generator.getrandbits(64)
+        await env.clock_reset.to_cycle(env.cycle + 1)
+    dut.sbx_rx_tvalid_i.value = 0
+    dut.sbx_rx_tdata_i.value = 0
+
+
+def offered(traces: dict, valid: str, cycle: int) -> bool:
+    if valid == "psel_i":
+        return traces["psel_i"].values.get(cycle) == 1 and traces["penable_i"].values.get(cycle) == 1
+    return traces[valid].values.get(cycle) == 1
+
+
+def check_handshakes(check: Checker, traces: dict, label: str, asserted: int, cycle0: int) -> None:
+    """Every offered transfer refused while the internal reset is asserted, the exchange input ready from cycle 0."""
+    for cycle in range(asserted, cycle0):
+        phase = "rst_ni low" if cycle < cycle0 - RELEASE_EDGES else "rst_ni high, release still in the synchronizer"
+        where = f"cycle {cycle - cycle0} ({phase})"
+        for valid, ready in HANDSHAKES_IN_RESET:
+            seen = traces[ready].values.get(cycle)
+            if not offered(traces, valid, cycle):
+                check.fail(f"{label}: testbench offered nothing on {valid} in {where}")
+            elif seen != 0:
+                check.fail(f"{label}: {ready} = {seen} in {where} with {valid} high, expected 0 while the "
+                           f"internal reset is asserted")
+        seen = traces["sbx_tx_tvalid_o"].values.get(cycle)
+        if seen != 0:
+            check.fail(f"{label}: sbx_tx_tvalid_o = {seen} in {where}, expected 0 while the internal reset is asserted")
+
+    for cycle in range(cycle0, cycle0 + CYCLES_AFTER_RELEASE + 1):
+        seen = traces["sbx_rx_tready_o"].values.get(cycle)
+        if not offered(traces, "sbx_rx_tvalid_i", cycle):
+            check.fail(f"{label}: testbench offered no exchange beat in cycle {cycle - cycle0}")
+        elif seen != 1:
+            check.fail(f"{label}: sbx_rx_tready_o = {seen} in cycle {cycle - cycle0} with sbx_rx_tvalid_i high, "
+                       f"expected 1 from cycle 0")
+
+    # the stream sources waited through reset, so each takes its first transfer in cycle 0
+    for valid, ready in (("tlm_tvalid_i", "tlm_tready_o"), ("ths_tvalid_i", "ths_tready_o")):
+        seen = traces[ready].values.get(cycle0)
+        if not offered(traces, valid, cycle0):
+            check.fail(f"{label}: testbench offered nothing on {valid} in cycle 0")
+        elif seen != 1:
+            check.fail(f"{label}: {ready} = {seen} in cycle 0 with {valid} high, expected 1")
+
+
+async def handshakes_in_reset(dut, count: int) -> None:
+    generator = random.Random(HANDSHAKE_SEED + count)
+    socket = generator.randrange(count)
+    beats = random.Random(generator.getrandbits(32))
+    env = TopEnv(dut)
+
+    # straps from before the first reset
+    dut.sbx_count_i.value = count
+    dut.sbx_socket_i.value = socket
+    await env.start()
+    check = Checker(env, model.RegisterModel())
+    names = [name for pair in HANDSHAKES_IN_RESET for name in pair] + ["penable_i", "sbx_tx_tvalid_o"]
+    traces = {name: env.trace(name) for name in names}
+
+    status = await env.apb.read(regmap.PMC_SBX_STATUS)
+    straps = (status.rdata >> regmap.PMC_SBX_STATUS_SOCKET_LSB & SBX_STATUS_SOCKET_MASK,
+              status.rdata >> regmap.PMC_SBX_STATUS_COUNT_LSB & SBX_STATUS_COUNT_MASK)
+    if status.error or straps != (socket, count):
+        check.fail(f"SBX_STATUS 0x{status.rdata & MASK32:08X} shows socket and count {straps}, "
+                   f"straps are {(socket, count)}")
+
+    # every reset length once, in a drawn order
+    transfer = first_transfer("read held")
+    for round_index, low in enumerate(generator.sample(range(1, RESET_LOW_MAX + 1), RESET_LOW_MAX)):
+        label = f"count {count} socket {socket}, rst_ni low for {low} cycle{'s' if low > 1 else ''}"
+        LOG.info("round %d: %s", round_index, label)
+        await check.write("LIM_PL1", 0x1357)
+        await check.write("SBX_CTRL", regmap.PMC_SBX_CTRL_ENABLE)
+
+        # a member's JOIN waits on the output when reset comes
+        if count > 1:
+            dut.sbx_tx_tready_i.value = 0
+        await env.cycles(32)
+
+        async with env.apb.reserved():
+            await env.apb.idle()
+            start = env.cycle + 1
+            await env.clock_reset.to_cycle(start)
+
+            # records waiting from the first reset cycle
+            for _ in range(RECORDS_IN_RESET):
+                env.telemetry.send_nowait(generator.randrange(regmap.NUM_CORES), 0,
+                                          [generator.getrandbits(12) for _ in range(16)])
+                env.thermal.send_nowait(generator.randrange(regmap.NUM_SENSORS), generator.randint(0x200, 0x300))
+            last = [None]
+            offer = cocotb.start_soon(offer_exchange_beats(env, beats, start + 1, last))
+
+            await env.clock_reset.assert_reset(RESET_PHASE_PS)
+            asserted = env.cycle
+            hold_access(dut, transfer.address, transfer.write, transfer.data)
+            await env.cycles(low - 1)
+            cycle0 = await env.clock_reset.release_reset()
+            last[0] = cycle0 + CYCLES_AFTER_RELEASE
+            result = await finish_held(env)
+            check.registers.reset()
+            expect_first_access(check, label, transfer, result, cycle0)
+
+        await offer
+        await env.telemetry.idle()
+        await env.thermal.idle()
+        dut.sbx_tx_tready_i.value = 1
+        await env.cycles(8)
+
+        if cycle0 - asserted != low + RELEASE_EDGES:
+            check.fail(f"{label}: {cycle0 - asserted} reset cycles, expected {low + RELEASE_EDGES}")
+        if count > 1 and socket != 0 and traces["sbx_tx_tvalid_o"].values.get(asserted - 1) != 1:
+            check.fail(f"{label}: no JOIN waiting on sbx_tx_tvalid_o before reset after SBX_CTRL.ENABLE was set")
+        check_handshakes(check, traces, label, asserted, cycle0)
+        await check.read("LIM_PL1")
+        await check.read("SBX_CTRL")
+    check.finish()
+
+
+@cocotb.test()
+async def handshakes_in_reset_one_socket(dut):
+    await handshakes_in_reset(dut, 1)
+
+
+@cocotb.test()
+async def handshakes_in_reset_two_sockets(dut):
+    await handshakes_in_reset(dut, 2)
+
+
+@cocotb.test()
+async def handshakes_in_reset_four_sockets(dut):
+    await handshakes_in_reset(dut, 4)
 
 
 def random_transfer(generator: random.Random, pool: list[model.Register], spares: list[int]) -> Transfer:
