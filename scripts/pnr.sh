@@ -12,7 +12,7 @@ root=$(pwd)
 # pmc_pwe_mul is laid out at its largest instance, the reciprocal multiply.
 declare -A params=(
   [cpm]="NumClusters 2"
-  [ldo]="NumClusters 4"
+  [ldo]="NumClusters 2"
   [seq]="NumDomains 2"
   [tsn]="NumSensors 32 NumDomains 2"
   [pwe_mul]="AW 56 BW 32"
