@@ -870,9 +870,9 @@ monitor model, the windows of the trim model, R_low and ``ldo_hold_o`` of the
 sequencer and the comparator codes driven at the pins, and the trim model
 takes the transfer flag from the LDO model. In every cycle ``ldo_legs_o``
 and ``ldo_vref_o`` must equal the model, and so must the monitor, window,
-hold and clear inputs of pmc_ldo and its ``transfer_ok_o``, ``bypass_o`` and
-``core_o``. The unit is found by name below ``pmc_top``, or named by
-``PMC_LDO_UNIT``.
+hold and clear inputs of pmc_ldo, its ``transfer_ok_o``, ``bypass_o`` and
+``core_o``, and the six counts of every cluster in its ``status_o``. The
+unit is found by name below ``pmc_top``, or named by ``PMC_LDO_UNIT``.
 
 The bench also checks the rules below in every cycle of every test.
 

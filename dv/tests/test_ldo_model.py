@@ -94,6 +94,8 @@ def test_window_end_above_upper_raises_u_and_enters_regulation():
     steps = unit.cycle(END)
     assert steps[0].rise and unit.core().trim == 1
     assert unit.core().vref == 59 and unit.core().mode == REGULATE and unit.core().count == LEGS_MAX
+    assert unit.model.read("LDO_LOWERED[0]") == 0
+    unit.cycle(RUN)
     assert unit.model.read("LDO_LOWERED[0]") == 8
     # cores of other clusters are disabled and stay in bypass
     assert unit.core(8).mode == BYPASS and unit.core(8).trim == 0
@@ -147,13 +149,14 @@ def test_emergency_sets_255_and_counts_a_backoff():
     unit.cycle(RUN, emergency_now=emergency)
     assert unit.core().count == LEGS_MAX and unit.core().mode == BYPASS
     assert unit.core().trim == 0 and unit.core().holdoff == 3
-    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs
     # the other cores keep regulating
     assert unit.core(1).mode == REGULATE and unit.core(1).count < LEGS_MAX
     # an emergency in bypass is no back-off
     unit.cycle(RUN, emergency_now=emergency)
     assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1
     unit.cycle(RUN, emergency_now=[False] * CORES)
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1
     # the hold-off counts window ends and blocks the rise
     for left in (2, 1, 0):
         unit.cycle(END)
@@ -259,9 +262,10 @@ def test_fall_and_hold():
     unit.cycle(RUN)
     steps = unit.cycle(END)
     assert steps[0].fall and unit.core().trim == 2
-    assert unit.model.read("LDO_RAISED[0]") == 8
+    assert unit.model.read("LDO_RAISED[0]") == 0
     unit.cycle(RUN, hold=[True] + [False] * 7)
     assert unit.core().trim == 0
+    assert unit.model.read("LDO_RAISED[0]") == 8
 
 
 def test_rail_fall_keeps_the_reference():
@@ -319,12 +323,14 @@ def test_transfer_ok_and_counts():
     unit.model.set_register("LDO_CTRL[0]", ldo.ctrl_word(True, 0))
     unit.cycle(RUN)
     assert not unit.model.transfer_ok()[0]
-    # transfers and the clear
+    # transfers and the clear, each in the count two edges later
     unit.cycle(Window(restart=True, last=True, lower=True, transfer=True))
-    assert unit.model.read("LDO_TRANSFERS[0]") == 1
+    assert unit.model.read("LDO_TRANSFERS[0]") == 0
     unit.cycle(Window(restart=True, last=True, lower=True, transfer=True), clear=1)
     assert unit.model.read("LDO_TRANSFERS[0]") == 1
     unit.cycle(RUN, clear=1)
+    assert unit.model.read("LDO_TRANSFERS[0]") == 1
+    unit.cycle(RUN)
     assert unit.model.read("LDO_TRANSFERS[0]") == 0
 
 
@@ -336,7 +342,26 @@ def test_dropout_counts_cycles():
     for _ in range(5):
         unit.cycle(RUN)
     assert unit.core().count == LEGS_MAX
+    assert unit.model.read("LDO_DROPOUT[0]") - before == 4
+    unit.cycle(RUN)
     assert unit.model.read("LDO_DROPOUT[0]") - before == 5
+
+
+def test_counts_two_edges_after_their_cycle_and_saturate():
+    unit = Unit()
+    unit.model.clusters[0].lowered = ldo.COUNT_MAX - 3
+    unit.cycle(RUN)
+    steps = unit.cycle(END)
+    assert all(step.rise for step in steps[:8]) and unit.core().trim == 1
+    assert unit.model.read("LDO_LOWERED[0]") == ldo.COUNT_MAX - 3 and unit.model.added[0]["lowered"] == 0
+    unit.cycle(RUN)
+    assert unit.model.read("LDO_LOWERED[0]") == ldo.COUNT_MAX and unit.model.added[0]["lowered"] == 8
+    # a clear restarts the six counts two edges after its cycle
+    unit.cycle(RUN, clear=1)
+    assert unit.model.read("LDO_LOWERED[0]") == ldo.COUNT_MAX and unit.model.cleared == 0
+    unit.cycle(RUN)
+    assert unit.model.cleared == 1
+    assert all(unit.model.read(f"{name}[0]") == 0 for name in ldo.COUNT_REGISTERS)
 
 
 def test_window_minimum_follows_restart_and_take():
@@ -588,8 +613,10 @@ def test_emergency_wins_and_the_boost_still_counts():
     assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().hold == 0
     assert unit.core().trim == 0
     assert unit.core(1).mode == REGULATE and unit.core(1).hold == 32
-    assert unit.model.read("LDO_BOOSTS[0]") == before + ldo.CORES_PER_CLUSTER
     assert unit.model.events["boost_emergency"] == 1
+    assert unit.model.read("LDO_BOOSTS[0]") == before
+    unit.cycle(RUN)
+    assert unit.model.read("LDO_BOOSTS[0]") == before + ldo.CORES_PER_CLUSTER
 
 
 def test_warning_edge_with_a_boost_goes_to_bypass_not_ramp():
@@ -604,6 +631,8 @@ def test_warning_edge_with_a_boost_goes_to_bypass_not_ramp():
     assert steps[0].boost and steps[0].edge
     assert unit.core().mode == BYPASS and unit.core().count == LEGS_MAX and unit.core().trim == 0
     assert unit.core().holdoff == 3 and unit.core().hold == 0
+    assert unit.model.read("LDO_BACKOFFS[0]") == backoffs
+    unit.cycle(RUN)
     assert unit.model.read("LDO_BACKOFFS[0]") == backoffs + 1, "the edge is a back-off, the boost is not"
 
 
@@ -753,13 +782,16 @@ def test_clear_restarts_the_boost_count():
     unit = boosted_unit()
     unit.cycle(RUN, hint=hints(15, 3))
     unit.cycle(RUN)
-    assert unit.model.read("LDO_BOOSTS[0]") == 2
-    # the additions of the clear cycle count after it
+    assert unit.model.read("LDO_BOOSTS[0]") == 1
     unit.cycle(RUN, hint=hints(0, 3), clear=1)
-    assert unit.model.read("LDO_BOOSTS[0]") == 0
+    assert unit.model.read("LDO_BOOSTS[0]") == 2
     unit.cycle(RUN)
+    assert unit.model.read("LDO_BOOSTS[0]") == 0
+    # the additions of the clear cycle count after it
     unit.cycle(RUN)
     unit.cycle(RUN, hint=hints(15, 3), clear=1)
+    assert unit.model.read("LDO_BOOSTS[0]") == 0
+    unit.cycle(RUN)
     assert unit.model.read("LDO_BOOSTS[0]") == 1
     # the other counts restart with it
     assert all(unit.model.read(f"{name}[0]") == 0 for name in ldo.COUNT_REGISTERS if name != "LDO_BOOSTS")
@@ -771,6 +803,8 @@ def test_dropout_during_the_hold():
     before = unit.model.read("LDO_DROPOUT[0]")
     for _ in range(3):
         unit.cycle(RUN)
+    assert unit.model.read("LDO_DROPOUT[0]") == before + 2
+    unit.cycle(RUN)
     assert unit.model.read("LDO_DROPOUT[0]") == before + 3
     assert unit.model.events["hold_dropout"] >= 3
 

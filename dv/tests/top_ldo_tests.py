@@ -61,6 +61,10 @@ SUPPLY_GAIN     = 0.5
 # ldo_core_t from the most significant bit: regulating, vid, charge
 CORE_FIELD_W = 1 + 8 + 8
 
+# ldo_status_t from the least significant bit: the fault event, then eight clusters of each count
+STATUS_COUNTS = ("boosts", "dropout", "transfers", "backoffs", "raised", "lowered")
+STATUS_W      = 1 + len(STATUS_COUNTS) * CLUSTERS * 32 + CORES * (4 + 8 + 2 + 1)
+
 
 def figure_line(text: str) -> None:
     print(text)
@@ -79,6 +83,10 @@ def field_of(word: int, index: int, width: int) -> int:
     return (max(word, 0) >> (width * index)) & ((1 << width) - 1)
 
 
+def status_count(status: int, name: str, cluster: int) -> int:
+    return field_of(status >> 1, STATUS_COUNTS.index(name) * CLUSTERS + cluster, 32)
+
+
 # =============================================================================
 # Probe of pmc_ldo's ports and the sequencer's hold
 # =============================================================================
@@ -88,12 +96,15 @@ class LdoProbe:
     """Handles of the LDO unit's ports, found by name below pmc_top; PMC_LDO_UNIT names it otherwise."""
 
     PORTS = ("core_min_i", "warning_i", "emergency_now_i", "window_i", "hold_i", "fault_clear_i",
-             "clear_i", "transfer_ok_o", "bypass_o", "core_o")
+             "clear_i", "transfer_ok_o", "bypass_o", "core_o", "status_o")
 
     def __init__(self, dut) -> None:
         self.unit = self._find(dut)
         self.handles = {name: getattr(self.unit, name) for name in self.PORTS}
         self.hold = dut.u_seq.ldo_hold_o
+        if len(self.handles["status_o"]) != STATUS_W:
+            raise AssertionError(f"status_o of the LDO unit has {len(self.handles['status_o'])} bits, "
+                                 f"ldo_status_t has {STATUS_W}")
 
     @staticmethod
     def _find(dut):
@@ -177,6 +188,7 @@ class LdoBench(VtrBench):
         self.int_bit = False
         self.ldo_mismatches = 0
         self.ldo_checks = 0
+        self.count_checks = 0
         self.ldo_hold_checks = [0, 0]
         self.previous_domains: list[dict] | None = None
         self.previous_settled = [False] * CLUSTERS
@@ -340,6 +352,7 @@ class LdoBench(VtrBench):
                                hint=list(self.model.predictor.hints))
 
         self._check_outputs(u, sample)
+        self._check_counts(u, sample)
         self._check_unit_ports(u, sample, inputs)
         self._check_ldo_hold(u, sample, trim_sample)
         self._check_divider_gate(u, sample)
@@ -368,6 +381,19 @@ class LdoBench(VtrBench):
                                f"expected {legs[k]} and {vrefs[k]} (mode {ldo.MODE_NAMES[state.mode]}, u "
                                f"{state.trim}, fault {int(state.fault)}, cmp {state.cmp:04b}, hold-off "
                                f"{state.holdoff})")
+
+    def _check_counts(self, u: int, sample: LdoSample, skip=()) -> None:
+        """The six counts of every cluster in status_o, the values that the count registers read."""
+        status = sample.unit["status_o"]
+        for c, cluster in enumerate(self.ldo.clusters):
+            if c in skip:
+                continue
+            self.count_checks += 1
+            wrong = {name: (status_count(status, name, c), getattr(cluster, name)) for name in ldo.COUNT_NAMES
+                     if status_count(status, name, c) != getattr(cluster, name)}
+            if wrong:
+                self._mismatch(f"cycle {u}: cluster {c} counts " + ", ".join(
+                    f"{name} {seen} expected {expected}" for name, (seen, expected) in wrong.items()))
 
     def _check_unit_ports(self, u: int, sample: LdoSample, inputs: ldo.LdoInputs) -> None:
         unit = sample.unit
@@ -521,7 +547,8 @@ class LdoBench(VtrBench):
         return [self.ldo.cores[k].trim for k in cores]
 
     def finish(self) -> None:
-        figure_line(f"ldo checks: {self.ldo_checks} cycles, {self.reads_checked} reads, hold checks "
+        figure_line(f"ldo checks: {self.ldo_checks} cycles, {self.count_checks} cluster counts, "
+                    f"{self.reads_checked} reads, hold checks "
                     f"{self.ldo_hold_checks[0]} high and {self.ldo_hold_checks[1]} low, {len(self.divider_raises)} "
                     f"divider raises, {self.ldo_mismatches} mismatches, model events {dict(self.ldo.events)}")
         if self.ldo_checks == 0:

@@ -605,6 +605,7 @@ class LdoCountBench(LdoBench):
         self.adds: dict[tuple[int, str], int] = defaultdict(int)
         self.clipped: dict[tuple[int, str], int] = defaultdict(int)
         self.carries: dict[tuple[int, str], int] = defaultdict(int)
+        self.preloaded: set[int] = set()
 
     # ---- preload ------------------------------------------------------------
 
@@ -631,7 +632,9 @@ class LdoCountBench(LdoBench):
     # ---- model side ---------------------------------------------------------
 
     def cycle_hook(self, u: int, skip: int, throttle: int, hints: list[int]) -> None:
-        for cluster, name, value in self.preloads.pop(u, []):
+        preloads = self.preloads.pop(u, [])
+        self.preloaded = {cluster for cluster, _, _ in preloads}
+        for cluster, name, value in preloads:
             setattr(self.ldo.clusters[cluster], name, value)
         before = [{name: getattr(cluster, name) for name in ldo.COUNT_NAMES} for cluster in self.ldo.clusters]
         self.ldo.added = None
@@ -649,6 +652,10 @@ class LdoCountBench(LdoBench):
                 self.clipped[key] += max(0, before[c][name] + value - ldo.COUNT_MAX)
                 if before[c][name] < LDO_CARRY <= before[c][name] + value:
                     self.carries[key] += 1
+
+    def _check_counts(self, u: int, sample, skip=()) -> None:
+        # status_o may be sampled before the deposit of the same falling edge takes hold
+        super()._check_counts(u, sample, skip=self.preloaded)
 
     def _check_ldo_reads(self, u: int) -> None:
         for name, rdata, error, _ in self.ldo_reads.get(u, []):

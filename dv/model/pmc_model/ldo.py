@@ -259,7 +259,8 @@ class CoreState:
 
 
 class ClusterState:
-    __slots__ = ("rlow", "copy", "lowered", "raised", "backoffs", "transfers", "dropout", "boosts")
+    __slots__ = ("rlow", "copy", "lowered", "raised", "backoffs", "transfers", "dropout", "boosts", "staged",
+                 "staged_clear")
 
     def __init__(self) -> None:
         self.rlow = 0
@@ -270,6 +271,9 @@ class ClusterState:
         self.transfers = 0
         self.dropout = 0
         self.boosts = 0
+        # additions and clear of the cycle before, not yet in the counts
+        self.staged = dict.fromkeys(COUNT_NAMES, 0)
+        self.staged_clear = False
 
 
 @dataclass
@@ -361,7 +365,7 @@ class LdoModel:
         self.fault_event = False
         self.pending: list[CoreStep] | None = None
         self.charge_views: list[ChargeView] | None = None
-        # additions of the last edge per cluster, before the clear and the saturation
+        # additions that reached the counts at the last edge per cluster, before the clear and the saturation
         self.added: list[dict[str, int]] | None = None
         self.cleared = 0
         # event counts survive a reset, so a test can report them over its whole run
@@ -524,13 +528,23 @@ class LdoModel:
         self.pending = None
         events = self.events
 
-        # counts
+        # counts take the additions and the clear of the cycle before
         self.added = []
-        self.cleared = inputs.clear
+        self.cleared = 0
+        for c, cluster in enumerate(self.clusters):
+            self.added.append(cluster.staged)
+            self.cleared |= int(cluster.staged_clear) << c
+            for name, value in cluster.staged.items():
+                if cluster.staged_clear:
+                    setattr(cluster, name, value)
+                else:
+                    setattr(cluster, name, min(COUNT_MAX, getattr(cluster, name) + value))
+
+        # additions and clear of this cycle
         for c, cluster in enumerate(self.clusters):
             members = [steps[k] for k in self.members(c)]
             modes = [self.cores[k].mode for k in self.members(c)]
-            added = {
+            cluster.staged = {
                 "lowered": sum(1 for s in members if s.rise and not s.zero and not s.fall),
                 "raised": sum(1 for s in members if s.fall and not s.zero),
                 "backoffs": sum(1 for s, mode in zip(members, modes)
@@ -539,14 +553,9 @@ class LdoModel:
                 "dropout": int(any(s.dropout for s in members)),
                 "boosts": sum(1 for s in members if s.boost),
             }
-            self.added.append(added)
-            for name, value in added.items():
-                if inputs.clear >> c & 1:
-                    setattr(cluster, name, value)
-                else:
-                    setattr(cluster, name, min(COUNT_MAX, getattr(cluster, name) + value))
-            events["transfer"] += added["transfers"]
-            events["dropout"] += added["dropout"]
+            cluster.staged_clear = bool(inputs.clear >> c & 1)
+            events["transfer"] += cluster.staged["transfers"]
+            events["dropout"] += cluster.staged["dropout"]
 
         # cores
         fault_set = False
