@@ -1541,10 +1541,11 @@ completion cycle, which is cycle A + 1 for a register write, and the unit
 sees the new value from that cycle on. The pulse of a WO register and the
 SEQ_ERROR clear vector are high for exactly the completion cycle A, so the
 unit acts at the same edge as a register write. The DDT_CLEAR and VTR_CLEAR
-vectors are timed the same way. In either case the next APB access reads the
-updated value, even when it follows back to back, because a read takes its
-data in its first access cycle, at least two cycles after the write's
-completion cycle.
+vectors are timed the same way. The LDO counts show the restart by an
+LDO_CLEAR pulse in cycle A + 2 (section `Counts and clear`_ of pmc_ldo). In
+either case the next APB access reads the updated value, even when it follows
+back to back, because a read takes its data in its first access cycle, at
+least two cycles after the write's completion cycle.
 
 Table bus
 ---------

@@ -205,7 +205,7 @@ module pmc_ldo_cluster
   endfunction
 
   // Only the low bits take the addition. The high part is incremented beside
-  // it from the flops and picked by the carry, so the event logic drives a
+  // it from the flops and picked by the carry, so the staged additions drive a
   // short adder and a select instead of the full carry chain. The additions
   // of a clear cycle count after the clear.
   function automatic count_t counted(count_t count, add_t add, logic clear);
@@ -223,6 +223,52 @@ module pmc_ldo_cluster
     return {high + 1'b1, low[AddW-1:0]};
   endfunction
 
+  // The additions and the clear are registered ahead of the counts, because
+  // window_i and emergency_now_i arrive late and the core decision, the sum
+  // and the count's adder do not fit behind them. A count shows the events
+  // of cycle t in cycle t+2.
+  add_t lowered_add_d;
+  add_t raised_add_d;
+  add_t backoffs_add_d;
+  logic transfers_add_d;
+  logic dropout_add_d;
+  add_t boosts_add_d;
+
+  add_t lowered_add_q;
+  add_t raised_add_q;
+  add_t backoffs_add_q;
+  logic transfers_add_q;
+  logic dropout_add_q;
+  add_t boosts_add_q;
+  logic clear_q;
+
+  assign lowered_add_d   = ones(lowered);
+  assign raised_add_d    = ones(raised);
+  assign backoffs_add_d  = ones(backoff);
+  assign transfers_add_d = window_i.transfer;
+  assign dropout_add_d   = |dropout;
+  assign boosts_add_d    = ones(boost);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lowered_add_q   <= '0;
+      raised_add_q    <= '0;
+      backoffs_add_q  <= '0;
+      transfers_add_q <= 1'b0;
+      dropout_add_q   <= 1'b0;
+      boosts_add_q    <= '0;
+      clear_q         <= 1'b0;
+    end else begin
+      lowered_add_q   <= lowered_add_d;
+      raised_add_q    <= raised_add_d;
+      backoffs_add_q  <= backoffs_add_d;
+      transfers_add_q <= transfers_add_d;
+      dropout_add_q   <= dropout_add_d;
+      boosts_add_q    <= boosts_add_d;
+      clear_q         <= clear_i;
+    end
+  end
+
   count_t lowered_q;
   count_t raised_q;
   count_t backoffs_q;
@@ -239,12 +285,12 @@ module pmc_ldo_cluster
       dropout_q   <= '0;
       boosts_q    <= '0;
     end else begin
-      lowered_q   <= counted(lowered_q, ones(lowered), clear_i);
-      raised_q    <= counted(raised_q, ones(raised), clear_i);
-      backoffs_q  <= counted(backoffs_q, ones(backoff), clear_i);
-      transfers_q <= counted(transfers_q, add_t'(window_i.transfer), clear_i);
-      dropout_q   <= counted(dropout_q, add_t'(|dropout), clear_i);
-      boosts_q    <= counted(boosts_q, ones(boost), clear_i);
+      lowered_q   <= counted(lowered_q, lowered_add_q, clear_q);
+      raised_q    <= counted(raised_q, raised_add_q, clear_q);
+      backoffs_q  <= counted(backoffs_q, backoffs_add_q, clear_q);
+      transfers_q <= counted(transfers_q, add_t'(transfers_add_q), clear_q);
+      dropout_q   <= counted(dropout_q, add_t'(dropout_add_q), clear_q);
+      boosts_q    <= counted(boosts_q, boosts_add_q, clear_q);
     end
   end
 
@@ -271,5 +317,20 @@ module pmc_ldo_cluster
   end
 
   `PMC_ASSERT(BypassAllCores, bypass_q == (&in_bypass))
+
+  `PMC_ASSERT(AddsInRange, lowered_add_q <= add_t'(CoresPerCluster) &&
+                           raised_add_q <= add_t'(CoresPerCluster) &&
+                           backoffs_add_q <= add_t'(CoresPerCluster) &&
+                           boosts_add_q <= add_t'(CoresPerCluster))
+
+  // The counts are checked against their own past in the proof only, because
+  // the saturation tests load values into the count flops between edges.
+  `PMC_ASSERT_SEQ(ClearTwoEdges, $past(rst_ni, 2) && $past(rst_ni) && $past(clear_i, 2) |->
+                                 lowered_q == count_t'($past(lowered_add_d, 2)) &&
+                                 raised_q == count_t'($past(raised_add_d, 2)) &&
+                                 backoffs_q == count_t'($past(backoffs_add_d, 2)) &&
+                                 transfers_q == count_t'($past(transfers_add_d, 2)) &&
+                                 dropout_q == count_t'($past(dropout_add_d, 2)) &&
+                                 boosts_q == count_t'($past(boosts_add_d, 2)))
 
 endmodule

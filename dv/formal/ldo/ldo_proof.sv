@@ -149,8 +149,10 @@ module ldo_proof
   logic                  enabled_q1;
   logic                  reset_q1;
   logic [5:0]            adds_q1;
+  logic [5:0]            adds_q2;
   logic [5:0][CountW-1:0] counts_q1;
   logic                  clear_q1;
+  logic                  clear_q2;
   logic                  boost_q1;
   logic [BoostHoldW-1:0] hold_q1;
   logic [BoostHoldW-1:0] hold_q2;
@@ -171,8 +173,10 @@ module ldo_proof
     enabled_q1   <= enabled;
     reset_q1     <= !rst_ni;
     adds_q1      <= adds;
+    adds_q2      <= reset_q1 ? '0 : adds_q1;
     counts_q1    <= counts;
     clear_q1     <= clear_i[0];
+    clear_q2     <= reset_q1 ? 1'b0 : clear_q1;
     boost_q1     <= boost;
     hold_q1      <= hold;
     hold_q2      <= hold_q1;
@@ -287,12 +291,14 @@ module ldo_proof
     end
   end
 
-  // counts in the order lowered, raised, back-offs, transfers, dropout, boosts
+  // counts in the order lowered, raised, back-offs, transfers, dropout, boosts,
+  // each taking the events and the clear of two cycles before, and none that
+  // came in the reset cycle
   for (genvar i = 0; i < 6; i++) begin : g_count
     always_ff @(posedge clk_i) begin
       if (rst_ni && !first_q && !reset_q1) begin
-        CountsAdd : assert (counts[i] == (clear_q1 ? CountW'(adds_q1[i]) :
-                                          (adds_q1[i] && counts_q1[i] != '1) ?
+        CountsAdd : assert (counts[i] == (clear_q2 ? CountW'(adds_q2[i]) :
+                                          (adds_q2[i] && counts_q1[i] != '1) ?
                                           counts_q1[i] + 1'b1 : counts_q1[i]));
       end
     end
@@ -312,7 +318,7 @@ module ldo_proof
       RampUp : cover (state_q1.mode == LdoRamp && state.mode == LdoRamp);
       RailFallHeld : cover (rail_fall_q1 != '0 && state_q1.trim != '0 && state.mode == LdoRegulate &&
                             vref[0] == vref_q1);
-      ClearWithAdd : cover (clear_q1 && adds_q1[5] && counts[5] == CountW'(1));
+      ClearWithAdd : cover (clear_q2 && adds_q2[5] && counts[5] == CountW'(1));
       BoostFromRegulate : cover (boost_q1 && state_q1.mode == LdoRegulate && state_q1.count < 8'd200 &&
                                  state.count == 8'd255);
       HoldResumes : cover (boosted_q1 && hold_q2 == 8'd1 && hold_q1 == '0 && state_q1.mode == LdoRegulate &&

@@ -707,7 +707,7 @@ async def transfers_and_counts(dut):
     assert all(bench.u(k) == 1 for k in range(NUM_CORES))
     assert all(cluster.counts[TRANSFERS] == 1 for cluster in bench.model.clusters)
 
-    # clear in the cycle of an addition on every count
+    # clear in the cycle of an addition on every count, seen two edges later
     for k in range(NUM_CORES):
         bench.now.core_min[k] = 200
     await bench.ticks(2)
@@ -715,9 +715,10 @@ async def transfers_and_counts(dut):
     for c in clusters:
         bench.now.window[c] = Window(restart=1, last=1, transfer=1)
     await bench.tick()
+    bench.now.clear = [1] * NUM_CLUSTERS
+    await bench.tick()
     assert all(cluster.counts[LOWERED] == CORES_PER_CLUSTER for cluster in bench.model.clusters)
     assert all(cluster.counts[TRANSFERS] == 1 for cluster in bench.model.clusters)
-    bench.now.clear = [1] * NUM_CLUSTERS
     await bench.tick()
     assert all(sum(cluster.counts) == 0 for cluster in bench.model.clusters)
     # back-offs, raises and dropout with a clear in the same cycle
@@ -731,7 +732,7 @@ async def transfers_and_counts(dut):
     for c in clusters:
         bench.now.window[c] = Window(restart=1, last=1)
     bench.now.clear = [1] * NUM_CLUSTERS
-    await bench.tick()
+    await bench.ticks(2)
     counts = bench.model.clusters
     assert counts[0].counts[BACKOFFS] == 0 and counts[1].counts[RAISED] == CORES_PER_CLUSTER
     assert counts[1].counts[DROPOUT] == 1
