@@ -157,9 +157,6 @@ class LdoModel:
     def reset(self) -> None:
         self.unit.reset()
         self.events = [Events() for _ in range(NUM_CORES)]
-        self.counts = [[0] * len(COUNT_NAMES) for _ in range(NUM_CLUSTERS)]
-        self.staged = [[0] * len(COUNT_NAMES) for _ in range(NUM_CLUSTERS)]
-        self.staged_clear = 0
 
     def apply(self, now: Inputs) -> None:
         """cfg_i of the cycle, which the unit reads directly for ENABLE, MASK, LIMIT and the boost."""
@@ -178,7 +175,8 @@ class LdoModel:
     @property
     def clusters(self) -> list[Cluster]:
         bypass = self.unit.bypass()
-        return [Cluster(list(self.counts[c]), int(bypass[c])) for c in range(NUM_CLUSTERS)]
+        return [Cluster([getattr(cluster, name) for name in COUNT_NAMES], int(bypass[c]))
+                for c, cluster in enumerate(self.unit.clusters)]
 
     @property
     def fault_event(self) -> int:
@@ -202,16 +200,3 @@ class LdoModel:
         self.apply(now)
         steps = self.unit.step(reference_inputs(now))
         self.events = [Events(s.rise, s.fall, s.zero, s.fall_seen, s.bad, s.dropout, s.boost) for s in steps]
-        self._count()
-
-    def _count(self) -> None:
-        """The counts take the additions and the clear of the cycle before this
-        edge's cycle, which the unit holds in a stage of its own."""
-        for c, counts in enumerate(self.counts):
-            for index, added in enumerate(self.staged[c]):
-                if self.staged_clear >> c & 1:
-                    counts[index] = added
-                else:
-                    counts[index] = min(reference.COUNT_MAX, counts[index] + added)
-        self.staged = [[added[name] for name in COUNT_NAMES] for added in self.unit.added]
-        self.staged_clear = self.unit.cleared
