@@ -177,7 +177,7 @@ messages <>|pmc_sbx|  (64-bit AXI4-Stream in and out, socket number and count st
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | unit and top-level cocotb tests on Verilator (`COVERAGE=1` builds them with coverage) |
 | `make coverage` | `make test` with coverage, then the report: line, branch and cover-point figures against 90 % |
-| `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks |
+| `make elab` | Yosys elaboration of the whole design with latch, loop and driver checks, and the check of the port budgets of every unit boundary with logic on both sides |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, each task must report PASS |
 | `make mutants` | the 50 mutants of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make target3` | the full target 3 set, unit level and through `pmc_top` (`make test` runs a short set of each) |
@@ -250,7 +250,7 @@ the CI run.
 | Socket exchange, unit bench | every check against the model and the invariants every cycle | 27 tests of four `pmc_sbx` on a channel that delays, drops and corrupts on fixed seeds pass (joins, a busy socket taking an idle one's budget, every message type lost and repeated once, one-way loss, stale grants and ACKs across a reset of each side, beats held on the link through a member's reset and taken from its cycle 0, a slowly falling donor, lease expiry, disable in every state, receive checks, count straps 0, 1 and 5, two random soaks), with 29 checks of the bench against the model alone, two of them planted faults that it must find | `make test` |
 | Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access and a held exchange beat taken in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
 | Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 39) | `make model` |
-| Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below | `make pnr` |
+| Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below; only the rows of commit bd4af64 and later time the port budgets of paths across units (known issue 44) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
 | Netlist functional tests | pass | the five tests pass on the netlist of commit ec82e3c (97 s of simulation, every cell type first checked against its Liberty model); pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 56 min 39 s for `.ci/run` on a clean clone of main at commit 1b731a4 with an empty home folder, on eight cores shared with two layouts at the lowest priority: lint clean, 960 tests passed and 1 skipped with its reason (29 min 1 s), the 29 proof tasks PASS beside the tests (the last, the one-core LDO proof with the boost, 30 min 28 s, ended about 14 minutes after the tests), elaboration clean, and the mutant step failed on nine rows whose lines the boost and the charged supply had moved (46 of the other rows killed or waived); the rows were moved (commit b7af61e) and all nine killed by `scripts/mutants.py run`, and the coverage report of that run is PASS. 34 min 19 s at commit a4e27cf before the trim memory and LDO control, and 45 min 46 s on four cores at commit b96679b (known issue 20) | `bash .ci/run` |
@@ -327,10 +327,28 @@ clock pin of one of the unit's own flops (`-reference_pin`), so after clock
 tree synthesis they start from the tree's insertion delay at each corner,
 as the flop at the far end of the port sees it in the chip. Rows of earlier
 commits were run with the delays counted from the ideal edge at `clk_i`
-(known issue 28). The flow here routes about 30,000 cells an hour, and 60,000 cells
+(known issue 28).
+
+A unit layout times only its own part of a path that crosses a unit
+boundary. Where logic sits on both sides of a boundary, the two ports get
+budgets in `syn/constraint.sdc` in place of the common 500 ps, so that the
+driver's output delay and the receiver's input delay add up to the period
+and the two layouts together leave the path one period. A unit that passes
+a path from an input to an output gets the period less both delays for it.
+The split follows the logic on each side in unit synthesis. `make elab`
+lists every such boundary from the netlist with the units kept whole (25 of
+them, among them the droop path from `pmc_cpm` into `pmc_drp`, `pmc_ddt`
+and `pmc_ldo`, and the chain from the sequencer's settled flag through the
+window decision of `pmc_vtr` into `pmc_ldo` and back into `pmc_seq`) and
+fails where the budgets of a boundary add up to less than the period. The
+wire between two units is in neither budget, and each side takes the 50 ps
+uncertainty. Which units were laid out with these budgets is given in
+known issue 44.
+
+The flow here routes about 30,000 cells an hour, and 60,000 cells
 need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
 parameters (`pmc_cpm` with two clusters, `pmc_seq` with two domains, `pmc_tsn`
-with 32 sensors in two domains, `pmc_ldo` with four clusters) or module by module (`pmc_lim` and `pmc_pwe`,
+with 32 sensors in two domains, `pmc_ldo` with two clusters) or module by module (`pmc_lim` and `pmc_pwe`,
 whose size comes from their datapaths, not from a count). The register
 block's 12,273 pins sit on two layer pairs and are not buffered. Hold repair aims 20 ps above zero
 (40 ps for `pmc_tsn`) and may buffer up to all cells (`syn/pnr_repair.tcl`),
@@ -363,7 +381,7 @@ The figures of each run follow, with slack in ps.
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `pmc_drp`, full size, eased throttle release | e717ef8 | 8,651 | 976.4 | 44.0 % | 0 | 0 | +749.4 / +31.0 | +1,380.5 / +18.9 |
-| `pmc_cpm`, two clusters, per-core same-cycle emergency | 4afdd7f | 13,562 | 1,795.2 | 44.1 % | 0 | 0 | +998.4 / +39.1 | +1,496.6 / +18.0 |
+| `pmc_cpm`, two clusters, port budgets | bd4af64 | 13,439 | 1,786.4 | 43.9 % | 0 | 0 | +116.6 / +49.8 | +464.3 / +14.4 |
 | `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, register read wait state, 16 % utilization, ports not buffered | e576816 | 45,566 | 5,216.2 | 17.8 % | 0 | 0 | +224.2 / +28.9 | +774.4 / +17.4 |
@@ -381,7 +399,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_charge`, charged-supply sums and mean codes of 64 cores | 4768404 | 49,273 | 5,955.9 | 46.7 % | 0 | 0 | +909.3 / +53.7 | +1,548.2 / +18.2 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
-| `pmc_vtr`, full size, trim memory step and LDO transfer | 4afdd7f | 11,174 | 1,348.9 | 48.9 % | 0 | 0 | +798.3 / +39.1 | +1,139.5 / +17.1 |
+| `pmc_vtr`, full size, port budgets | bd4af64 | 11,155 | 1,346.2 | 48.8 % | 0 | 0 | +60.0 / +44.5 | +260.5 / +17.5 |
 | `pmc_ldo`, four clusters, boost and charged supply | 4768404 | 46,331 | 5,561.4 | 45.1 % | 0 | 0 | +359.4 / +35.6 | +1,148.9 / +15.5 |
 | `pmc_sbx`, socket budget exchange | 61c3cc0 | 23,367 | 2,891.9 | 44.2 % | 0 | 0 | +62.0 / +20.3 | +1,038.7 / +14.5 |
 
@@ -707,3 +725,20 @@ with its reason.
     slow corner, the least of any unit but `pmc_seq`.
 43. The exchange status registers have no fixed reset value, because they
     show the straps.
+44. Only the layouts of `pmc_cpm` and `pmc_vtr` (commit bd4af64, layout
+    table) time the port budgets of paths that cross units. The other units
+    whose budgets changed keep rows laid out with 500 ps on every port, so
+    their share of those paths is not timed after placement: `pmc_drp`,
+    `pmc_ddt`, `pmc_evt` and `pmc_acc` (started at commit bd4af64 and
+    stopped in detailed routing to keep memory for the sequencer's layout),
+    `pmc_sbx` (the same, at a later commit with its input ready low in
+    reset), and `pmc_reg`, which was not started because its router needs
+    about 23 GB and whose row is also older than the exchange registers.
+    `pmc_pwe_coef`, whose record ready is now low in reset, was not laid
+    out again. Inside `pmc_pwe` and `pmc_lim`, which are laid out module by
+    module, no budget is applied: the energy writes of `pmc_pwe_coef` into
+    `pmc_pwe_energy` and the energies of `pmc_pwe_energy` into
+    `pmc_pwe_pass` have logic on both sides, and the glue of both units
+    drives module inputs through logic (item 10). These paths, the wires
+    between units and the full-size port paths of the units laid out at a
+    reduced size are timed only by the full-size synthesis.
