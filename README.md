@@ -400,7 +400,7 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
 | `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
 | `pmc_vtr`, full size, port budgets | bd4af64 | 11,155 | 1,346.2 | 48.8 % | 0 | 0 | +60.0 / +44.5 | +260.5 / +17.5 |
-| `pmc_ldo`, four clusters, boost and charged supply | 4768404 | 46,331 | 5,561.4 | 45.1 % | 0 | 0 | +359.4 / +35.6 | +1,148.9 / +15.5 |
+| `pmc_ldo`, two clusters, port budgets and the count stage | 769e2fb | 22,920 | 2,764.1 | 45.5 % | 0 | 0 | +4.2 / +36.7 | +334.5 / +14.3 |
 | `pmc_sbx`, socket budget exchange | 61c3cc0 | 23,367 | 2,891.9 | 44.2 % | 0 | 0 | +62.0 / +20.3 | +1,038.7 / +14.5 |
 
 The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
@@ -725,8 +725,20 @@ with its reason.
     slow corner, the least of any unit but `pmc_seq`.
 43. The exchange status registers have no fixed reset value, because they
     show the straps.
-44. Only the layouts of `pmc_cpm` and `pmc_vtr` (commit bd4af64, layout
-    table) time the port budgets of paths that cross units. The other units
+44. Only the layouts of `pmc_cpm` and `pmc_vtr` (commit bd4af64) and of
+    `pmc_ldo` (commit 769e2fb, with its counts one cycle behind their
+    events, because the paths from `window_i` and `emergency_now_i` into
+    the counts took up to 944 ps against about 650 ps left by the budget)
+    time the port budgets of paths that cross units. `pmc_seq` (two
+    domains) was laid out with the budgets at commit bd4af64 and stopped in
+    detailed routing, which had not ended after 70 minutes beside three
+    other layouts and a synthesis. After global routing its worst
+    slow-corner setup slack was -5.93 ps (-72.5 ps in all) on a path from
+    its `enable_i` into the trim memory, whose budget did not change (its
+    run at commit 811a5e8 passed with +36.9 ps), and the budgeted ports
+    `trim_o` and `trim_cmd_i` had +47.7 ps and +8.3 ps on placement
+    parasitics, so the chain from the sequencer through `pmc_vtr` back into
+    it fits its period with almost nothing to spare. The other units
     whose budgets changed keep rows laid out with 500 ps on every port, so
     their share of those paths is not timed after placement: `pmc_drp`,
     `pmc_ddt`, `pmc_evt` and `pmc_acc` (started at commit bd4af64 and
