@@ -661,13 +661,13 @@ with its reason.
 34. LDO control adds about 7,300 um2 in `pmc_ldo` and 8,200 um2 in the
     estimator's pass (eight lanes for the core products, a core leakage run
     and wide multipliers), about a fifth of the block's area before it.
-35. With the boost and the charged supply, `pmc_ldo` was laid out again at
-    four clusters and the new estimator module `pmc_pwe_charge` for the
-    first time, and both passed (commit 4768404, layout table). The later
-    change that charges the band at its reference (commit ec82e3c) alters
-    one constant of the charge in `pmc_ldo_core` and was not laid out
-    again; the full-size synthesis of commit ec82e3c times it. The changed
-    `pmc_pwe_pass` has no layout of its own (item 10). `pmc_pwe_charge` adds
+35. The new estimator module `pmc_pwe_charge` was laid out for the first
+    time at commit 4768404 and passed (layout table); its RTL and port
+    delays are the same at the landed commit. `pmc_ldo`, with the band
+    charged at its reference and the count stage, was laid out at two
+    clusters at commit 769e2fb (at four clusters it passed at commit
+    4768404). The changed `pmc_pwe_pass` has no layout of its own (item
+    10). `pmc_pwe_charge` adds
     about 6,000 um2, most of it the 3,072 flops of the per-parity sums.
 36. The specification's bound on the undershoot during the boost hold (the
     supply at or above the static supply of 255 legs at full load) cannot
