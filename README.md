@@ -380,7 +380,7 @@ The figures of each run follow, with slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `pmc_drp`, full size, eased throttle release | e717ef8 | 8,651 | 976.4 | 44.0 % | 0 | 0 | +749.4 / +31.0 | +1,380.5 / +18.9 |
+| `pmc_drp`, full size, port budgets | bd4af64 | 8,650 | 976.1 | 44.0 % | 0 | 0 | +162.1 / +48.9 | +438.5 / +19.8 |
 | `pmc_cpm`, two clusters, port budgets | bd4af64 | 13,439 | 1,786.4 | 43.9 % | 0 | 0 | +116.6 / +49.8 | +464.3 / +14.4 |
 | `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
@@ -718,14 +718,20 @@ with its reason.
     one, SBX_STATUS shows the written SBX_BOARD as P_in, which the
     specification leaves open.
 42. The full-size synthesis, the netlist tests and the CI figures of this
-    file are of commits before the exchange (ec82e3c and 1b731a4); no
-    synthesis of `pmc_top` with `pmc_sbx` was made. `pmc_sbx` was laid out
+    file are of commits before the exchange (ec82e3c and 1b731a4). A
+    synthesis of the RTL of commit 769e2fb (the exchange, the count stage
+    of `pmc_ldo` and both inputs not ready in reset) was started and had
+    not finished after about two hours beside four layouts, so no netlist
+    test ran on it. The netlist reset test now drives the exchange straps
+    and stream inputs and checks both exchange outputs in every reset cycle;
+    it ran only on a Yosys elaboration of the RTL before the ready fix, in
+    Icarus, where it failed on the ready as it should. `pmc_sbx` was laid out
     at commit 61c3cc0, before the last change of its raise and LOST rules
     (two compares in the coordinator), with +62.0 ps of setup slack at the
     slow corner, the least of any unit but `pmc_seq`.
 43. The exchange status registers have no fixed reset value, because they
     show the straps.
-44. Only the layouts of `pmc_cpm` and `pmc_vtr` (commit bd4af64) and of
+44. Only the layouts of `pmc_cpm`, `pmc_vtr` and `pmc_drp` (commit bd4af64) and of
     `pmc_ldo` (commit 769e2fb, with its counts one cycle behind their
     events, because the paths from `window_i` and `emergency_now_i` into
     the counts took up to 944 ps against about 650 ps left by the budget)
@@ -740,10 +746,10 @@ with its reason.
     parasitics, so the chain from the sequencer through `pmc_vtr` back into
     it fits its period with almost nothing to spare. The other units
     whose budgets changed keep rows laid out with 500 ps on every port, so
-    their share of those paths is not timed after placement: `pmc_drp`,
-    `pmc_ddt`, `pmc_evt` and `pmc_acc` (started at commit bd4af64 and
-    stopped in detailed routing to keep memory for the sequencer's layout),
-    `pmc_sbx` (the same, at a later commit with its input ready low in
+    their share of those paths is not timed after placement: `pmc_ddt`,
+    `pmc_evt` and `pmc_acc` (started at commit bd4af64, stopped to keep
+    memory for the sequencer's layout, and not finished when run again),
+    `pmc_sbx` (the same, at commit defd6d2 with its input ready low in
     reset), and `pmc_reg`, which was not started because its router needs
     about 23 GB and whose row is also older than the exchange registers.
     `pmc_pwe_coef`, whose record ready is now low in reset, was not laid
