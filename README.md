@@ -678,7 +678,10 @@ with its reason.
 37. The one-core LDO proof with the boost took 30 min 28 s in the CI run
     of commit 1b731a4 and 43 minutes in an earlier run on a more loaded
     machine (about 9 minutes before the boost), so it sets the length of
-    `make formal`, which runs beside the tests in CI (item 20).
+    `make formal`, which runs beside the tests in CI (item 20). With the
+    stage in front of the six counts, its `prove` task had not ended after
+    69 minutes on a machine running four layouts and a synthesis, so its
+    result and length with the stage are not known here.
 38. The socket budget exchange is built and tested, but its checks are
     partial. The top-level tests keep `pmc_top`'s own demand at zero, so
     its ceiling stays at its floor and its raises, and a busy or donor
