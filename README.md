@@ -679,9 +679,12 @@ with its reason.
     of commit 1b731a4 and 43 minutes in an earlier run on a more loaded
     machine (about 9 minutes before the boost), so it sets the length of
     `make formal`, which runs beside the tests in CI (item 20). With the
-    stage in front of the six counts, its `prove` task had not ended after
-    69 minutes on a machine running four layouts and a synthesis, so its
-    result and length with the stage are not known here.
+    stage in front of the six counts, its `prove` task passed (every
+    assertion proved) in 3 h 37 min on a machine running four layouts, a
+    synthesis and tests at a load of 8 to 13; the six count properties were
+    proved by 47 minutes and the charged-supply property, which the stage
+    does not touch, came last. No run on an idle machine was made, so the
+    length of `make formal` in CI with the stage is not known.
 38. The socket budget exchange is built and tested, but its checks are
     partial. The top-level tests keep `pmc_top`'s own demand at zero, so
     its ceiling stays at its floor and its raises, and a busy or donor
