@@ -4,11 +4,13 @@ reach
 
 [options]
 prove: mode prove
+# the boost reads hints four cycles back, so the induction needs more steps
+prove: depth 8
 reach: mode cover
 reach: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 reach: smtbmc yices
 
 [script]
