@@ -17,7 +17,7 @@ rail. Trimming and LDO control are off after reset. The power-budget
 exchange between up to four sockets (`pmc_sbx`) is built, wired in and
 tested at unit and top level, with its message and pipeline models; it is
 idle with a socket count of one at the straps, and its proof, synthesis and
-coverage are still partial (known issues 38 to 43). With trimming on every
+coverage are still partial (known issues 37 to 42). With trimming on every
 cluster, target 3 is met at all six points and after both tenfold steps.
 
 ## Block diagram
@@ -240,20 +240,20 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 100.00 % (3,709 of 3,709 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the CI run at commit 1b731a4 (3,579 of 3,579 at commit 375b5ec); the six lines excluded since commit b96679b are the return arms of the LDO counts in `pmc_ldo_cluster.sv`, which Verilator does not count and which the `saturation_ldo` tests drive across the carry and to saturation against the model (99.86 % at commit b96679b, with those lines counted as missed) | `make coverage` |
-| Branch coverage | 90 % | 100.00 % (1,034 of 1,034 branch arms), same run and exclusions | `make coverage` |
-| Cover points of the test plan | every bin hit or listed | 229 of 229 bins hit, none listed as unreachable, in the same run | `make coverage` |
-| Mutants | every one killed or waived (at most two) | 55 rows: the 50 below and five drawn from the lines that the boost and the charged supply changed (two of `pmc_ldo`, two of `pmc_pwe`, one of `pmc_reg`, `scripts/mutants.py draw UNIT COUNT 7 50d67c6`, taking the drawn rows in order and leaving out two of `pmc_ldo` whose two arms give the same code at the boundary value and one of `pmc_pwe` on a line that only an assertion reads), each killed by `scripts/mutants.py run` with its test; the 50 earlier rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 823,404 cells, 111,573.0 um2 including the five RAM macros, at commit ec82e3c with the LDO boost and the charged supply, before the exchange (known issue 42); 766,724 cells, 104,484.3 um2 at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
+| Line coverage | 90 % | 99.96 % (4,487 of 4,489 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the CI run at commit 9c0ae9d; the two lines not reached are the default arm of the exchange register decode and the P_board word write of `pmc_reg_sbx.sv` (lines 86 and 89, known issue 37); 100.00 % (3,709 of 3,709) at commit 1b731a4, before the exchange | `make coverage` |
+| Branch coverage | 90 % | 99.20 % (1,242 of 1,252 branch arms), same run and exclusions; the ten arms not taken are in the exchange: the clamps of F_min, the period, the lease and the retransmit count in `pmc_sbx.sv`, its reset-age saturation and report sum saturation, and two arms of `pmc_sbx_member.sv` (known issue 37); 100.00 % (1,034 of 1,034) at commit 1b731a4 | `make coverage` |
+| Cover points of the test plan | every bin hit or listed | 229 of 229 bins hit, none listed as unreachable, in the CI run at commit 9c0ae9d | `make coverage` |
+| Mutants | every one killed or waived (at most two) | 60 rows, in the CI run at commit 9c0ae9d: 58 killed and the two waived rows below, among them the five exchange rows (sbx-02 to sbx-05 and reg-06, known issue 37); the 55 earlier rows: the 50 below and five drawn from the lines that the boost and the charged supply changed (two of `pmc_ldo`, two of `pmc_pwe`, one of `pmc_reg`, `scripts/mutants.py draw UNIT COUNT 7 50d67c6`, taking the drawn rows in order and leaving out two of `pmc_ldo` whose two arms give the same code at the boundary value and one of `pmc_pwe` on a line that only an assertion reads), each killed by `scripts/mutants.py run` with its test; the 50 earlier rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
+| Synthesis of `pmc_top`, cells and area | | 823,404 cells, 111,573.0 um2 including the five RAM macros, at commit ec82e3c with the LDO boost and the charged supply, before the exchange (known issue 41); 766,724 cells, 104,484.3 um2 at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
 | Worst setup slack, slow corner | 0 or more at 2.5 ns | +186.8 ps at commit ec82e3c; +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
 | Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,105.0 ps at commit ec82e3c, +1,134.7 ps at commit 50d67c6, +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
 | Socket exchange, unit bench | every check against the model and the invariants every cycle | 27 tests of four `pmc_sbx` on a channel that delays, drops and corrupts on fixed seeds pass (joins, a busy socket taking an idle one's budget, every message type lost and repeated once, one-way loss, stale grants and ACKs across a reset of each side, beats held on the link through a member's reset and taken from its cycle 0, a slowly falling donor, lease expiry, disable in every state, receive checks, count straps 0, 1 and 5, two random soaks), with 29 checks of the bench against the model alone, two of them planted faults that it must find | `make test` |
 | Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access and a held exchange beat taken in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
-| Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 39) | `make model` |
-| Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below; only the rows of commit bd4af64 and later time the port budgets of paths across units (known issue 44) | `make pnr` |
+| Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 38) | `make model` |
+| Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below; only the rows of commit bd4af64 and later time the port budgets of paths across units (known issue 43) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
 | Netlist functional tests | pass | the five tests pass on the netlist of commit ec82e3c (97 s of simulation, every cell type first checked against its Liberty model); pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
-| CI time, eight cores | about 30 minutes | 56 min 39 s for `.ci/run` on a clean clone of main at commit 1b731a4 with an empty home folder, on eight cores shared with two layouts at the lowest priority: lint clean, 960 tests passed and 1 skipped with its reason (29 min 1 s), the 29 proof tasks PASS beside the tests (the last, the one-core LDO proof with the boost, 30 min 28 s, ended about 14 minutes after the tests), elaboration clean, and the mutant step failed on nine rows whose lines the boost and the charged supply had moved (46 of the other rows killed or waived); the rows were moved (commit b7af61e) and all nine killed by `scripts/mutants.py run`, and the coverage report of that run is PASS. 34 min 19 s at commit a4e27cf before the trim memory and LDO control, and 45 min 46 s on four cores at commit b96679b (known issue 20) | `bash .ci/run` |
+| CI time, eight cores | about 30 minutes | 82 min 33 s for `.ci/run` on a clean clone of main at commit 9c0ae9d with an empty home folder, on eight cores shared with two layouts and the full-size synthesis, with the memory full and swap in use: lint clean, 1,243 tests passed, 1 skipped and 1 expected failure, each with its reason (49 min 29 s), the 33 proof tasks PASS beside the tests, elaboration and port-budget check clean, 60 of 60 mutant rows killed or waived, coverage PASS. `make formal` alone took 17 min 32 s beside three layouts and the synthesis. Earlier: 56 min 39 s for `.ci/run` on a clean clone of main at commit 1b731a4 with an empty home folder, on eight cores shared with two layouts at the lowest priority: lint clean, 960 tests passed and 1 skipped with its reason (29 min 1 s), the 29 proof tasks PASS beside the tests (the last, the one-core LDO proof with the boost, 30 min 28 s, ended about 14 minutes after the tests), elaboration clean, and the mutant step failed on nine rows whose lines the boost and the charged supply had moved (46 of the other rows killed or waived); the rows were moved (commit b7af61e) and all nine killed by `scripts/mutants.py run`, and the coverage report of that run is PASS. 34 min 19 s at commit a4e27cf before the trim memory and LDO control, and 45 min 46 s on four cores at commit b96679b (known issue 20) | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | not measured at the commits of the read wait state and the boost: a two-core run on a machine running layouts and tests was stopped after its first minutes to free the machine (known issue 20); 79 min 13 s for `.ci/run` on a clean clone of main at commit 375b5ec with an empty home folder, pinned to two cores (`taskset -c 0,1`) while layouts and netlist simulations ran on other cores: lint clean, 885 tests passed and 1 skipped with its reason (38 min 9 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. 64 min 27 s at commit 4bad081 in two parts, before LDO control (known issue 20) | `bash .ci/run` |
 
 The target 3 runs through `pmc_top` close the loop around every unit: an
@@ -315,9 +315,9 @@ concurrent assertion in every simulation.
 | `dv/formal/seq_vsafe` `prove` | with trim commands, enables and L writes free within their rules, and the trim memory of each domain with them: every divider raise meets the untrimmed table minimum of the new divider, and at other times the low end of a known rail is at or above the table minimum of the highest divider that may be applied less the trim in force, which never exceeds L; the P-state table bus answers within 2(Entries + 3) + 4 cycles (two domains, four entries) | unbounded (k-induction, depth 8) |
 | `dv/formal/seq_vsafe` `prove_l0` | with L held at zero, the released property as written: a rail's voltage never falls below the table minimum for the applied frequency | unbounded (k-induction) |
 | `dv/formal/vtr` `decisions`, `trim` | one cluster: the trim decisions follow their rules (window restarts, hold-off, counts, memory steps), and with `pmc_seq_trim` driven by `pmc_vtr` and its trim memory free within its rules, t stays within 0 to L, rises only after a counted window end or a memory step (cluster quiet, hold-off zero, memory deeper), and falls in the cycle after the warning edge; every memory value stays within L, is zero after a disable, a back-off, a clear or a forget cause, and is written only while the domain is settled at its entry | unbounded (abc pdr) |
-| `dv/formal/ldo` `prove` | one core of `pmc_ldo` with every input free within the setting ranges: the count is 255 in bypass and between the floor and 255 in regulation, moves only by 0, 1 or COARSE (or to the floor or 255) in regulation and by RAMP in the ramp, is 255 in the cycle after an emergency, u never exceeds L_ldo, the reference never needs its clamp at VID 0, a boost gives 255 legs in the next cycle and the hold keeps them there for HOLD cycles unless an emergency or a mode change ends it, a boost ends a ramp, the charged supply follows its rule, and the six counts add, clear and saturate by their rules | unbounded (abc pdr) |
+| `dv/formal/ldo` `prove` | one core of `pmc_ldo` with every input free within the setting ranges: the count is 255 in bypass and between the floor and 255 in regulation, moves only by 0, 1 or COARSE (or to the floor or 255) in regulation and by RAMP in the ramp, is 255 in the cycle after an emergency, u never exceeds L_ldo, the reference never needs its clamp at VID 0, a boost gives 255 legs in the next cycle and the hold keeps them there for HOLD cycles unless an emergency or a mode change ends it, a boost ends a ramp, the charged supply follows its rule, and the six counts add, clear and saturate by their rules | unbounded (k-induction, depth 8) |
 | `dv/formal/seq_vsafe` `ldo`, `ldo_l0` | `pmc_seq` at two domains with `pmc_ldo` at two cores each: at every divider raise each core of the domain is in bypass with u = 0, every regulating core's reference is at or above the table minimum of the highest divider that may be applied less the trim in force less its u and at or above VID 0, and u never exceeds L_ldo; with L and L_ldo held at zero no core regulates and the released property holds | unbounded (k-induction) |
-| `dv/formal/sbx` `prove`, `bmc`, `reach`, `reach_grant` | two `pmc_sbx` (coordinator and member) on a free ordered channel that may deliver, drop or hold each beat: no ceiling below F_min (unbounded); the two ceilings within the P_board in force and no grant applied twice, out of order or from another epoch (bounded, depth 48, known issue 40); a second epoch after a re-join and a grant applied are reachable | abc pdr, bounded to depth 48, cover |
+| `dv/formal/sbx` `prove`, `bmc`, `reach`, `reach_grant` | two `pmc_sbx` (coordinator and member) on a free ordered channel that may deliver, drop or hold each beat: no ceiling below F_min (unbounded); the two ceilings within the P_board in force and no grant applied twice, out of order or from another epoch (bounded, depth 48, known issue 39); a second epoch after a re-join and a grant applied are reachable | abc pdr, bounded to depth 48, cover |
 | `dv/formal/equiv` | the waived mutants are equivalent to the design: cpm-03 on every output of `pmc_cpm_min` at full size, pwe-01 on `pmc_pwe_coef` (energy-write fields compared while valid, one shared RAM read port, lane products abstracted) | unbounded (k-induction, abc pdr) |
 
 The layout runs the stock flow from `syn/config.mk` and `syn/constraint.sdc`,
@@ -343,7 +343,7 @@ window decision of `pmc_vtr` into `pmc_ldo` and back into `pmc_seq`) and
 fails where the budgets of a boundary add up to less than the period. The
 wire between two units is in neither budget, and each side takes the 50 ps
 uncertainty. Which units were laid out with these budgets is given in
-known issue 44.
+known issue 43.
 
 The flow here routes about 30,000 cells an hour, and 60,000 cells
 need 18 GB, so a unit past 40,000 cells runs at a reduced size set by its
@@ -534,16 +534,16 @@ with its reason.
     the conditional operators of continuous assignments, so the predictor's
     emergency hold and its compares are covered by cover points and the
     proof.
-20. `.ci/run` misses its half-hour aim. `make ci` now runs the proofs
-    beside the tests, because their time goes into a few long
-    single-threaded jobs, and on eight cores shared with two layouts the
-    whole run took 56 min 39 s at commit 1b731a4, 29 min 1 s of it in the
-    tests. The one-core LDO proof grew with the boost from about 9 to
-    30 min 28 s on that machine and now ends after the tests. Since the
-    last two-core figure (79 min 13 s at commit 375b5ec, 38 min 9 s of it in
-    the tests) the read wait state and the boost added 75 tests and five
-    mutant rows, and no two-core run was made at the new commits. No
-    measurement on an idle eight-core machine was made this time either.
+20. `.ci/run` misses its half-hour aim. `make ci` runs the proofs beside
+    the tests, and the proofs now end long before the tests (`make formal`
+    took 17 min 32 s alone beside three layouts and a synthesis), so the
+    tests and the mutant step set the length. At commit 9c0ae9d the run took
+    82 min 33 s on eight cores shared with two layouts and the full-size
+    synthesis, 49 min 29 s of it in the 1,245 tests. No run on an idle
+    machine was made. The last two-core run (79 min 13 s at commit 375b5ec,
+    38 min 9 s of it in 885 tests) is older than 360 of the tests and ten
+    of the mutant rows, so a two-core run at this commit may take more
+    than 120 minutes; none was made.
 21. With trimming on every cluster, the trim memory holds every domain of
     `make target3` between two adjacent entries, but the moves between those
     two entries cost more regulator requests than without trimming. At 25 %
@@ -675,17 +675,7 @@ with its reason.
     idle supply below that value. The load-step test takes the supply at the
     end of that cycle and the lowest supply within each later cycle of the
     hold.
-37. The one-core LDO proof with the boost took 30 min 28 s in the CI run
-    of commit 1b731a4 and 43 minutes in an earlier run on a more loaded
-    machine (about 9 minutes before the boost), so it sets the length of
-    `make formal`, which runs beside the tests in CI (item 20). With the
-    stage in front of the six counts, its `prove` task passed (every
-    assertion proved) in 3 h 37 min on a machine running four layouts, a
-    synthesis and tests at a load of 8 to 13; the six count properties were
-    proved by 47 minutes and the charged-supply property, which the stage
-    does not touch, came last. No run on an idle machine was made, so the
-    length of `make formal` in CI with the stage is not known.
-38. The socket budget exchange is built and tested, but its checks are
+37. The socket budget exchange is built and tested, but its checks are
     partial. The top-level tests keep `pmc_top`'s own demand at zero, so
     its ceiling stays at its floor and its raises, and a busy or donor
     `pmc_top`, are not exercised (the model sockets play those parts). No
@@ -696,7 +686,7 @@ with its reason.
     reset value of the visit queue flag, overwritten before use) is
     equivalent too; the table allows no further waiver, so neither was
     added, and the exchange rows are sbx-02 to sbx-05 with reg-06.
-39. `make model` runs cut-down models. The message model has two members,
+38. `make model` runs cut-down models. The message model has two members,
     at most one loss each way, one coordinator reset, no member reset or
     disable, board writes once lower and once higher, the average fixed,
     no setting writes, abstract time and no 4-bit wrap; a one-member run
@@ -708,13 +698,13 @@ with its reason.
     checked; the model test of it at the link bound with E = 10 stays an
     expected failure, because a raise that waits for a donor's ACK takes
     three periods there. `make model` is outside CI.
-40. The exchange proof closes only the floor property for all time. The sum
+39. The exchange proof closes only the floor property for all time. The sum
     of ceilings against P_board and the order of applied grants are checked
     to depth 48 from reset, within which no ceiling rises above F_min, so
     the sum check is nearly empty; with timers cut to E = 6, LEASE 5 (below
     the E + 2 rule) and a link bound of 16 cycles, and CRC and corruption
     left out. A lease loss was not reached by the cover search.
-41. After a reset of the coordinator alone, P_board in force returns to the
+40. After a reset of the coordinator alone, P_board in force returns to the
     reset value of SBX_BOARD (500 W), while each member keeps the ceiling
     granted before the reset, or after a lease loss the floor of that
     grant, until it applies the first grant of its new epoch. With a board
@@ -723,7 +713,7 @@ with its reason.
     the exception to invariant 1 of the exchange. With a socket count of
     one, SBX_STATUS shows the written SBX_BOARD as P_in, which the
     specification leaves open.
-42. The full-size synthesis, the netlist tests and the CI figures of this
+41. The full-size synthesis, the netlist tests and the CI figures of this
     file are of commits before the exchange (ec82e3c and 1b731a4). A
     synthesis of the RTL of commit 769e2fb (the exchange, the count stage
     of `pmc_ldo` and both inputs not ready in reset) was started and had
@@ -735,9 +725,9 @@ with its reason.
     at commit 61c3cc0, before the last change of its raise and LOST rules
     (two compares in the coordinator), with +62.0 ps of setup slack at the
     slow corner, the least of any unit but `pmc_seq`.
-43. The exchange status registers have no fixed reset value, because they
+42. The exchange status registers have no fixed reset value, because they
     show the straps.
-44. Only the layouts of `pmc_cpm`, `pmc_vtr` and `pmc_drp` (commit bd4af64) and of
+43. Only the layouts of `pmc_cpm`, `pmc_vtr` and `pmc_drp` (commit bd4af64) and of
     `pmc_ldo` (commit 769e2fb, with its counts one cycle behind their
     events, because the paths from `window_i` and `emergency_now_i` into
     the counts took up to 944 ps against about 650 ps left by the budget)
