@@ -539,8 +539,10 @@ with its reason.
     took 17 min 32 s alone beside three layouts and a synthesis), so the
     tests and the mutant step set the length. At commit 9c0ae9d the run took
     82 min 33 s on eight cores shared with two layouts and the full-size
-    synthesis, 49 min 29 s of it in the 1,245 tests. No run on an idle
-    machine was made. The last two-core run (79 min 13 s at commit 375b5ec,
+    synthesis, 49 min 29 s of it in the 1,245 tests. One test,
+    `test_loop_top_short` (the closed loop through `pmc_top` with its own
+    build), took 40 min 40 s of that, so it alone sets the length of the
+    test step. No run on an idle machine was made. The last two-core run (79 min 13 s at commit 375b5ec,
     38 min 9 s of it in 885 tests) is older than 360 of the tests and ten
     of the mutant rows, so a two-core run at this commit may take more
     than 120 minutes; none was made.
