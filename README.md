@@ -16,7 +16,7 @@ its cluster's rail and moves the steps that all eight cores share into the
 rail. Trimming and LDO control are off after reset. The power-budget
 exchange between up to four sockets (`pmc_sbx`) is built, wired in and
 tested at unit and top level, with its message and pipeline models; it is
-idle with a socket count of one at the straps, and its proof, synthesis and
+idle with a socket count of one at the straps, and its proof, netlist tests and
 coverage are still partial (known issues 37 to 42). With trimming on every
 cluster, target 3 is met at all six points and after both tenfold steps.
 
@@ -244,15 +244,15 @@ the CI run.
 | Branch coverage | 90 % | 99.20 % (1,242 of 1,252 branch arms), same run and exclusions; the ten arms not taken are in the exchange: the clamps of F_min, the period, the lease and the retransmit count in `pmc_sbx.sv`, its reset-age saturation and report sum saturation, and two arms of `pmc_sbx_member.sv` (known issue 37); 100.00 % (1,034 of 1,034) at commit 1b731a4 | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 229 of 229 bins hit, none listed as unreachable, in the CI run at commit 9c0ae9d | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 60 rows, in the CI run at commit 9c0ae9d: 58 killed and the two waived rows below, among them the five exchange rows (sbx-02 to sbx-05 and reg-06, known issue 37); the 55 earlier rows: the 50 below and five drawn from the lines that the boost and the charged supply changed (two of `pmc_ldo`, two of `pmc_pwe`, one of `pmc_reg`, `scripts/mutants.py draw UNIT COUNT 7 50d67c6`, taking the drawn rows in order and leaving out two of `pmc_ldo` whose two arms give the same code at the boundary value and one of `pmc_pwe` on a line that only an assertion reads), each killed by `scripts/mutants.py run` with its test; the 50 earlier rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
-| Synthesis of `pmc_top`, cells and area | | 823,404 cells, 111,573.0 um2 including the five RAM macros, at commit ec82e3c with the LDO boost and the charged supply, before the exchange (known issue 41); 766,724 cells, 104,484.3 um2 at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
-| Worst setup slack, slow corner | 0 or more at 2.5 ns | +186.8 ps at commit ec82e3c; +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
-| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,105.0 ps at commit ec82e3c, +1,134.7 ps at commit 50d67c6, +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
+| Synthesis of `pmc_top`, cells and area | | 852,563 cells, 115,170.7 um2 including the five RAM macros, at commit 4ae1647 with the exchange, the count stage of `pmc_ldo` and every input not ready in reset; 823,404 cells, 111,573.0 um2 at commit ec82e3c with the LDO boost and the charged supply, before the exchange; 766,724 cells, 104,484.3 um2 at commit 50d67c6 with the register read wait state (765,478 cells and 104,334.9 um2 at commit b96679b with LDO control (766,020 cells and 104,537.2 um2 at commit 3869d5b, whose estimator still published six cycles later; 616,220 cells and 86,226.6 um2 at commit 32e3ce6, before LDO control) | `make synth` |
+| Worst setup slack, slow corner | 0 or more at 2.5 ns | +214.0 ps at commit 4ae1647, on a path from the APB address input into the clear pulses of the register block; +186.8 ps at commit ec82e3c; +193.5 ps at commit 50d67c6, on a path from the goal row of `pmc_seq` into the trim-step count of LDO cluster 2; +176.4 ps at commit b96679b, on a path from the sequencer's goal row through the window decision of `pmc_vtr` into the LDO counts of `pmc_ldo` (the same figure and path at commit 3869d5b); +221.2 ps at commit 32e3ce6, before LDO control | `make synth` |
+| Worst setup slack, fast corner | 0 or more at 2.5 ns | +1,114.2 ps at commit 4ae1647, +1,105.0 ps at commit ec82e3c, +1,134.7 ps at commit 50d67c6, +1,100.9 ps at commit b96679b (+1,100.8 ps at commit 3869d5b, +1,116.6 ps at commit 32e3ce6) | `make synth` |
 | Socket exchange, unit bench | every check against the model and the invariants every cycle | 27 tests of four `pmc_sbx` on a channel that delays, drops and corrupts on fixed seeds pass (joins, a busy socket taking an idle one's budget, every message type lost and repeated once, one-way loss, stale grants and ACKs across a reset of each side, beats held on the link through a member's reset and taken from its cycle 0, a slowly falling donor, lease expiry, disable in every state, receive checks, count straps 0, 1 and 5, two random soaks), with 29 checks of the bench against the model alone, two of them planted faults that it must find | `make test` |
 | Socket exchange through `pmc_top` | pass | 17 tests as coordinator and as member against model sockets: grants reaching the PL1 limit in force, a tenfold P_board write (400 W to 40 W in force after 4,081 cycles, once the counted sum met it), a busy socket taking an idle one's budget, loss once and repeat once of every type, one-way loss, resets of each side with an access and a held exchange beat taken in the first cycle after reset, a slow donor with the sum of averages against P_board, lease expiry, disable in every state, bad beats, and the released behaviour at a count of one | `make test` |
 | Exchange models | no error, every cover reached, within five minutes | messages: 3,920,087 states, 27,391,511 rules, 136.3 s; coordinator pipeline: 629,151 states, 15,932,489 rules, 77 s; both cut down (known issue 38) | `make model` |
 | Layout of each unit | every net routed, no DRC, no negative slack | see the layout table below; only the rows of commit bd4af64 and later time the port budgets of paths across units (known issue 43) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them (464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
-| Netlist functional tests | pass | the five tests pass on the netlist of commit ec82e3c (97 s of simulation, every cell type first checked against its Liberty model); pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
+| Netlist from unknown state | every control output known after reset | every control output known, and at its reset value, in each of 8 reset cycles and in each of the 600 cycles after release, in Icarus from the unknown state, with the LDO leg counts and references of all 64 cores among them, and with the exchange straps and streams driven from before reset, `sbx_tx_tvalid_o` and `sbx_rx_tready_o` low in every reset cycle and the ready high from cycle 0 (742 s on the netlist of commit 4ae1647 on a loaded machine; 464 s on the netlist of commit ec82e3c with the boost and the charged supply; 350 s on the netlist of commit 50d67c6 with the register read wait state; 295 s at commit b96679b with LDO control, 266 s at commit 32e3ce6) | `make gatesim` |
+| Netlist functional tests | pass | the five tests pass on the netlist of commit 4ae1647 in one Verilator build (1,037 s) and 197.9 s of simulation (33.9 s, 45.0 s, 6.7 s, 54.0 s and 58.2 s), every cell type first checked against its Liberty model; the five tests pass on the netlist of commit ec82e3c (97 s of simulation, every cell type first checked against its Liberty model); pass on the netlist of commit 50d67c6 in Verilator, with every register read taking its wait state: the five tests below in one build (758 s) and 90.5 s of simulation (15.2 s, 17.7 s, 2.5 s, 27.8 s and 27.2 s); earlier on the netlist of commit b96679b: telemetry and estimate against the model, a budget pass and the P-state transitions it selects, the droop threshold test with DRP_THROTTLE_STEP, trim steps of one cluster with a back-off and the climb after the hold-off (28.1 s, 31.8 s, 4.8 s and 46.3 s of simulation after a 1,163 s build on a shared machine), and LDO control on one cluster (`gate_ldo_regulate`, 37.3 s of simulation in a second build of the same netlist): the leg counts and references of all 64 cores equal the LDO model in each of 3,015 cycles, every comparator zone moves the counts, an emergency gives 255 legs two edges after its input flop, and a non-thermometer code sets the fault and the interrupt | `make gatesim` |
 | CI time, eight cores | about 30 minutes | 82 min 33 s for `.ci/run` on a clean clone of main at commit 9c0ae9d with an empty home folder, on eight cores shared with two layouts and the full-size synthesis, with the memory full and swap in use: lint clean, 1,243 tests passed, 1 skipped and 1 expected failure, each with its reason (49 min 29 s), the 33 proof tasks PASS beside the tests, elaboration and port-budget check clean, 60 of 60 mutant rows killed or waived, coverage PASS. `make formal` alone took 17 min 32 s beside three layouts and the synthesis. Earlier: 56 min 39 s for `.ci/run` on a clean clone of main at commit 1b731a4 with an empty home folder, on eight cores shared with two layouts at the lowest priority: lint clean, 960 tests passed and 1 skipped with its reason (29 min 1 s), the 29 proof tasks PASS beside the tests (the last, the one-core LDO proof with the boost, 30 min 28 s, ended about 14 minutes after the tests), elaboration clean, and the mutant step failed on nine rows whose lines the boost and the charged supply had moved (46 of the other rows killed or waived); the rows were moved (commit b7af61e) and all nine killed by `scripts/mutants.py run`, and the coverage report of that run is PASS. 34 min 19 s at commit a4e27cf before the trim memory and LDO control, and 45 min 46 s on four cores at commit b96679b (known issue 20) | `bash .ci/run` |
 | CI time, two cores | well inside 120 minutes | not measured at the commits of the read wait state and the boost: a two-core run on a machine running layouts and tests was stopped after its first minutes to free the machine (known issue 20); 79 min 13 s for `.ci/run` on a clean clone of main at commit 375b5ec with an empty home folder, pinned to two cores (`taskset -c 0,1`) while layouts and netlist simulations ran on other cores: lint clean, 885 tests passed and 1 skipped with its reason (38 min 9 s), elaboration clean, 29 proof tasks PASS, 50 of 50 mutants killed or waived, coverage PASS. 64 min 27 s at commit 4bad081 in two parts, before LDO control (known issue 20) | `bash .ci/run` |
 
@@ -376,13 +376,15 @@ CI run of the results table they were held to the other six cores. The runs
 of commit abbfaca were paused while a full test run, a CI run and a
 synthesis used the machine. The run of commit 05d7fa2 ran next to a
 synthesis, and the earlier ones next to unit tests, a synthesis and CI runs.
-The figures of each run follow, with slack in ps.
+The runs of commit 4ae1647 ran on three or four cores each next to the
+layout of `pmc_seq`, the full-size synthesis and a CI run, with the memory
+full for part of the time. The figures of each run follow, with slack in ps.
 
 | Design | Commit | Cells | Area (um2) | Utilization | DRC | Unrouted | WC setup / hold | BC setup / hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `pmc_drp`, full size, port budgets | bd4af64 | 8,650 | 976.1 | 44.0 % | 0 | 0 | +162.1 / +48.9 | +438.5 / +19.8 |
 | `pmc_cpm`, two clusters, port budgets | bd4af64 | 13,439 | 1,786.4 | 43.9 % | 0 | 0 | +116.6 / +49.8 | +464.3 / +14.4 |
-| `pmc_evt`, full size | e717ef8 | 10,088 | 1,300.6 | 50.7 % | 0 | 0 | +926.8 / +36.8 | +1,358.6 / +15.2 |
+| `pmc_evt`, full size, port budgets | 4ae1647 | 10,091 | 1,301.4 | 50.7 % | 0 | 0 | +67.2 / +45.5 | +244.4 / +16.2 |
 | `pmc_acc`, full size, nine residency counters | a60bf62 | 19,370 | 2,468.4 | 50.8 % | 0 | 0 | +796.6 / +27.7 | +1,325.9 / +13.0 |
 | `pmc_reg`, full size, register read wait state, 16 % utilization, ports not buffered | e576816 | 45,566 | 5,216.2 | 17.8 % | 0 | 0 | +224.2 / +28.9 | +774.4 / +17.4 |
 | `pmc_bud`, full size, 30 % utilization | a60bf62 | 39,543 | 4,894.5 | 35.3 % | 0 | 0 | +344.3 / +38.7 | +1,185.4 / +10.4 |
@@ -395,24 +397,26 @@ The figures of each run follow, with slack in ps.
 | `pmc_pwe_coef` with its RAM macro and eight MAC lanes | 4afdd7f | 18,644 | 3,788.0 | 41.8 % | 0 | 0 | +1,120.6 / +36.0 | +1,516.0 / +8.1 |
 | `pmc_pwe_point` | 4afdd7f | 22,237 | 2,899.5 | 46.8 % | 0 | 0 | +739.1 / +44.9 | +1,366.2 / +17.4 |
 | `pmc_pwe_mul` at 56 x 32 bits (largest instance) | 4afdd7f | 12,202 | 1,584.1 | 42.3 % | 0 | 0 | +420.0 / +65.3 | +1,199.7 / +18.2 |
-| `pmc_ddt`, full size | e717ef8 | 12,236 | 1,516.6 | 50.9 % | 0 | 0 | +686.1 / +41.6 | +1,083.0 / +15.8 |
+| `pmc_ddt`, full size, port budgets | 4ae1647 | 12,472 | 1,499.8 | 52.3 % | 0 | 0 | +128.7 / +26.9 | +501.2 / +15.4 |
 | `pmc_pwe_charge`, charged-supply sums and mean codes of 64 cores | 4768404 | 49,273 | 5,955.9 | 46.7 % | 0 | 0 | +909.3 / +53.7 | +1,548.2 / +18.2 |
 | `pmc_pwe_timer`, two reciprocals | a60bf62 | 3,444 | 440.4 | 50.3 % | 0 | 0 | +1,017.9 / +42.7 | +1,493.1 / +17.0 |
-| `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate | 811a5e8 | 48,428 | 8,077.2 | 44.4 % | 0 | 0 | +36.9 / +43.6 | +962.3 / +14.1 |
+| `pmc_seq`, two domains, trimming, trim memory, LDO hold and bypass gate, port budgets | 4ae1647 | 48,488 | 8,076.3 | 44.4 % | 0 | 0 | +31.2 / +39.5 | +330.9 / +13.9 |
 | `pmc_vtr`, full size, port budgets | bd4af64 | 11,155 | 1,346.2 | 48.8 % | 0 | 0 | +60.0 / +44.5 | +260.5 / +17.5 |
 | `pmc_ldo`, two clusters, port budgets and the count stage | 769e2fb | 22,920 | 2,764.1 | 45.5 % | 0 | 0 | +4.2 / +36.7 | +334.5 / +14.3 |
-| `pmc_sbx`, socket budget exchange | 61c3cc0 | 23,367 | 2,891.9 | 44.2 % | 0 | 0 | +62.0 / +20.3 | +1,038.7 / +14.5 |
+| `pmc_sbx`, socket budget exchange, port budgets, input ready low in reset | 4ae1647 | 23,238 | 2,880.8 | 44.3 % | 0 | 0 | +117.0 / +36.6 | +390.1 / +14.1 |
 
-The RTL of `pmc_drp`, `pmc_evt`, `pmc_ddt` and the three `pmc_lim` modules
+The RTL of the three `pmc_lim` modules
 is the same at commit e717ef8, where they were laid out again with the port
 delays counted from a flop of the unit, as at the landed commit. Since their
 runs, `pmc_reg` has gained the LDO registers and the MEMORY field.
-`pmc_seq` passed with the least setup slack of the table, +36.9 ps at WC
-(+59.5 ps at commit 08ef88e, before the LDO hold and the bypass gate),
-after 24 minutes to global routing and 82 minutes of detailed routing and
-finishing, with its router at up to 14.0 GB. The rows of
-commits 4afdd7f and 811a5e8 are of the landed RTL (commit 811a5e8 differs
-from b96679b only in the README and documents). The run of `pmc_reg` at
+`pmc_seq` with the port budgets passed with +31.2 ps at WC after 45
+minutes of global routing with its repair (-5.93 ps before the repair, on a
+path from `enable_i` into the trim memory) and 108 minutes of detailed
+routing, with its router at up to 15.1 GB (+36.9 ps at commit 811a5e8 with
+500 ps on every port). The rows of
+commits 4afdd7f and 811a5e8 are of the RTL of commit b96679b (commit
+811a5e8 differs from it only in the README and documents), and
+`pmc_pwe_coef` has changed since (known issue 43). The run of `pmc_reg` at
 commit e576816 is of the register read wait state (known issue 2).
 
 ## Known issues
@@ -494,7 +498,7 @@ with its reason.
     because each of those units is past the size the flow routes here and the
     glue cannot be laid out apart from the modules it connects. Full-size
     synthesis times it.
-11. The netlist tests ran on the synthesized netlist only (commit 50d67c6),
+11. The netlist tests ran on the synthesized netlist only (commit 4ae1647),
     not on a routed one, because no layout of the whole block is made.
 12. The netlist functional tests run in Verilator, which is two-state, on cell
     models built from the Liberty functions (each cell type is checked against
@@ -715,46 +719,30 @@ with its reason.
     the exception to invariant 1 of the exchange. With a socket count of
     one, SBX_STATUS shows the written SBX_BOARD as P_in, which the
     specification leaves open.
-41. The full-size synthesis, the netlist tests and the CI figures of this
-    file are of commits before the exchange (ec82e3c and 1b731a4). A
-    synthesis of the RTL of commit 769e2fb (the exchange, the count stage
-    of `pmc_ldo` and both inputs not ready in reset) was started and had
-    not finished after about two hours beside four layouts, so no netlist
-    test ran on it. The netlist reset test now drives the exchange straps
-    and stream inputs and checks both exchange outputs in every reset cycle;
-    it ran only on a Yosys elaboration of the RTL before the ready fix, in
-    Icarus, where it failed on the ready as it should. `pmc_sbx` was laid out
-    at commit 61c3cc0, before the last change of its raise and LOST rules
-    (two compares in the coordinator), with +62.0 ps of setup slack at the
-    slow corner, the least of any unit but `pmc_seq`.
+41. The netlist functional tests do not run the socket exchange. On the
+    netlist only the reset test drives its straps and streams and checks
+    its two outputs, and the exchange's message handling is tested in RTL
+    alone.
 42. The exchange status registers have no fixed reset value, because they
     show the straps.
-43. Only the layouts of `pmc_cpm`, `pmc_vtr` and `pmc_drp` (commit bd4af64) and of
+43. The port budgets of paths that cross units are timed after placement by
+    the layouts of `pmc_cpm`, `pmc_vtr` and `pmc_drp` (commit bd4af64),
     `pmc_ldo` (commit 769e2fb, with its counts one cycle behind their
     events, because the paths from `window_i` and `emergency_now_i` into
     the counts took up to 944 ps against about 650 ps left by the budget)
-    time the port budgets of paths that cross units. `pmc_seq` (two
-    domains) was laid out with the budgets at commit bd4af64 and stopped in
-    detailed routing, which had not ended after 70 minutes beside three
-    other layouts and a synthesis. After global routing its worst
-    slow-corner setup slack was -5.93 ps (-72.5 ps in all) on a path from
-    its `enable_i` into the trim memory, whose budget did not change (its
-    run at commit 811a5e8 passed with +36.9 ps), and the budgeted ports
-    `trim_o` and `trim_cmd_i` had +47.7 ps and +8.3 ps on placement
-    parasitics, so the chain from the sequencer through `pmc_vtr` back into
-    it fits its period with almost nothing to spare. The other units
-    whose budgets changed keep rows laid out with 500 ps on every port, so
-    their share of those paths is not timed after placement: `pmc_ddt`,
-    `pmc_evt` and `pmc_acc` (started at commit bd4af64, stopped to keep
-    memory for the sequencer's layout, and not finished when run again),
-    `pmc_sbx` (the same, at commit defd6d2 with its input ready low in
-    reset), and `pmc_reg`, which was not started because its router needs
-    about 23 GB and whose row is also older than the exchange registers.
-    `pmc_pwe_coef`, whose record ready is now low in reset, was not laid
-    out again. Inside `pmc_pwe` and `pmc_lim`, which are laid out module by
-    module, no budget is applied: the energy writes of `pmc_pwe_coef` into
-    `pmc_pwe_energy` and the energies of `pmc_pwe_energy` into
-    `pmc_pwe_pass` have logic on both sides, and the glue of both units
-    drives module inputs through logic (item 10). These paths, the wires
-    between units and the full-size port paths of the units laid out at a
-    reduced size are timed only by the full-size synthesis.
+    and `pmc_seq`, `pmc_sbx`, `pmc_ddt` and `pmc_evt` (commit 4ae1647). The
+    chain from the sequencer through `pmc_vtr` back into it leaves
+    +31.2 ps in `pmc_seq` and +60.0 ps in `pmc_vtr` at the slow corner.
+    Still laid out with 500 ps on every port, so that their share of those
+    paths is not timed after placement, are `pmc_acc` (its run at commit
+    4ae1647 had not ended when these figures were taken) and `pmc_reg`,
+    which was not started because its router needs about 23 GB and whose
+    row is also older than the exchange registers. `pmc_pwe_coef`, whose
+    record ready is now low in reset, was not laid out again. Inside
+    `pmc_pwe` and `pmc_lim`, which are laid out module by module, no budget
+    is applied: the energy writes of `pmc_pwe_coef` into `pmc_pwe_energy`
+    and the energies of `pmc_pwe_energy` into `pmc_pwe_pass` have logic on
+    both sides, and the glue of both units drives module inputs through
+    logic (item 10). These paths, the wires between units and the
+    full-size port paths of the units laid out at a reduced size are timed
+    only by the full-size synthesis (+214.0 ps at commit 4ae1647).
