@@ -691,7 +691,12 @@ with its reason.
     min-select at equal values), and the first row drawn on `pmc_sbx` (the
     reset value of the visit queue flag, overwritten before use) is
     equivalent too; the table allows no further waiver, so neither was
-    added, and the exchange rows are sbx-02 to sbx-05 with reg-06.
+    added, and the exchange rows are sbx-02 to sbx-05 with reg-06. The
+    only lines and branch arms that no test reaches are in the exchange:
+    the default arm of its register decode and the P_board word write
+    in `pmc_reg_sbx.sv`, the clamps of F_min, the period, the lease and
+    the retransmit count and two saturations in `pmc_sbx.sv`, and two
+    arms of `pmc_sbx_member.sv`.
 38. `make model` runs cut-down models. The message model has two members,
     at most one loss each way, one coordinator reset, no member reset or
     disable, board writes once lower and once higher, the average fixed,
