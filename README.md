@@ -240,7 +240,7 @@ the CI run.
 | Target 3 at unit level, PL2 overshoot | at most 2 % | worst 1.78 % (burst from idle at 10 %), from enable, bursts and activity steps included | `make target3` |
 | Tenfold limit step | settles, correct arithmetic | through `pmc_top`, 250 W to 25 W and back: PL1 -0.01 % down and -0.49 % up (true -0.49 %), PL2 0.01 % (true 0.03 %); unit level: -0.02 % and 0.02 % down, -0.18 % and 0.02 % up | `make target3` |
 | Held PL1 limit, regulator requests | no chatter | 0.42 requests per settled tick, clusters between entries 14 and 15 and the uncore between 16 and 17, no floor visit, at the recommended PL1 gain scaled to the test's two-interval window (3.5 per tick and entries 0 to 16 with the unscaled gain at that window) | `make test` |
-| Line coverage | 90 % | 99.96 % (4,487 of 4,489 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the CI run at commit 9c0ae9d; the two lines not reached are the default arm of the exchange register decode and the P_board word write of `pmc_reg_sbx.sv` (lines 86 and 89, known issue 37); 100.00 % (3,709 of 3,709) at commit 1b731a4, before the exchange | `make coverage` |
+| Line coverage | 90 % | 99.96 % (4,487 of 4,489 lines of RTL, 30 lines excluded with reasons in `dv/coverage/exclusions.txt`, each named by its text), in the CI run at commit 9c0ae9d; the two lines reported are the default arm of the exchange register decode and the P_board write of `pmc_reg_sbx.sv` (lines 86 and 89), whose arm for another word of that page no test takes (known issue 37); 100.00 % (3,709 of 3,709) at commit 1b731a4, before the exchange | `make coverage` |
 | Branch coverage | 90 % | 99.20 % (1,242 of 1,252 branch arms), same run and exclusions; the ten arms not taken are in the exchange: the clamps of F_min, the period, the lease and the retransmit count in `pmc_sbx.sv`, its reset-age saturation and report sum saturation, and two arms of `pmc_sbx_member.sv` (known issue 37); 100.00 % (1,034 of 1,034) at commit 1b731a4 | `make coverage` |
 | Cover points of the test plan | every bin hit or listed | 229 of 229 bins hit, none listed as unreachable, in the CI run at commit 9c0ae9d | `make coverage` |
 | Mutants | every one killed or waived (at most two) | 60 rows, in the CI run at commit 9c0ae9d: 58 killed and the two waived rows below, among them the five exchange rows (sbx-02 to sbx-05 and reg-06, known issue 37); the 55 earlier rows: the 50 below and five drawn from the lines that the boost and the charged supply changed (two of `pmc_ldo`, two of `pmc_pwe`, one of `pmc_reg`, `scripts/mutants.py draw UNIT COUNT 7 50d67c6`, taking the drawn rows in order and leaving out two of `pmc_ldo` whose two arms give the same code at the boundary value and one of `pmc_pwe` on a line that only an assertion reads), each killed by `scripts/mutants.py run` with its test; the 50 earlier rows (the 30 drawn at release 1.0, four of `pmc_ddt`, four of `pmc_vtr`, two of `pmc_seq` and one of `pmc_vtr` drawn from the lines that the trim memory changed, four of `pmc_ldo`, and one each of `pmc_vtr`, `pmc_seq`, `pmc_pwe`, `pmc_reg` and `pmc_cpm` drawn from the lines that LDO control changed, `scripts/mutants.py draw UNIT COUNT 7 c05f9cc`): 48 killed, 2 waived as equivalent, and `make formal` proves both equivalent; in the two-core CI run at commit 375b5ec | `make mutants`, `make formal` |
@@ -693,8 +693,8 @@ with its reason.
     equivalent too; the table allows no further waiver, so neither was
     added, and the exchange rows are sbx-02 to sbx-05 with reg-06. The
     only lines and branch arms that no test reaches are in the exchange:
-    the default arm of its register decode and the P_board word write
-    in `pmc_reg_sbx.sv`, the clamps of F_min, the period, the lease and
+    the default arm of its register decode and a write to another word
+    of the P_board page in `pmc_reg_sbx.sv`, the clamps of F_min, the period, the lease and
     the retransmit count and two saturations in `pmc_sbx.sv`, and two
     arms of `pmc_sbx_member.sv`.
 38. `make model` runs cut-down models. The message model has two members,
