@@ -740,7 +740,7 @@ with its reason.
     +31.2 ps in `pmc_seq` and +60.0 ps in `pmc_vtr` at the slow corner.
     Still laid out with 500 ps on every port, so that their share of those
     paths is not timed after placement, are `pmc_acc` (its run at commit
-    4ae1647 had not ended when these figures were taken) and `pmc_reg`,
+    4ae1647 was stopped in detailed routing) and `pmc_reg`,
     which was not started because its router needs about 23 GB and whose
     row is also older than the exchange registers. `pmc_pwe_coef`, whose
     record ready is now low in reset, was not laid out again. Inside
