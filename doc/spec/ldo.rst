@@ -735,17 +735,10 @@ Each cluster has six 32-bit counts that saturate at 2^32 - 1.
      - the number of cores of the cluster with B, whatever their mode and X
 
 The additions of cycle t, and a pulse on ``clear_i[c]`` in cycle t, reach
-the counts in cycle t+2, one cycle after the cores' own registers. A pulse on
-``clear_i[c]`` in cycle t restarts the six counts of the cluster, and the
-additions of cycle t count after the clear.
-
-The counts were first specified to take the additions of cycle t in cycle
-t+1, as the counts of pmc_vtr do. The path from ``window_i`` through the core
-decision, the sum over the cores and the adder of a count then had to fit in
-what is left of the cycle behind its input delay of 1800 ps, and in unit
-synthesis it did not at the slow corner. The additions and the clear are now
-registered ahead of the counts, so every count shows what it showed before,
-one cycle later.
+the counts in cycle t+2, one cycle after the cores' own registers and one
+cycle later than the counts of pmc_vtr. A pulse on ``clear_i[c]`` in cycle t
+restarts the six counts of the cluster, and the additions of cycle t count
+after the clear.
 
 Reset
 -----
