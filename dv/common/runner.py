@@ -44,6 +44,30 @@ COVERAGE_ROOT = BUILD_ROOT / "coverage"
 BUILD_ERROR_MARKER = "pmc-build-error"
 
 
+def _python_first_on_path() -> None:
+    """Put a python3 that is this interpreter first on PATH.
+
+    cocotb passes sys.path to the simulator build as PYTHONPATH, and
+    Verilator's makefile runs the python3 found on PATH. Where that is another
+    version of Python (as /usr/bin/python3 is on some machines), it would load
+    this interpreter's standard library and stop. A link in the build folder
+    makes both the same.
+    """
+    folder = BUILD_ROOT / "python"
+    folder.mkdir(parents=True, exist_ok=True)
+    link = folder / "python3"
+    if not (link.is_symlink() and os.readlink(link) == sys.executable):
+        new_link = folder / f"python3.{os.getpid()}"
+        new_link.unlink(missing_ok=True)
+        new_link.symlink_to(sys.executable)
+        os.replace(new_link, link)
+    if os.environ.get("PATH", "").split(os.pathsep)[0] != str(folder):
+        os.environ["PATH"] = f"{folder}{os.pathsep}{os.environ.get('PATH', '')}"
+
+
+_python_first_on_path()
+
+
 class BuildError(RuntimeError):
     pass
 
